@@ -1,0 +1,504 @@
+Rockpool-AE interface specification
+===================================
+
+Rockpool-AE takes one 64-cell detector frame every II cycles, runs a network held in the
+tile memories of a 4x4 array of MAC tiles, and delivers 16 latent bytes per frame at a
+latency that is a constant of the loaded schedule. This note specifies what is seen at the
+ports and in the configuration state, to the level needed to verify the block without its
+RTL. All figures are in cycles of the single clock (96 MHz).
+
+We number cycles relative to the cycle in which the front end asserts a frame strobe at the
+pins (cycle 0).
+
+Ports of ``rp_encoder_top``
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 96 MHz.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Reset, active low. Sampled through a two-flop synchronizer, so it takes effect two
+       cycles after it is seen low and ends two cycles after it is seen high.
+   * - ``i_fe_cells``
+     - in
+     - 160
+     - Sixteen 10-bit cells of one input word. Cell ``j`` of the word is bits
+       ``[10j+9:10j]``.
+   * - ``i_fe_strobe``
+     - in
+     - 1
+     - Frame strobe. High in cycle 0 of a frame, with word 0 on ``i_fe_cells``. Words 1 to
+       3 follow in cycles 1 to 3.
+   * - ``i_fe_tag``
+     - in
+     - 8
+     - Frame tag, valid in cycle 0.
+   * - ``o_up_data``
+     - out
+     - 32
+     - Uplink word.
+   * - ``o_up_valid``
+     - out
+     - 1
+     - Uplink word valid. No backpressure.
+   * - ``o_up_first``
+     - out
+     - 1
+     - High with the header word of a frame.
+   * - ``i_scl``
+     - in
+     - 1
+     - I2C clock from the bus.
+   * - ``i_sda``
+     - in
+     - 1
+     - I2C data from the bus.
+   * - ``o_sda_oe``
+     - out
+     - 1
+     - I2C data pull-down enable (open drain). Low while in reset.
+   * - ``i_i2c_addr``
+     - in
+     - 3
+     - Low bits of the 7-bit I2C target address ``{4'b1010, i_i2c_addr}``. Static.
+   * - ``o_alarm``
+     - out
+     - 1
+     - Sticky alarm, set by an uncorrectable memory error read for execution or by a
+       lockstep error, cleared by reset or through ``STATUS_CLR``.
+
+The front end has no backpressure and the uplink none either. Every input is sampled on the
+rising clock edge and every output comes from a register.
+
+Frame input
+-----------
+
+A frame is four consecutive input words. Cell ``j`` of word ``k`` is cell ``16k+j`` of the
+frame. The tag is taken with word 0.
+
+Each cell becomes an 8-bit activation through its own gain and mask:
+
+* a masked cell gives 0;
+* otherwise ``a = min(255, (cell * gain + 128) >> 8)``, with an 8-bit unsigned gain
+  (``gain = 64`` divides by four, the natural scaling of a 10-bit cell to 8 bits).
+
+The rounding of the gain stage is half up. The gain and mask table is held as four
+SECDED-protected words of 16 entries (see `Configuration tables`_).
+
+Frame alignment
+^^^^^^^^^^^^^^^
+
+The sequencer keeps a phase counter that wraps at II. In ``RUN`` a strobe is expected
+exactly II cycles after the previous expected one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Strobe in ``ARMED``
+     - Accepted. It starts the array; this frame is period 0 and sets the phase.
+   * - Strobe in the expected cycle in ``RUN``
+     - Accepted. If its tag is not the tag of the previously accepted frame plus one
+       (modulo 256), the frame carries the tag-gap flag and ``TAG_ERRORS`` counts; it is
+       still accepted. The first frame after ``ARMED`` is never flagged.
+   * - No strobe in the expected cycle in ``RUN``
+     - Missing frame. ``MISSING`` counts, the slot is empty and produces no output, the
+       phase is kept.
+   * - Strobe one to three cycles after an accepted strobe
+     - In-frame strobe. Dropped and counted in ``DROPPED``. The frame it cuts into is
+       still processed but carries the invalid flag, because the front end has restarted
+       its words. Alignment then proceeds as for an off-phase strobe.
+   * - Strobe in any other cycle in ``RUN``
+     - Off-phase strobe. Dropped and counted in ``DROPPED``. Acceptance stops and the
+       sequencer enters ``DRAIN``: frames already accepted still leave at their due cycle,
+       then the array stops and the sequencer returns to ``ARMED``, where the next strobe
+       relocks.
+   * - Strobe in ``INIT``, ``CONFIG``, ``DRAIN`` or ``STOPPING``
+     - Dropped and counted in ``DROPPED``.
+
+A strobe one cycle early is an off-phase strobe.
+
+Latent uplink
+-------------
+
+Every accepted frame gives exactly one uplink packet of five words on consecutive cycles,
+with ``o_up_first`` high on the header. An empty slot gives nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Contents
+   * - header
+     - ``[31:24]``
+     - ``8'hA5``
+   * -
+     - ``[23:16]``
+     - frame tag
+   * -
+     - ``[15:4]``
+     - zero
+   * -
+     - ``[3:0]``
+     - flags: bit 0 invalid, bit 1 ECC alarm, bit 2 tag gap, bit 3 self-test
+   * - latent ``n`` (``n`` = 0 to 3)
+     - ``[8m+7:8m]``
+     - latent ``4n+m``, ``m`` = 0 to 3
+
+The latents of a frame with the invalid flag are sent as zero. Latents are bytes. With
+``CTRL.LATENT_SIGNED`` clear they are unsigned; with it set, the network is expected to
+end in a layer without ReLU and the bytes are two's complement (see `Requantization`_).
+
+The header leaves a fixed number of cycles after the frame's strobe, set by the loaded
+schedule: ``START_LAT + II * EGRESS_PERIODS + EGRESS_STEP + 1 + ALARM_LAT + 1`` cycles
+after cycle 0, with ``START_LAT = 5`` and ``ALARM_LAT = 2``. The last latent word leaves
+four cycles after the header. The latency quoted in results is counted from the last input
+word (cycle 3) to the last latent word.
+
+Flags
+^^^^^
+
+* invalid: the frame was in flight when a configure request stopped the array, or an
+  in-frame strobe cut into its input words;
+* ECC alarm: an uncorrectable error was read for execution anywhere in the array
+  (schedule word of any step, or weight word of a step with a MAC enabled) while the frame
+  was in flight, up to and including its last egress step;
+* tag gap: see `Frame alignment`_;
+* self-test: the slot carried the golden frame (self-test is not built yet; the bit is 0).
+
+A frame is in flight from the cycle its strobe is accepted to the cycle its flags are read,
+``ALARM_LAT`` cycles after its second egress capture. An alarm is applied to every frame in
+flight, so a double error can flag several frames; it never leaves one unflagged.
+
+Array timing
+------------
+
+Step ``s`` of the schedule of period ``p`` executes in cycle
+``T + p * II + START_LAT + s``, where ``T`` is cycle 0 of the frame accepted in
+``ARMED``. Word ``k`` of the frame of period ``p`` is present in the edge input registers
+during the execution of step ``k``. Step II-1 is reserved in every tile and always executes
+as idle, whatever its memory word holds.
+
+Edge links: link ``r`` (0 to 3) drives the W input of the tile in row ``r``, column 0;
+link ``4+c`` drives the N input of the tile in row 0, column ``c``. Activation ``j`` of an
+input word travels on link ``j/2``, in the low byte for even ``j`` and the high byte for
+odd ``j``. The edge links are driven only for the words of accepted frames.
+
+Egress: the E outputs of the four tiles of column 3 are captured at steps ``EGRESS_STEP``
+and ``EGRESS_STEP+1`` of period ``p + EGRESS_PERIODS`` for the frame of period ``p``. At
+the first capture link ``r`` carries latents ``4r`` (low byte) and ``4r+1``; at the second,
+latents ``4r+2`` and ``4r+3``.
+
+Tile schedule
+-------------
+
+Each tile holds two 64-word memories addressed by step: the schedule memory and the weight
+memory. A memory word is a 64-bit codeword: data in the low bits, then the check bits, then
+zeros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Data
+     - Check
+     - Codeword layout
+   * - schedule
+     - 57
+     - 7
+     - ``{check[6:0], data[56:0]}``
+   * - weight
+     - 48
+     - 7
+     - ``{9'b0, check[6:0], data[47:0]}``
+
+Check bits
+^^^^^^^^^^
+
+All protected words use one extended Hamming code. Data bit ``i`` sits at position
+``P(i)``, the ``i``-th member (from 0) of 3, 5, 6, 7, 9, 10, ... (the positive integers
+that are not powers of two). For ``r`` Hamming bits, check bit ``j < r`` is the XOR of
+every data bit whose ``P(i)`` has bit ``j`` set. Check bit ``r`` is the XOR of all data bits
+and check bits ``0`` to ``r-1``. ``r`` is the smallest number with
+``2^r >= data width + r + 1``: 6 for the tile words, 8 for the 144-bit table words. The all-zero
+word is a codeword.
+
+On read, a single wrong bit anywhere in the codeword is corrected and counted in
+``ECC_CORRECTED``. A syndrome that names no bit of the code, or a non-zero syndrome with
+even overall parity, is uncorrectable and counted in ``ECC_UNCORRECTED``.
+
+Schedule word
+^^^^^^^^^^^^^
+
+An all-zero schedule word is an idle step. Field positions are bits of the 57-bit data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``route_n``, ``route_e``, ``route_s``, ``route_w``, ``route_c``
+     - ``[56:54]``, ``[53:51]``, ``[50:48]``, ``[47:45]``, ``[44:42]``
+     - Source of each crossbar output: 0 none, 1 N input register, 2 E, 3 S, 4 W, 5
+       compute output register, 6 and 7 none.
+   * - ``mac_en``
+     - ``[41]``
+     - The eight lanes multiply in this step.
+   * - ``mac_bank``
+     - ``[40]``
+     - Accumulator bank, 0 A, 1 B.
+   * - ``mac_clear``
+     - ``[39]``
+     - The product replaces the bank value instead of adding to it.
+   * - ``mac_mode``
+     - ``[38:37]``
+     - 0 broadcast, 1 quad, 2 octet, 3 zero operands.
+   * - ``mac_sel``
+     - ``[36:33]``
+     - Broadcast: operand byte. Quad: register pair.
+   * - ``red_op``
+     - ``[32:30]``
+     - Reducer: 0 none, 1 load, 2 add, 3 partner low, 4 partner add to capture 0, 5
+       partner add to capture 1, 6 and 7 none.
+   * - ``red_bank``
+     - ``[29]``
+     - Bank read by load and add.
+   * - ``red_lane``
+     - ``[28:27]``
+     - Lane within each group read by load and add.
+   * - ``rq_en``
+     - ``[26]``
+     - Requantize one channel in this step.
+   * - ``rq_bank``
+     - ``[25]``
+     - Bank of a lane source.
+   * - ``rq_src``
+     - ``[24:21]``
+     - 0 to 7 lane of ``rq_bank``, 8 capture 0, 9 capture 1, others read 0.
+   * - ``rq_mult``
+     - ``[20:9]``
+     - Unsigned multiplier.
+   * - ``rq_shift``
+     - ``[8:4]``
+     - Right shift, 0 to 31.
+   * - ``rq_relu``
+     - ``[3]``
+     - 1: unsigned result with ReLU. 0: signed result.
+   * - ``fwd_op``
+     - ``[2:0]``
+     - Forward: 0 none, 1 requant result to the low byte, 2 to the high byte, 3 none, 4
+       capture 0 low word, 5 capture 0 high word, 6 capture 1 low word, 7 capture 1 high word.
+
+Weight word: lane ``i`` (0 to 7) uses the 6-bit two's complement weight in data bits
+``[6i+5:6i]``.
+
+Step semantics
+^^^^^^^^^^^^^^
+
+All fields of a step act in its execution cycle ``E``.
+
+Links and crossbar. Each tile has four 16-bit input registers (N, E, S, W), a compute
+input register and a compute output register. A crossbar output with a source drives the
+neighbouring tile's input register on that side (N output to the S input of the tile above,
+E to the W input of the tile to the right, and so on), or, for ``route_c``, the tile's own
+compute input register. A driven register loads at the end of ``E``; an undriven one holds.
+One source may drive several outputs. A word therefore moves one hop per step.
+
+Operands. The ten operand bytes are ``V[2k]`` = low byte and ``V[2k+1]`` = high byte of
+register ``k``, with ``k`` = 0 N, 1 E, 2 S, 3 W, 4 compute input, as held during ``E``.
+
+* broadcast: every lane takes ``V[mac_sel]`` (0 for ``mac_sel`` above 9);
+* quad: ``mac_sel`` picks registers ``(A, B)`` from the list (N,E), (N,S), (N,W), (N,C),
+  (E,S), (E,W), (E,C), (S,W), (S,C), (W,C), indexed from 0 (0 operands above 9). Lanes 0 to 3
+  take A low, A high, B low, B high, and lanes 4 to 7 take the same four bytes;
+* octet: lane ``i`` takes ``V[i]``;
+* zero: every lane takes 0.
+
+MAC. Each lane multiplies its unsigned operand by its signed weight in ``E`` and adds the
+14-bit product to the selected bank in ``E+1``, or loads it there when ``mac_clear`` is set.
+Banks are 24-bit two's complement and wrap on overflow. A bank value written by the
+accumulate of a step executed in ``E`` is visible to reads from ``E+2`` on.
+
+Reducer. Capture registers 0 and 1 (24 bits) serve lanes 0 to 3 and 4 to 7. In ``E``:
+
+* load: capture ``g`` takes lane ``4g + red_lane`` of ``red_bank``, for both groups;
+* add: capture ``g`` adds lane ``4g + red_lane`` of ``red_bank``, for both groups;
+* partner low: the 16-bit partner register takes the compute input register;
+* partner add ``g``: capture ``g`` adds the sign-extended 24-bit value
+  ``{compute input[7:0], partner register}``.
+
+A capture register written in ``E`` is visible from ``E+1``.
+
+Requantization. The source value ``x`` (24-bit signed, read in ``E``) is multiplied by
+``rq_mult`` and divided by ``2^rq_shift`` with rounding half to even:
+``y = round_half_even(x * rq_mult / 2^rq_shift)``. With ``rq_relu`` set the result is
+``min(255, max(0, y))``; otherwise it is ``min(127, max(-128, y))`` as a two's complement
+byte. The result is available to forward operations from ``E+2`` on (``RQ_LAT = 2``) and
+holds until the next requant result replaces it.
+
+Forward. In ``E`` the compute output register takes, for ``fwd_op``: 1 the requant result
+into its low byte (high byte kept), 2 into its high byte (low byte kept), 4 or 6 capture
+``g`` bits ``[15:0]``, 5 or 7 capture ``g`` bits ``[23:16]`` sign-extended to 16 bits. The new
+value can be routed from ``E+1`` on.
+
+Reserved step and maintenance
+-----------------------------
+
+Step II-1 executes as idle in every tile. Its memory read slot is used for maintenance:
+rewriting a bit that was corrected on read, or scrubbing the next word. The contents of
+word II-1 are never executed.
+
+Configuration state
+-------------------
+
+The sequencer states are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Meaning
+   * - ``INIT``
+     - 0
+     - After reset. Every tile memory word is written with the zero codeword (64 cycles).
+       No register access completes before it ends.
+   * - ``CONFIG``
+     - 1
+     - Array stopped. Datapath configuration and memories can be written.
+   * - ``ARMED``
+     - 2
+     - Waiting for the first strobe.
+   * - ``RUN``
+     - 3
+     - Frames accepted every II cycles.
+   * - ``DRAIN``
+     - 4
+     - After an off-phase strobe: no acceptance until the frames in flight have left.
+   * - ``STOPPING``
+     - 5
+     - After a configure request: frames in flight leave with the invalid flag.
+
+``INIT`` goes to ``CONFIG`` when the memories are zeroed. ``CONFIG`` goes to ``ARMED`` when
+``CTRL.RUN`` is set and ``EGRESS_STEP`` is at most II-3; otherwise the block stays in
+``CONFIG``. Clearing ``CTRL.RUN`` in ``ARMED`` returns to ``CONFIG`` at once; in ``RUN`` or
+``DRAIN`` it enters ``STOPPING``, which marks every token in flight invalid, stops the
+tiles at the next period boundary, keeps counting until the last token in flight has been
+read, and then enters ``CONFIG``. ``DRAIN`` stops the tiles at the first period boundary at
+which no accepted frame is in flight, and enters ``ARMED``.
+
+Registers
+^^^^^^^^^
+
+Registers are eight bits wide at 16-bit addresses. Configuration registers are held in
+triplicated flops with refreshing voters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - ``0x52``
+     - Block identifier.
+   * - ``0x0001``
+     - ``VARIANT``
+     - RO
+     - 0
+     - 0 encoder, 1 trigger.
+   * - ``0x0002``
+     - ``CTRL``
+     - RW
+     - 0
+     - Bit 0 ``RUN``, bit 1 ``LATENT_SIGNED``.
+   * - ``0x0003``
+     - ``STATUS``
+     - RO
+     - 0
+     - Bits 2:0 state code, bit 3 memories initialised, bit 4 alarm, bit 5 write refused.
+   * - ``0x0004``
+     - ``STATUS_CLR``
+     - WO
+     -
+     - Writing 1 to bit 4 or bit 5 clears that sticky bit of ``STATUS``.
+   * - ``0x0008``
+     - ``II``
+     - RW
+     - 32
+     - Frame period, ``II_MIN`` (16) to 64.
+   * - ``0x0009``
+     - ``EGRESS_PERIODS``
+     - RW
+     - 0
+     - Periods from a frame's step 0 to its egress, 0 to 6.
+   * - ``0x000A``
+     - ``EGRESS_STEP``
+     - RW
+     - 0
+     - Step of the first egress capture, 0 to II-3.
+   * - ``0x0010`` to ``0x001F``
+     - counters
+     - RO
+     - 0
+     - Eight 16-bit saturating counters, low byte first: ``MISSING``, ``DROPPED``,
+       ``TAG_ERRORS``, ``LOCKSTEP_ERRORS``, ``CONTROL_UPSETS``, ``CONFIG_UPSETS``,
+       ``ECC_CORRECTED``, ``ECC_UNCORRECTED``.
+
+``II``, ``EGRESS_PERIODS`` and ``EGRESS_STEP`` are datapath configuration. A write to
+them outside ``CONFIG``, or with a value outside its range, is refused: the register keeps
+its value and ``STATUS`` bit 5 is set. ``EGRESS_PERIODS`` stops at 6 because the token of a
+frame must be read before the frame eight periods later reuses its entry in the token table,
+and the flags are read ``ALARM_LAT`` cycles after the second capture, which can fall into the
+next period.
+
+Counters count events of the frame path (``MISSING``, ``DROPPED``, ``TAG_ERRORS``) and of
+the protection (``LOCKSTEP_ERRORS``: a tile step counter that disagreed with the period
+sync and was reloaded; ``CONTROL_UPSETS`` and ``CONFIG_UPSETS``: cycles in which the copies
+of a triplicated register disagreed; ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``: memory and
+table reads). When two events of one counter meet in a cycle, the counter counts one.
+
+Configuration tables
+^^^^^^^^^^^^^^^^^^^^
+
+The gain and mask table is four 144-bit words, one per input word. Entry ``j`` of word
+``k`` (cell ``16k+j``) is bits ``[9j+8:9j]``: the gain in bits ``[9j+7:9j]`` and the mask
+in bit ``9j+8``. Each word is stored with 9 check bits (``r`` = 8) as a 153-bit codeword
+``{check, data}`` and is corrected when it is read for a frame. After reset every word is
+zero, so every cell has gain 0 and gives activation 0 until the table is written.
+
+Reset
+-----
+
+The block has one clock and one reset. After ``i_rst_n`` rises the synchronized reset ends
+two cycles later, and the block is in ``INIT`` for 66 cycles while the tile memories are
+zeroed. A strobe in the first cycle after reset, or at any time in ``INIT``, is dropped
+and counted. Counters, tokens, the state and every configuration register take their reset
+values. Reset in the middle of traffic drops every frame in flight: no further uplink word
+is sent for them, and ``o_up_valid`` is low from the first cycle of reset.
+
+Not built yet
+-------------
+
+The I2C target and register file, the scorer and raw-frame pipeline of the trigger variant,
+the golden-frame self-test, soft reset, and the scrub and write-back of the tile memories
+and the gain table. Until the register file exists, testbenches load configuration
+registers into all three copies of their triplicated flops and load memories as whole
+codewords.

@@ -1,0 +1,442 @@
+Rockpool-AE microarchitecture
+=============================
+
+The block is a Raw-style static network of 4x4 tiles. Every tile runs its own schedule from
+its own memory, one step per cycle, in lockstep with the others, and every link is
+registered at its destination tile. Nothing stalls, so every latency below is a constant.
+The design follows the static network of the Raw processor ("The Raw Microprocessor: A
+Computational Fabric for Software Circuits and General Purpose Programs", section 5.2), less
+its flow control and dynamic networks.
+
+Cycle numbers are relative to the cycle in which a strobe is at the pins (cycle 0), as in
+the interface specification.
+
+Hierarchy
+---------
+
+.. code-block:: text
+
+   rp_encoder_top
+     rp_sync (reset)
+     rp_core
+       rp_fe_port
+       rp_sequencer
+       rp_cfg_store      (rp_tmr_reg per register)
+       rp_upset_mon
+       rp_array
+         rp_tile x16
+           rp_tile_ctrl
+           rp_tile_mem    (rp_ram_sp x2, rp_secded_dec x2)
+           rp_tile_switch
+           rp_tile_compute
+       rp_egress
+     rp_uplink_fmt
+
+Frame pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Front end
+     - Sequencer and tiles
+   * - 0
+     - strobe, tag and word 0 at the pins
+     -
+   * - 1
+     - input register; strobe classified (accept, missing, off-phase, in-frame)
+     - phase 0 of the period; token written
+   * - 2
+     - gain word decoded (SECDED)
+     - start and period sync copies leave the sequencer
+   * - 3
+     - gain multiply, round, saturate
+     - sync copies in the tile input registers; read of step 0 issued
+   * - 4
+     - edge link register, drives the tile inputs
+     - SRAM data out, SECDED decode
+   * - 5
+     - word 0 in the edge input registers
+     - step 0 executes (``START_LAT`` = 5)
+
+Step ``s`` executes at phase ``s + 4`` of the sequencer (modulo II, in the next sequencer
+period once ``s + 4`` reaches II).
+
+Tile pipeline
+-------------
+
+A step's read is issued two cycles before it executes. In the issue cycle the SRAM takes
+the address, in the next cycle the SRAM data is decoded and the corrected word is
+registered (decode stage), and in the execution cycle ``E`` the registered control fields
+drive the crossbar and the lanes. The control fields of the decode register are triplicated;
+the weights and requant coefficients are single. The multiply stage registers the products
+at the end of ``E``, the accumulate stage updates the bank at the end of ``E+1``, and the
+requantizer registers its product at the end of ``E`` and its result at the end of ``E+1``.
+The control that travels with the accumulate and requant stages is triplicated.
+
+The read address of step ``s`` wraps at II by compare. In the slot of step II-1 the SRAMs
+are free for maintenance and the decode register loads an idle word.
+
+Lockstep
+^^^^^^^^
+
+The sequencer sends three copies each of the start, stop and period syncs. Every tile
+registers the copies once (equal depth for all tiles) and votes them. A period sync marks
+the cycle in which the tile must issue the read of step 0. A running tile whose counter
+would issue another step reloads to 0 and reports a lockstep error; a counter that wraps
+without a sync is reported too. A start sync sets the tile running and issues the read of
+step 0; a stop sync clears it at the same boundary, so the last period completes.
+
+Unit ports
+----------
+
+All modules take ``i_clk`` and ``i_rst_n`` (synchronous, active low). Types come from
+``rp_pkg`` and ``rp_sched_pkg``. "Voted" means the output of a majority voter of a
+triplicated register.
+
+``rp_tile_switch``
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_route_n``, ``i_route_e``, ``i_route_s``, ``i_route_w``, ``i_route_c``
+     - in
+     - ``logic [2:0]``
+     - voted route selects of the step in execution (0 when idle)
+   * - ``i_link_valid``
+     - in
+     - ``logic [3:0]``
+     - link arriving at the N, E, S, W input (index ``DIR_*``) is driven
+   * - ``i_link_data``
+     - in
+     - ``link_t [3:0]``
+     - data of the arriving links
+   * - ``i_cout``
+     - in
+     - ``link_t``
+     - compute output register
+   * - ``o_in``
+     - out
+     - ``link_t [3:0]``
+     - N, E, S, W input registers
+   * - ``o_cin``
+     - out
+     - ``link_t``
+     - compute input register
+   * - ``o_link_valid``, ``o_link_data``
+     - out
+     - ``logic [3:0]``, ``link_t [3:0]``
+     - crossbar outputs toward the N, E, S, W neighbours (combinational)
+
+``rp_tile_compute``
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_ctrl``
+     - in
+     - ``sched_ctrl_t``
+     - voted control fields of the step in execution (all zero when idle)
+   * - ``i_coef``
+     - in
+     - ``rq_coef_t``
+     - requant coefficients of the step in execution
+   * - ``i_wgt``
+     - in
+     - ``wgt_word_t``
+     - weights of the step in execution
+   * - ``i_in``, ``i_cin``
+     - in
+     - ``link_t [3:0]``, ``link_t``
+     - input registers and compute input register from the switch
+   * - ``o_cout``
+     - out
+     - ``link_t``
+     - compute output register
+   * - ``o_tmr_mismatch``
+     - out
+     - ``logic``
+     - a triplicated pipeline register disagreed
+
+``rp_tile_ctrl``
+^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_sync_start``, ``i_sync_stop``, ``i_sync_period``
+     - in
+     - ``tmr_bit_t``
+     - three copies of each sync, as they leave the array distribution
+   * - ``i_ii``
+     - in
+     - ``ii_t``
+     - voted II
+   * - ``o_rd_en``, ``o_rd_step``
+     - out
+     - ``logic``, ``step_t``
+     - execution read issued this cycle and its step (never II-1)
+   * - ``o_maint_slot``
+     - out
+     - ``logic``
+     - the memory port is free for maintenance this cycle
+   * - ``o_running``
+     - out
+     - ``logic``
+     - the tile runs or a start is pending; memory commands are refused
+   * - ``o_step``
+     - out
+     - ``step_t``
+     - voted step counter, for the lockstep assertion
+   * - ``o_lockstep_err``, ``o_tmr_mismatch``
+     - out
+     - ``logic``
+     - event pulses
+
+``rp_tile_mem``
+^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_rd_en``, ``i_rd_step``, ``i_maint_slot``, ``i_running``
+     - in
+     -
+     - from ``rp_tile_ctrl``
+   * - ``i_mem_cmd``
+     - in
+     - ``mem_cmd_t [2:0]``
+     - three copies of the memory command, registered once in the tile and voted
+   * - ``i_mem_wdata``
+     - in
+     - ``logic [63:0]``
+     - codeword to write
+   * - ``o_ctrl``, ``o_coef``, ``o_wgt``
+     - out
+     - ``sched_ctrl_t``, ``rq_coef_t``, ``wgt_word_t``
+     - decode register, valid in the execution cycle; zero for an idle step
+   * - ``o_exec_ue``, ``o_exec_ce``
+     - out
+     - ``logic``
+     - in the execution cycle: uncorrectable (schedule word, or weight word with
+       ``mac_en``) or corrected error on this step's words
+   * - ``o_mem_done``, ``o_mem_refused``, ``o_mem_rdata``, ``o_mem_ce``, ``o_mem_ue``
+     - out
+     -
+     - response to a command addressed to this tile, a fixed number of cycles after it;
+       ``o_mem_rdata`` is the corrected data of a read, zero-extended
+   * - ``o_init_busy``
+     - out
+     - ``logic``
+     - memories are being zeroed after reset
+   * - ``o_scrub_ce``, ``o_scrub_ue``, ``o_tmr_mismatch``
+     - out
+     - ``logic``
+     - event pulses
+
+``rp_array``
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_edge_valid``, ``i_edge_data``
+     - in
+     - ``[ROWS+COLS-1:0]``
+     - W inputs of column 0 (index = row), then N inputs of row 0
+   * - ``o_egress_valid``, ``o_egress_data``
+     - out
+     - ``[ROWS-1:0]``
+     - E outputs of the last column (combinational from those tiles)
+   * - ``i_sync_start``, ``i_sync_stop``, ``i_sync_period``
+     - in
+     - ``tmr_bit_t``
+     - from the sequencer
+   * - ``i_ii``
+     - in
+     - ``ii_t``
+     - voted II
+   * - ``i_mem_cmd``, ``i_mem_wdata``
+     - in
+     -
+     - memory command broadcast
+   * - ``o_mem_done``, ``o_mem_refused``, ``o_mem_rdata``, ``o_mem_ce``, ``o_mem_ue``
+     - out
+     -
+     - OR of the tile responses
+   * - ``o_alarm``
+     - out
+     - ``logic``
+     - registered OR of ``o_exec_ue``: high in ``E+1`` for a step executed in ``E``
+   * - ``o_exec_ce``, ``o_scrub_ce``, ``o_scrub_ue``, ``o_lockstep_err``,
+       ``o_tmr_mismatch``
+     - out
+     - ``logic``
+     - registered OR of the tile events
+   * - ``o_init_done``
+     - out
+     - ``logic``
+     - every tile has zeroed its memories
+   * - ``o_running``
+     - out
+     - ``logic``
+     - any tile runs
+
+Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sched_ram`` and
+``u_mem.u_wgt_ram``.
+
+``rp_fe_port``
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_fe_cells``, ``i_fe_strobe``, ``i_fe_tag``
+     - in
+     -
+     - pins
+   * - ``i_state``
+     - in
+     - ``seq_state_e``
+     - voted sequencer state
+   * - ``i_expect``
+     - in
+     - ``logic``
+     - cycle 1 of an expected frame in ``RUN`` (phase 0)
+   * - ``o_accept``, ``o_tag``, ``o_tag_gap``
+     - out
+     -
+     - cycle 1: the strobe is accepted (``ARMED``, or expected in ``RUN``)
+   * - ``o_missing``, ``o_offphase``, ``o_inframe``, ``o_dropped``
+     - out
+     - ``logic``
+     - cycle 1 events; ``o_inframe`` and ``o_offphase`` also raise ``o_dropped``
+   * - ``o_edge_valid``, ``o_edge_data``
+     - out
+     - ``logic [7:0]``, ``link_t [7:0]``
+     - edge links, word ``k`` in cycle ``4+k``
+   * - ``o_raw_valid``, ``o_raw_word``, ``o_raw_idx``
+     - out
+     -
+     - input register of accepted frames, word ``k`` in cycle ``1+k``
+   * - ``i_gain_we``, ``i_gain_idx``, ``i_gain_wdata``
+     - in
+     -
+     - write of one 144-bit table word (encoded inside)
+   * - ``o_gain_ce``, ``o_gain_ue``, ``o_tmr_mismatch``
+     - out
+     - ``logic``
+     - event pulses
+
+The table is ``gain_code_r[0:3]``, 153-bit codewords ``{check, data}``.
+
+``rp_sequencer``
+^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - voted configuration
+   * - ``i_init_done``
+     - in
+     - ``logic``
+     - from the array
+   * - ``i_accept``, ``i_tag``, ``i_tag_gap``, ``i_missing``, ``i_offphase``,
+       ``i_inframe``
+     - in
+     -
+     - from the front end, cycle 1
+   * - ``i_alarm``
+     - in
+     - ``logic``
+     - array alarm; sets the ECC flag of every valid token at the end of the cycle
+   * - ``o_state``
+     - out
+     - ``seq_state_e``
+     - voted state
+   * - ``o_expect``
+     - out
+     - ``logic``
+     - phase 0 in ``RUN``
+   * - ``o_sync_start``, ``o_sync_stop``, ``o_sync_period``
+     - out
+     - ``tmr_bit_t``
+     - registered copies, high in cycle 2 of the period
+   * - ``o_eg_cap``
+     - out
+     - ``logic [1:0]``
+     - execution cycle of egress step ``EGRESS_STEP`` (bit 0) and ``EGRESS_STEP+1``
+       (bit 1), every period while the tiles run
+   * - ``o_tok_rd``, ``o_token``
+     - out
+     - ``logic``, ``token_t``
+     - ``ALARM_LAT`` cycles after ``o_eg_cap[1]``: the token of the frame just captured,
+       read and freed
+   * - ``o_mem_allow``
+     - out
+     - ``logic``
+     - state is ``CONFIG``
+   * - ``o_tmr_mismatch``
+     - out
+     - ``logic``
+     - event pulse
+
+``rp_egress``
+^^^^^^^^^^^^^
+
+Registers the four egress links on ``o_eg_cap[0]`` and ``o_eg_cap[1]`` and, on
+``o_tok_rd`` with a valid token, presents one ``latent_frame_t`` for one cycle
+(``o_frame_valid``, ``o_frame``). Latents of an invalid frame are zero.
+
+``rp_uplink_fmt``
+^^^^^^^^^^^^^^^^^
+
+Takes ``latent_frame_t`` and sends the header in the next cycle and the four latent words
+in the four cycles after it.
+
+``rp_cfg_store`` and ``rp_upset_mon``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``rp_cfg_store`` holds ``CTRL``, ``II``, ``EGRESS_PERIODS`` and ``EGRESS_STEP`` in
+``rp_tmr_reg`` instances ``u_ctrl``, ``u_ii``, ``u_egress_periods`` and
+``u_egress_step``, with a byte write port (``i_wr``, ``i_addr``, ``i_wdata``, ``i_state``)
+that refuses datapath writes outside ``CONFIG`` and out-of-range values
+(``o_refused``), a read port (``i_addr``, ``o_rdata``), the voted ``o_cfg`` and
+``o_tmr_mismatch``.
+
+``rp_upset_mon`` keeps the eight 16-bit saturating counters of the register map in
+triplicated registers, from event pulses, and the sticky alarm.
