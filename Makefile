@@ -1,0 +1,53 @@
+# Rockpool-AE build and verification targets.
+
+SHELL        := /bin/bash
+BUILD        ?= build
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+JOBS         ?= 2
+PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+.PHONY: all lint test elab mutants mutants-ci coverage formal synth pnr model ci clean
+
+all: lint test elab
+
+# LINT
+lint:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/array.f --top-module rp_array
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/encoder.f --top-module rp_encoder_top
+	$(SLANG) -q --top rp_array $(PKG_FILES) $$(cat rtl/array.f)
+	$(SLANG) -q --top rp_encoder_top $(PKG_FILES) $$(cat rtl/encoder.f)
+	@echo "lint: clean"
+
+# TESTS
+test:
+	@bash scripts/run_tests.sh $(BUILD)/test $(JOBS)
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	bash scripts/elab.sh $(BUILD)/elab
+
+# MUTANTS
+mutants:
+	@bash scripts/mutants.sh run all $(BUILD)/mutants
+
+mutants-ci:
+	@bash scripts/mutants.sh run ci $(BUILD)/mutants
+
+# SYNTHESIS (outside CI)
+synth:
+	@mkdir -p $(BUILD)/synth
+	bash syn/synth.sh $(BUILD)/synth
+
+synth-tile:
+	@mkdir -p $(BUILD)/synth
+	bash syn/synth.sh $(BUILD)/synth rp_tile
+
+ci: lint test elab mutants-ci
+
+clean:
+	rm -rf $(BUILD)

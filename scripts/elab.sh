@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# Elaborates each shipped build in Yosys and fails on latches, loops and bad drivers.
+set -euo pipefail
+out=${1:-build/elab}
+mkdir -p "$out"
+pkgs="rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv"
+status=0
+for build in array:rp_array encoder:rp_encoder_top; do
+  list=${build%%:*}
+  top=${build##*:}
+  files="$pkgs $(tr '\n' ' ' <rtl/$list.f)"
+  # The clock gate holds the one intended latch, so it is checked as a black box.
+  cat >"$out/$top.ys" <<YS
+read_slang -D SYNTHESIS --blackboxed-module rp_clk_gate --top $top $files
+hierarchy -top $top
+proc
+flatten
+opt_clean
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+check -assert -noinit
+YS
+  if yosys -q -l "$out/$top.log" -s "$out/$top.ys" >/dev/null 2>&1; then
+    echo "elab $top: no latch, loop, undriven or multiply driven net"
+  else
+    echo "elab $top: FAILED (see $out/$top.log)"
+    grep -iE "warning|error|assert" "$out/$top.log" | head -20
+    status=1
+  fi
+done
+exit $status
