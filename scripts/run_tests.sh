@@ -50,10 +50,12 @@ VERILATOR_BIN=${VERILATOR:-verilator}
 command -v "$VERILATOR_BIN" >/dev/null || { echo "verilator not found"; echo "0 passed, 1 failed"; exit 1; }
 [ -f "$list" ] || { echo "$list missing"; echo "0 passed, 1 failed"; exit 1; }
 
+only=${TESTS:-}
 while read -r kind name rest; do
   case "$kind" in
     ''|'#'*) continue ;;
   esac
+  if [ -n "$only" ] && ! [[ "$name" =~ ^($only)$ ]]; then continue; fi
   log="$out/$name.log"
   case "$kind" in
     unit)

@@ -1,0 +1,782 @@
+// Testbench of the front-end port and the sequencer against a cycle model of the frame path.
+module tb_fe_seq;
+  import rp_pkg::*;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Helpers take int arguments and use only their low bits.
+
+  localparam int RESET_CYCLES = 5;
+  localparam int TIMEOUT = 200000;
+  localparam int GAIN_ECC_W = ecc_width(GAIN_WORD_W);
+  localparam int GAIN_CODE_W = GAIN_WORD_W + GAIN_ECC_W;
+  localparam int READ_OFFSET = START_LAT + ALARM_LAT;  // accept cycle to token read, less II * EGRESS_PERIODS + EGRESS_STEP
+
+  typedef logic [GAIN_WORD_W-1:0] gain_word_t;
+  typedef logic [GAIN_CODE_W-1:0] gain_code_t;
+
+  // CLOCK AND STIMULUS
+  logic                        clk;
+  logic                        rst_n;
+  logic       [      FE_W-1:0] fe_cells;
+  logic                        fe_strobe;
+  tag_t                        fe_tag;
+  logic                        init_done;
+  cfg_t                        cfg;
+  logic                        alarm;
+  logic                        gain_we;
+  logic       [           1:0] gain_idx;
+  gain_word_t                  gain_wdata;
+
+  // DUT OUTPUTS
+  logic                        accept;
+  tag_t                        acc_tag;
+  logic                        tag_gap;
+  logic                        missing;
+  logic                        offphase;
+  logic                        inframe;
+  logic                        dropped;
+  logic       [EDGE_LINKS-1:0] edge_valid;
+  link_t      [EDGE_LINKS-1:0] edge_data;
+  logic                        raw_valid;
+  logic       [      FE_W-1:0] raw_word;
+  logic       [           1:0] raw_idx;
+  logic                        gain_ce;
+  logic                        gain_ue;
+  logic                        fe_mismatch;
+  seq_state_e                  state;
+  logic                        expect_frame;
+  tmr_bit_t                    sync_start;
+  tmr_bit_t                    sync_stop;
+  tmr_bit_t                    sync_period;
+  logic       [           1:0] eg_cap;
+  logic                        tok_rd;
+  token_t                      token;
+  logic                        mem_allow;
+  logic                        seq_mismatch;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  rp_fe_port u_fe (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_fe_cells    (fe_cells),
+      .i_fe_strobe   (fe_strobe),
+      .i_fe_tag      (fe_tag),
+      .i_state       (state),
+      .i_expect      (expect_frame),
+      .o_accept      (accept),
+      .o_tag         (acc_tag),
+      .o_tag_gap     (tag_gap),
+      .o_missing     (missing),
+      .o_offphase    (offphase),
+      .o_inframe     (inframe),
+      .o_dropped     (dropped),
+      .o_edge_valid  (edge_valid),
+      .o_edge_data   (edge_data),
+      .o_raw_valid   (raw_valid),
+      .o_raw_word    (raw_word),
+      .o_raw_idx     (raw_idx),
+      .i_gain_we     (gain_we),
+      .i_gain_idx    (gain_idx),
+      .i_gain_wdata  (gain_wdata),
+      .o_gain_ce     (gain_ce),
+      .o_gain_ue     (gain_ue),
+      .o_tmr_mismatch(fe_mismatch)
+  );
+
+  rp_sequencer u_seq (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_init_done   (init_done),
+      .i_accept      (accept),
+      .i_tag         (acc_tag),
+      .i_tag_gap     (tag_gap),
+      .i_missing     (missing),
+      .i_offphase    (offphase),
+      .i_inframe     (inframe),
+      .i_alarm       (alarm),
+      .o_state       (state),
+      .o_expect      (expect_frame),
+      .o_sync_start  (sync_start),
+      .o_sync_stop   (sync_stop),
+      .o_sync_period (sync_period),
+      .o_eg_cap      (eg_cap),
+      .o_tok_rd      (tok_rd),
+      .o_token       (token),
+      .o_mem_allow   (mem_allow),
+      .o_tmr_mismatch(seq_mismatch)
+  );
+
+  // REFERENCE CODE AND GAIN
+  function automatic logic [GAIN_ECC_W-1:0] ref_check(input gain_word_t data);
+    logic [GAIN_ECC_W-1:0] check;
+    int pos;
+    check = '0;
+    pos   = 2;
+    for (int i = 0; i < GAIN_WORD_W; i++) begin
+      pos++;
+      while ((pos & (pos - 1)) == 0) pos++;
+      for (int j = 0; j < GAIN_ECC_W - 1; j++) begin
+        if (((pos >> j) & 1) != 0) check[j] ^= data[i];
+      end
+    end
+    check[GAIN_ECC_W-1] = (^data) ^ (^check[GAIN_ECC_W-2:0]);
+    return check;
+  endfunction
+
+  function automatic gain_code_t ref_code(input gain_word_t data);
+    return {ref_check(data), data};
+  endfunction
+
+  function automatic link_t [EDGE_LINKS-1:0] ref_edge(input logic [FE_W-1:0] cells,
+                                                      input gain_word_t gains);
+    link_t [EDGE_LINKS-1:0] links;
+    for (int j = 0; j < FE_CELLS; j++) begin
+      int cell_value;
+      int gain;
+      int a;
+      cell_value = int'(cells[j*CELL_W+:CELL_W]);
+      gain = int'(gains[j*GAIN_ENTRY_W+:GAIN_W]);
+      a = (cell_value * gain + 128) >> 8;
+      if (a > 255) a = 255;
+      if (gains[j*GAIN_ENTRY_W+GAIN_W]) a = 0;
+      links[j/2][(j%2)*8+:8] = 8'(a);
+    end
+    return links;
+  endfunction
+
+  // MODEL STATE
+  typedef struct {
+    bit   valid;
+    tag_t tag;
+    bit   gap;
+    bit   invalid;
+    bit   ecc;
+    int   acc_cycle;
+    int   rd_cycle;
+  } frame_t;
+
+  typedef struct {
+    bit start;
+    bit stop;
+    bit period;
+  } sync_t;
+
+  typedef struct {
+    int pin_cycle;
+    int idx;
+  } raw_t;
+
+  int                          cyc;
+  int                          errors = 0;
+  bit                          checking = 0;
+
+  // pins per cycle
+  logic                        pin_strobe          [int];
+  tag_t                        pin_tag             [int];
+  logic       [      FE_W-1:0] pin_cells           [int];
+  int                          strobe_plan         [int];
+  bit                          alarm_plan          [int];
+
+  // model of the gain table data as the decoder returns it
+  gain_word_t                  gain_eff            [FE_WORDS];
+
+  seq_state_e                  m_state;
+  int                          m_t0;
+  int                          m_ii;
+  int                          m_ep;
+  int                          m_es;
+  bit                          m_tiles;
+  int                          m_stop_cycle;
+  int                          m_last_acc;
+  tag_t                        m_last_tag;
+  frame_t                      frames              [       $];
+  int                          rd_plan             [int];  // cycle to frame index
+  bit                          cap0_plan           [int];
+  bit                          cap1_plan           [int];
+  sync_t                       sync_plan           [int];
+  link_t      [EDGE_LINKS-1:0] edge_plan           [int];
+  raw_t                        raw_plan            [int];
+  token_t                      tok_seen            [int];  // last valid token read per tag
+  bit                          exit_ok_prev;
+  int                          exit_ok_since;
+
+  // coverage of the events the scenarios aim at
+  int                          n_accept = 0;
+  int                          n_missing = 0;
+  int                          n_gap = 0;
+  int                          n_offphase = 0;
+  int                          n_inframe = 0;
+  int                          n_dropped = 0;
+  int                          n_reads = 0;
+  int                          n_reads_invalid = 0;
+  int                          n_reads_ecc = 0;
+  int                          n_stop = 0;
+  int                          n_edge = 0;
+  int                          n_gain_ce = 0;
+  int                          n_gain_ue = 0;
+  int                          n_starts = 0;
+  int                          n_quick_relock = 0;
+
+  function automatic void fail(input string msg);
+    $display("FAIL cycle %0d: %s", cyc, msg);
+    errors++;
+  endfunction
+
+  function automatic bit cfg_ok(input cfg_t c);
+    return (int'(c.ii) >= II_MIN_DEFAULT) && (int'(c.ii) <= II_MAX) &&
+           (int'(c.egress_periods) <= EGRESS_PERIODS_MAX) && (int'(c.egress_step) <= int'(c.ii) - 3);
+  endfunction
+
+  function automatic bit in_flight(input int c);
+    foreach (frames[i]) begin
+      if (frames[i].valid && frames[i].rd_cycle >= c) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void add_boundary(input int c, input bit acc, input tag_t tag, input bit gap);
+    frame_t f;
+    f.valid = acc;
+    f.tag = tag;
+    f.gap = gap;
+    f.invalid = 0;
+    f.ecc = 0;
+    f.acc_cycle = c;
+    f.rd_cycle = c + m_ep * m_ii + m_es + READ_OFFSET;
+    frames.push_back(f);
+    rd_plan[f.rd_cycle] = frames.size() - 1;
+  endfunction
+
+  function automatic void plan_period(input int c);
+    cap0_plan[c+START_LAT-1+m_es] = 1;
+    cap1_plan[c+START_LAT+m_es]   = 1;
+  endfunction
+
+  // MODEL STEP
+  // Classifies the strobe seen one cycle earlier and plans the outputs that follow from it.
+  task automatic model_step(input int c);
+    bit s;
+    tag_t tg;
+    bit m_expect;
+    bit acc;
+    bit infr;
+    bit off;
+    bit drop;
+    bit miss;
+    bit gap;
+    bit boundary;
+    bit counting;
+    bit stop_here;
+    seq_state_e nxt;
+    sync_t sy;
+
+    s = pin_strobe.exists(c - 1) ? pin_strobe[c-1] : 1'b0;
+    tg = pin_tag.exists(c - 1) ? pin_tag[c-1] : '0;
+    counting = m_state inside {SEQ_RUN, SEQ_DRAIN, SEQ_STOPPING};
+    boundary = counting && (c > m_t0) && ((c - m_t0) % m_ii == 0);
+    m_expect = (m_state == SEQ_RUN) && boundary;
+    acc = s && ((m_state == SEQ_ARMED) || m_expect);
+    infr = s && !acc && (m_last_acc >= 0) && (c - m_last_acc >= 1) && (c - m_last_acc <= 3);
+    off = s && !acc && !infr && (m_state == SEQ_RUN);
+    drop = s && !acc;
+    miss = m_expect && !s;
+    gap = acc && (m_state == SEQ_RUN) && (tg != m_last_tag + 8'd1);
+
+    // classification
+    if (state !== m_state) fail($sformatf("state %s, model %s", state.name(), m_state.name()));
+    if (expect_frame !== m_expect) fail($sformatf("expect %b, model %b", expect_frame, m_expect));
+    if (accept !== acc) fail($sformatf("accept %b, model %b", accept, acc));
+    if (acc && acc_tag !== tg) fail($sformatf("tag %h, model %h", acc_tag, tg));
+    if (acc && tag_gap !== gap) fail($sformatf("tag gap %b, model %b", tag_gap, gap));
+    if (missing !== miss) fail($sformatf("missing %b, model %b", missing, miss));
+    if (inframe !== infr) fail($sformatf("in-frame %b, model %b", inframe, infr));
+    if (offphase !== off) fail($sformatf("off-phase %b, model %b", offphase, off));
+    if (dropped !== drop) fail($sformatf("dropped %b, model %b", dropped, drop));
+    if (mem_allow !== (m_state == SEQ_CONFIG)) fail("mem_allow");
+    if (fe_mismatch || seq_mismatch) fail("TMR mismatch without an upset");
+    n_accept += acc;
+    n_missing += miss;
+    n_gap += gap;
+    n_inframe += infr;
+    n_offphase += off;
+    n_dropped += drop;
+
+    // front-end words of an accepted frame
+    if (acc) begin
+      for (int k = 0; k < FE_WORDS; k++) begin
+        raw_t r;
+        r.pin_cycle = c - 1 + k;
+        r.idx = k;
+        raw_plan[c+k] = r;
+      end
+      m_last_acc = c;
+      m_last_tag = tg;
+    end
+
+    // periods and syncs
+    stop_here = 0;
+    if ((m_state == SEQ_ARMED) && acc) begin
+      m_t0 = c;
+      m_tiles = 1;
+      frames.delete();
+      add_boundary(c, 1, tg, 0);
+      sy = '{start: 1, stop: 0, period: 1};
+      sync_plan[c+1] = sy;
+      plan_period(c);
+      n_starts++;
+      n_quick_relock += (c == m_stop_cycle + 1);
+    end else if (boundary) begin
+      add_boundary(c, acc, tg, gap);
+      if (m_tiles) begin
+        if ((m_state == SEQ_STOPPING) || ((m_state == SEQ_DRAIN) && !in_flight(c))) begin
+          sy = '{start: 0, stop: 1, period: 0};
+          m_tiles = 0;
+          m_stop_cycle = c;
+          stop_here = 1;
+        end else begin
+          sy = '{start: 0, stop: 0, period: 1};
+          plan_period(c);
+        end
+        sync_plan[c+1] = sy;
+      end
+    end
+
+    // flags of frames in flight
+    if (infr) begin
+      foreach (frames[i])
+      if (frames[i].valid && frames[i].acc_cycle == m_last_acc) frames[i].invalid = 1;
+    end
+    foreach (frames[i]) begin
+      if (frames[i].valid && frames[i].acc_cycle <= c && frames[i].rd_cycle >= c) begin
+        if (alarm) frames[i].ecc = 1;
+        if (m_state == SEQ_STOPPING) frames[i].invalid = 1;
+      end
+    end
+
+    // token read
+    if (rd_plan.exists(c) && frames.size() > rd_plan[c] && frames[rd_plan[c]].rd_cycle == c) begin
+      frame_t f;
+      f = frames[rd_plan[c]];
+      if (f.valid) begin
+        tok_seen[int'(token.tag)] = token;
+        n_reads++;
+        n_reads_invalid += f.invalid;
+        n_reads_ecc += f.ecc;
+        if (!tok_rd || !token.valid) fail($sformatf("token of tag %h not read", f.tag));
+        else if (token.tag !== f.tag || token.flags.tag_gap !== f.gap ||
+                 token.flags.invalid !== f.invalid || token.flags.ecc !== f.ecc ||
+                 token.flags.selftest !== 1'b0)
+          fail($sformatf(
+               "token tag %h flags %b, model tag %h gap %b ecc %b invalid %b",
+               token.tag,
+               token.flags,
+               f.tag,
+               f.gap,
+               f.ecc,
+               f.invalid
+               ));
+      end else if (tok_rd && token.valid) begin
+        fail("empty slot read as valid");
+      end
+    end else if (tok_rd) begin
+      fail("token read outside a read cycle");
+    end
+
+    // egress captures and syncs
+    if (eg_cap[0] !== cap0_plan.exists(c)) fail($sformatf("eg_cap[0] %b", eg_cap[0]));
+    if (eg_cap[1] !== cap1_plan.exists(c)) fail($sformatf("eg_cap[1] %b", eg_cap[1]));
+    sy = sync_plan.exists(c) ? sync_plan[c] : '{start: 0, stop: 0, period: 0};
+    if (sync_start !== {3{sy.start}} || sync_stop !== {3{sy.stop}} ||
+        sync_period !== {3{sy.period}})
+      fail($sformatf(
+           "syncs start %b stop %b period %b, model %b %b %b",
+           sync_start,
+           sync_stop,
+           sync_period,
+           sy.start,
+           sy.stop,
+           sy.period
+           ));
+    n_stop += sy.stop;
+
+    // raw tap and edge links
+    if (raw_plan.exists(c)) begin
+      logic [FE_W-1:0] word;
+      word = pin_cells[raw_plan[c].pin_cycle];
+      if (!raw_valid || raw_word !== word || int'(raw_idx) != raw_plan[c].idx) fail("raw word");
+      edge_plan[c+3] = ref_edge(word, gain_eff[raw_plan[c].idx]);
+    end else if (raw_valid) begin
+      fail("raw word outside an accepted frame");
+    end
+    if (edge_plan.exists(c)) begin
+      n_edge++;
+      if (edge_valid !== '1 || edge_data !== edge_plan[c])
+        fail($sformatf("edge links %h, model %h", edge_data, edge_plan[c]));
+    end else if (edge_valid !== '0) begin
+      fail("edge links driven outside an accepted frame");
+    end
+    n_gain_ce += gain_ce;
+    n_gain_ue += gain_ue;
+
+    // next state
+    nxt = m_state;
+    case (m_state)
+      SEQ_INIT: if (init_done) nxt = SEQ_CONFIG;
+      SEQ_CONFIG: begin
+        if (cfg.run_req && cfg_ok(cfg)) begin
+          nxt  = SEQ_ARMED;
+          m_ii = int'(cfg.ii);
+          m_ep = int'(cfg.egress_periods);
+          m_es = int'(cfg.egress_step);
+        end
+      end
+      SEQ_ARMED: begin
+        if (acc) nxt = SEQ_RUN;
+        else if (!cfg.run_req) nxt = SEQ_CONFIG;
+      end
+      SEQ_RUN: begin
+        if (!cfg.run_req) nxt = SEQ_STOPPING;
+        else if (off || infr) nxt = SEQ_DRAIN;
+      end
+      SEQ_DRAIN: begin
+        if (!cfg.run_req) nxt = SEQ_STOPPING;
+        else if (stop_here) nxt = SEQ_ARMED;
+      end
+      default:  ;
+    endcase
+
+    // The stop is legal once the tiles have stopped and every valid token has been read.
+    if (m_state == SEQ_STOPPING) begin
+      bit exit_ok;
+      exit_ok = !m_tiles && (c > m_stop_cycle) && !in_flight(c);
+      if (exit_ok && !exit_ok_prev) exit_ok_since = c;
+      if (exit_ok && (c - exit_ok_since > m_ii + 6)) fail("STOPPING does not end");
+      exit_ok_prev = exit_ok;
+    end else begin
+      exit_ok_prev = 0;
+    end
+    m_state = nxt;
+  endtask
+
+  // The exit from STOPPING is taken from the design and checked for legality above.
+  task automatic follow_stop_exit();
+    if (m_state == SEQ_STOPPING && u_seq.state_nxt == SEQ_CONFIG) begin
+      if (!exit_ok_prev) fail("STOPPING ends with a token in flight or the tiles running");
+      m_state = SEQ_CONFIG;
+    end
+  endtask
+
+  // CYCLE LOOP
+  initial begin
+    cyc = 0;
+    forever begin
+      seq_state_e state_before;
+      @(posedge clk);
+      pin_strobe[cyc] = fe_strobe;
+      pin_tag[cyc] = fe_tag;
+      pin_cells[cyc] = fe_cells;
+      if (checking) begin
+        state_before = m_state;
+        model_step(cyc);
+        if (state_before == SEQ_STOPPING) follow_stop_exit();
+      end
+      cyc = cyc + 1;
+    end
+  end
+
+  // PIN DRIVER
+  always @(negedge clk) begin
+    rst_n <= (cyc >= RESET_CYCLES);
+    fe_strobe <= strobe_plan.exists(cyc);
+    fe_tag <= strobe_plan.exists(cyc) ? tag_t'(strobe_plan[cyc]) : tag_t'($urandom);
+    for (int j = 0; j < FE_CELLS; j++) fe_cells[j*CELL_W+:CELL_W] <= CELL_W'($urandom);
+    alarm <= alarm_plan.exists(cyc);
+  end
+
+  // SCENARIO HELPERS
+  task automatic wait_cycle(input int c);
+    while (cyc < c) @(negedge clk);
+  endtask
+
+  task automatic wait_state(input seq_state_e s, input int limit);
+    int t;
+    t = cyc + limit;
+    while (state != s && cyc < t) @(negedge clk);
+    if (state != s) fail($sformatf("state %s not reached", s.name()));
+  endtask
+
+  task automatic write_gain(input int idx, input gain_word_t data);
+    @(negedge clk);
+    gain_we <= 1'b1;
+    gain_idx <= 2'(idx);
+    gain_wdata <= data;
+    gain_eff[idx] = data;
+    @(negedge clk);
+    gain_we <= 1'b0;
+  endtask
+
+  task automatic random_gains();
+    for (int k = 0; k < FE_WORDS; k++) begin
+      gain_word_t data;
+      for (int j = 0; j < FE_CELLS; j++) begin
+        data[j*GAIN_ENTRY_W+:GAIN_W] = GAIN_W'($urandom);
+        data[j*GAIN_ENTRY_W+GAIN_W]  = ($urandom % 8) == 0;
+      end
+      write_gain(k, data);
+    end
+    @(negedge clk);
+    for (int k = 0; k < FE_WORDS; k++) begin
+      if (u_fe.gain_code_r[k] !== ref_code(gain_eff[k])) fail($sformatf("table word %0d code", k));
+    end
+  endtask
+
+  task automatic configure(input int ii, input int ep, input int es);
+    @(negedge clk);
+    cfg.ii <= ii_t'(ii);
+    cfg.egress_periods <= 3'(ep);
+    cfg.egress_step <= step_t'(es);
+    cfg.run_req <= 1'b1;
+    wait_state(SEQ_ARMED, 10);
+  endtask
+
+  // Frames every II cycles from cycle first; a tag below zero in tags leaves the slot empty.
+  task automatic plan_frames(input int first, input int ii, input int tags[$]);
+    foreach (tags[n]) begin
+      if (tags[n] >= 0) strobe_plan[first+n*ii] = tags[n];
+    end
+  endtask
+
+  task automatic stop_run(input int limit);
+    @(negedge clk);
+    cfg.run_req <= 1'b0;
+    wait_state(SEQ_CONFIG, limit);
+  endtask
+
+  function automatic int frame_read(input int strobe_cycle, input int ii, input int ep,
+                                    input int es);
+    return strobe_cycle + 1 + ep * ii + es + READ_OFFSET;
+  endfunction
+
+  // SCENARIOS
+  initial begin
+    int c0;
+    int c1;
+    int tags[$];
+    int reads_before;
+
+    rst_n = 1'b0;
+    fe_strobe = 1'b0;
+    fe_tag = '0;
+    fe_cells = '0;
+    init_done = 1'b0;
+    cfg = '0;
+    cfg.ii = ii_t'(32);
+    alarm = 1'b0;
+    gain_we = 1'b0;
+    gain_idx = '0;
+    gain_wdata = '0;
+    m_state = SEQ_INIT;
+    m_t0 = 0;
+    m_ii = 32;
+    m_tiles = 0;
+    m_last_acc = -100;
+    m_stop_cycle = -100;
+    m_last_tag = '0;
+    for (int k = 0; k < FE_WORDS; k++) gain_eff[k] = '0;
+    void'($urandom(32'h5eed_0001));
+
+    // reset and INIT
+    strobe_plan[RESET_CYCLES] = 1;
+    strobe_plan[RESET_CYCLES+20] = 2;
+    wait_cycle(RESET_CYCLES);
+    checking = 1;
+    wait_cycle(70);
+    init_done <= 1'b1;
+    wait_state(SEQ_CONFIG, 5);
+    if (n_dropped != 2) fail("strobes after reset and in INIT not dropped");
+
+    // table and a strobe in CONFIG
+    random_gains();
+    strobe_plan[cyc+3] = 3;
+    wait_cycle(cyc + 10);
+    if (n_dropped != 3) fail("strobe in CONFIG not dropped");
+
+    // ARMED returns to CONFIG when the run request clears
+    configure(16, 0, 13);
+    stop_run(5);
+
+    // II 16, step at its limit: missing slot, tag gap, off-phase strobe, relock
+    configure(16, 0, 13);
+    c0   = cyc + 10;
+    tags = {10, 11, 12, -1, 14, 20, 21, 22};
+    plan_frames(c0, 16, tags);
+    alarm_plan[c0+30] = 1;
+    strobe_plan[c0+8*16-1] = 48;
+    strobe_plan[c0+8*16] = 49;
+    wait_cycle(c0 + 8 * 16 + 2);
+    if (state != SEQ_DRAIN) fail("off-phase strobe did not drain");
+    wait_state(SEQ_ARMED, 100);
+    wait_cycle(cyc + 2);
+    if (n_stop != 1) fail("no stop sync after drain");
+    // the slot after the missing one is a tag gap too
+    if (n_missing != 1 || n_gap != 2 || n_offphase != 1) fail("missing, gap or off-phase not seen");
+
+    // relock, then an in-frame strobe two cycles into a frame
+    c1   = cyc + 7;
+    tags = {40, 41, 42, 43};
+    plan_frames(c1, 16, tags);
+    strobe_plan[c1+2*16+2] = 85;
+    // relock strobe at the pins in the cycle of the stop boundary, read of frame 2 plus 12
+    strobe_plan[c1+4*16+1] = 60;
+    wait_cycle(c1 + 2 * 16 + 4);
+    if (state != SEQ_DRAIN || n_inframe != 1) fail("in-frame strobe did not drain");
+    wait_state(SEQ_ARMED, 100);
+    if (n_reads_invalid != 1) fail("frame cut by the in-frame strobe not invalid");
+
+    // relock in the first ARMED cycle, then a configure request with frames in flight
+    c1   = c1 + 4 * 16 + 1;
+    tags = {60, 61, 62, 63, 64, 65};
+    plan_frames(c1, 16, tags);
+    wait_cycle(c1 + 5 * 16 + 8);
+    reads_before = n_reads_invalid;
+    stop_run(200);
+    if (n_reads_invalid == reads_before) fail("no token left invalid after the stop");
+
+    // II 32, six periods to egress, step at its limit, alarms at the edge of flight
+    random_gains();
+    configure(32, 6, 29);
+    c0   = cyc + 4;
+    tags = {};
+    for (int n = 0; n < 12; n++) tags.push_back(100 + n);
+    tags[5] = -1;
+    plan_frames(c0, 32, tags);
+    // alarm in the read cycle of frame 2 and one cycle after the read of frame 10
+    alarm_plan[frame_read(c0+2*32, 32, 6, 29)] = 1;
+    alarm_plan[frame_read(c0+10*32, 32, 6, 29)+1] = 1;
+    reads_before = n_reads;
+    wait_cycle(c0 + 20 * 32);
+    if (n_reads - reads_before != 11) fail("II 32 frames not all read");
+    if (!tok_seen[102].flags.ecc) fail("alarm in the read cycle did not flag the frame");
+    if (!tok_seen[109].flags.ecc) fail("alarm did not flag a frame accepted before it");
+    if (tok_seen[110].flags.ecc) fail("alarm after the read flagged the frame");
+    if (!tok_seen[111].flags.ecc) fail("alarm did not flag a later frame in flight");
+    if (tok_seen[101].flags.ecc) fail("frame read before the alarms carries the ECC flag");
+    stop_run(400);
+
+    // II 64, no egress delay
+    random_gains();
+    configure(64, 0, 61);
+    c0   = cyc + 9;
+    tags = {200, 201, 202, 203, 205};
+    plan_frames(c0, 64, tags);
+    wait_cycle(c0 + 5 * 64 + 80);
+    stop_run(200);
+
+    // stop whose first STOPPING cycle is a read cycle, with egress steps wrapping past the stop
+    configure(16, 0, 13);
+    c0   = cyc + 3;
+    tags = {70, 71, 72};
+    plan_frames(c0, 16, tags);
+    wait_cycle(frame_read(c0 + 2 * 16, 16, 0, 13) - 1);
+    cfg.run_req <= 1'b0;
+    wait_state(SEQ_CONFIG, 100);
+    if (!tok_seen.exists(72) || !tok_seen[72].flags.invalid)
+      fail("frame read in the first STOPPING cycle not invalid");
+    if (tok_seen[71].flags.invalid) fail("frame read before the stop invalid");
+
+    // II 16, six periods: the table wraps and the token of period n is read in period n+7
+    configure(16, 6, 13);
+    c0   = cyc + 5;
+    tags = {};
+    for (int n = 0; n < 24; n++) tags.push_back(n == 9 ? -1 : (250 + n) % 256);
+    plan_frames(c0, 16, tags);
+    alarm_plan[c0+100] = 1;
+    reads_before = n_reads;
+    wait_cycle(c0 + 24 * 16 + 7 * 16 + 30);
+    if (n_reads - reads_before != 23)
+      fail($sformatf("II 16: %0d frames read, 23 sent", n_reads - reads_before));
+    stop_run(200);
+
+    // II 64, six periods, egress at step 0, stop with frames in flight
+    configure(64, 6, 0);
+    c0   = cyc + 4;
+    tags = {7, 8, 9, 10, 11, 12, 13, 14, 15, 16};
+    plan_frames(c0, 64, tags);
+    wait_cycle(c0 + 9 * 64 + 20);
+    stop_run(1000);
+
+    // planted single error: corrected on the frame read and written back
+    random_gains();
+    begin
+      gain_code_t clean;
+      int ce_before;
+      clean = u_fe.gain_code_r[1];
+      @(negedge clk);
+      u_fe.gain_code_r[1] = clean ^ (gain_code_t'(1) << 77);
+      ce_before = n_gain_ce;
+      configure(16, 0, 13);
+      c0   = cyc + 2;
+      tags = {1, 2};
+      plan_frames(c0, 16, tags);
+      wait_cycle(c0 + 40);
+      if (u_fe.gain_code_r[1] !== ref_code(gain_eff[1])) fail("corrected word not written back");
+      if (n_gain_ce - ce_before != 1) fail($sformatf("%0d corrections", n_gain_ce - ce_before));
+      if (n_gain_ue != 0) fail("single error reported as uncorrectable");
+      stop_run(200);
+
+      // planted double error in data: flagged and used as read
+      clean = u_fe.gain_code_r[2];
+      @(negedge clk);
+      u_fe.gain_code_r[2] = clean ^ (gain_code_t'(1) << 20) ^ (gain_code_t'(1) << 100);
+      gain_eff[2] = gain_eff[2] ^ (gain_word_t'(1) << 20) ^ (gain_word_t'(1) << 100);
+      configure(16, 0, 13);
+      c0   = cyc + 2;
+      tags = {3};
+      plan_frames(c0, 16, tags);
+      wait_cycle(c0 + 20);
+      if (n_gain_ue == 0) fail("double error not flagged");
+      if (u_fe.gain_code_r[2] !== (clean ^ (gain_code_t'(1) << 20) ^ (gain_code_t'(1) << 100)))
+        fail("uncorrectable word rewritten");
+      stop_run(200);
+      random_gains();
+
+      // planted single error in a check bit: found by the scrub without frames
+      clean = u_fe.gain_code_r[3];
+      @(negedge clk);
+      u_fe.gain_code_r[3] = clean ^ (gain_code_t'(1) << (GAIN_WORD_W + 4));
+      ce_before = n_gain_ce;
+      wait_cycle(cyc + 4 * 256 + 10);
+      if (u_fe.gain_code_r[3] !== ref_code(gain_eff[3])) fail("scrub did not correct");
+      if (n_gain_ce - ce_before != 1) fail("scrub correction not reported once");
+    end
+
+    // summary
+    wait_cycle(cyc + 5);
+    if (n_reads_ecc == 0) fail("no token carried the ECC flag");
+    if (n_quick_relock != 1) fail("no relock in the first ARMED cycle");
+    if (n_starts != 10) fail($sformatf("%0d starts", n_starts));
+    $display("frames accepted %0d, tokens read %0d (invalid %0d, ecc %0d), edge words %0d",
+             n_accept, n_reads, n_reads_invalid, n_reads_ecc, n_edge);
+    $display("missing %0d, tag gaps %0d, off-phase %0d, in-frame %0d, dropped %0d, stops %0d",
+             n_missing, n_gap, n_offphase, n_inframe, n_dropped, n_stop);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "tb_fe_seq failed");
+    end
+  end
+
+  initial begin
+    #(TIMEOUT * 10);
+    $display("FAIL: time-out");
+    $fatal(1, "tb_fe_seq time-out");
+  end
+
+endmodule

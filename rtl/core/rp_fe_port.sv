@@ -1,0 +1,338 @@
+// Front-end input port with frame alignment and the gain and mask stage.
+module rp_fe_port
+  import rp_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic       [       FE_W-1:0] i_fe_cells,
+    input  logic                         i_fe_strobe,
+    input  tag_t                         i_fe_tag,
+    input  seq_state_e                   i_state,
+    input  logic                         i_expect,
+    output logic                         o_accept,
+    output tag_t                         o_tag,
+    output logic                         o_tag_gap,
+    output logic                         o_missing,
+    output logic                         o_offphase,
+    output logic                         o_inframe,
+    output logic                         o_dropped,
+    output logic       [ EDGE_LINKS-1:0] o_edge_valid,
+    output link_t      [ EDGE_LINKS-1:0] o_edge_data,
+    output logic                         o_raw_valid,
+    output logic       [       FE_W-1:0] o_raw_word,
+    output logic       [            1:0] o_raw_idx,
+    input  logic                         i_gain_we,
+    input  logic       [            1:0] i_gain_idx,
+    input  logic       [GAIN_WORD_W-1:0] i_gain_wdata,
+    output logic                         o_gain_ce,
+    output logic                         o_gain_ue,
+    output logic                         o_tmr_mismatch
+);
+
+  localparam int GAIN_ECC_W = ecc_width(GAIN_WORD_W);
+  localparam int GAIN_CODE_W = GAIN_WORD_W + GAIN_ECC_W;
+  localparam int WORD_IDX_W = 2;
+  localparam int INFRAME_W = 2;
+  localparam logic [INFRAME_W-1:0] INFRAME_CYCLES = 2'd3;
+  localparam int SCRUB_W = 8;
+  localparam int RAW_ACT_W = CELL_W + GAIN_W;
+  localparam logic [RAW_ACT_W-1:0] ROUND_HALF = RAW_ACT_W'(1 << (GAIN_FRAC - 1));
+
+  typedef logic [WORD_IDX_W-1:0] word_idx_t;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // Only the voted value of the triplicated registers is used.
+
+  // INPUT REGISTERS
+  logic [FE_W-1:0] cells_r;
+  tag_t            tag_r;
+  logic            strobe;
+  logic            strobe_mismatch;
+
+  always_ff @(posedge i_clk) begin
+    cells_r <= i_fe_cells;
+    tag_r   <= i_fe_tag;
+  end
+
+  rp_tmr_reg #(
+      .WIDTH(1)
+  ) u_strobe (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (i_fe_strobe),
+      .o_q       (strobe),
+      .o_copy    (),
+      .o_mismatch(strobe_mismatch)
+  );
+
+  // FRAME ALIGNMENT
+  tag_t                 prev_tag;
+  tag_t                 next_tag;
+  logic                 prev_tag_mismatch;
+  logic [INFRAME_W-1:0] inframe_cnt;
+  logic [INFRAME_W-1:0] inframe_cnt_nxt;
+  logic                 inframe_mismatch;
+  logic                 inframe_open;
+  logic                 accept;
+  logic                 run_state;
+
+  assign run_state    = (i_state == SEQ_RUN);
+  assign inframe_open = (inframe_cnt != '0);
+  assign accept       = strobe & ((i_state == SEQ_ARMED) | (run_state & i_expect));
+
+  assign o_accept     = accept;
+  assign o_tag        = tag_r;
+  assign next_tag     = prev_tag + 1'b1;
+  assign o_tag_gap    = accept & run_state & (tag_r != next_tag);
+  assign o_missing    = i_expect & ~strobe;
+  assign o_inframe    = strobe & inframe_open;
+  assign o_offphase   = strobe & run_state & ~i_expect & ~inframe_open;
+  assign o_dropped    = strobe & ~accept;
+
+  rp_tmr_reg #(
+      .WIDTH(TAG_W)
+  ) u_prev_tag (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (accept),
+      .i_d       (tag_r),
+      .o_q       (prev_tag),
+      .o_copy    (),
+      .o_mismatch(prev_tag_mismatch)
+  );
+
+  // The window counts words 1 to 3 of the accepted frame, so it also indexes them.
+  assign inframe_cnt_nxt = accept ? INFRAME_CYCLES : inframe_cnt - 1'b1;
+
+  rp_tmr_reg #(
+      .WIDTH(INFRAME_W)
+  ) u_inframe (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (accept | inframe_open),
+      .i_d       (inframe_cnt_nxt),
+      .o_q       (inframe_cnt),
+      .o_copy    (),
+      .o_mismatch(inframe_mismatch)
+  );
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign o_tmr_mismatch = strobe_mismatch | prev_tag_mismatch | inframe_mismatch;
+
+  // RAW TAP
+  logic      word_valid;
+  word_idx_t word_idx;
+
+  assign word_valid  = accept | inframe_open;
+  assign word_idx    = word_idx_t'(-inframe_cnt);
+
+  assign o_raw_valid = word_valid;
+  assign o_raw_word  = cells_r;
+  assign o_raw_idx   = word_idx;
+
+  // WORD STAGE
+  logic                 word_valid_r;
+  word_idx_t            word_idx_r;
+  logic      [FE_W-1:0] word_cells_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_valid_r <= 1'b0;
+    end else begin
+      word_valid_r <= word_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    word_idx_r   <= word_idx;
+    word_cells_r <= cells_r;
+  end
+
+  // SCRUB TIMER
+  // A frame word has the decoder first, so a due scrub waits for a free cycle.
+  logic      [SCRUB_W-1:0] scrub_timer_r;
+  logic                    scrub_pending_r;
+  word_idx_t               scrub_idx_r;
+  logic                    scrub_go;
+
+  assign scrub_go = scrub_pending_r & ~word_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_timer_r   <= '0;
+      scrub_pending_r <= 1'b0;
+      scrub_idx_r     <= '0;
+    end else begin
+      scrub_timer_r <= scrub_timer_r + 1'b1;
+      if (scrub_timer_r == '1) begin
+        scrub_pending_r <= 1'b1;
+      end else if (scrub_go) begin
+        scrub_pending_r <= 1'b0;
+      end
+      if (scrub_go) begin
+        scrub_idx_r <= scrub_idx_r + 1'b1;
+      end
+    end
+  end
+
+  // GAIN TABLE DECODE
+  logic      [GAIN_CODE_W-1:0] gain_code_r  [0:FE_WORDS-1];
+  logic      [GAIN_CODE_W-1:0] dec_code;
+  logic      [GAIN_WORD_W-1:0] dec_data;
+  logic      [GAIN_CODE_W-1:0] dec_fix_mask;
+  logic      [ GAIN_ECC_W-1:0] wr_check;
+  word_idx_t                   dec_idx;
+  logic                        dec_active;
+  logic                        dec_single;
+  logic                        dec_double;
+  logic                        write_back;
+
+  assign dec_idx    = word_valid_r ? word_idx_r : scrub_idx_r;
+  assign dec_code   = gain_code_r[dec_idx];
+  assign dec_active = word_valid_r | scrub_go;
+
+  rp_secded_dec #(
+      .DATA_W(GAIN_WORD_W)
+  ) u_gain_dec (
+      .i_data    (dec_code[GAIN_WORD_W-1:0]),
+      .i_check   (dec_code[GAIN_CODE_W-1:GAIN_WORD_W]),
+      .o_data    (dec_data),
+      .o_single  (dec_single),
+      .o_double  (dec_double),
+      .o_fix_mask(dec_fix_mask)
+  );
+
+  rp_secded_enc #(
+      .DATA_W(GAIN_WORD_W)
+  ) u_gain_enc (
+      .i_data (i_gain_wdata),
+      .o_check(wr_check)
+  );
+
+  // GAIN TABLE WRITE
+  // A port write to the word being corrected carries newer data, so it cancels the write-back.
+  assign write_back = dec_active & dec_single & ~(i_gain_we & (i_gain_idx == dec_idx));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int w = 0; w < FE_WORDS; w++) begin
+        gain_code_r[w] <= '0;
+      end
+    end else begin
+      for (int w = 0; w < FE_WORDS; w++) begin
+        if (i_gain_we && (i_gain_idx == word_idx_t'(w))) begin
+          gain_code_r[w] <= {wr_check, i_gain_wdata};
+        end else if (write_back && (dec_idx == word_idx_t'(w))) begin
+          gain_code_r[w] <= dec_code ^ dec_fix_mask;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_gain_ce <= 1'b0;
+      o_gain_ue <= 1'b0;
+    end else begin
+      o_gain_ce <= dec_active & dec_single;
+      o_gain_ue <= dec_active & dec_double;
+    end
+  end
+
+  // GAIN STAGE
+  logic                   gain_valid_r;
+  logic [GAIN_WORD_W-1:0] gain_word_r;
+  logic [       FE_W-1:0] gain_cells_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_valid_r <= 1'b0;
+    end else begin
+      gain_valid_r <= word_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gain_word_r  <= dec_data;
+    gain_cells_r <= word_cells_r;
+  end
+
+  // MULTIPLY, ROUND, SATURATE
+  act_t [FE_CELLS-1:0] act;
+
+  for (genvar j = 0; j < FE_CELLS; j++) begin : g_act
+    logic [   CELL_W-1:0] cell_value;
+    logic [   GAIN_W-1:0] gain;
+    logic                 mask;
+    logic                 saturate;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [RAW_ACT_W-1:0] scaled;  // the bits below GAIN_FRAC only round
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign cell_value = gain_cells_r[j*CELL_W+:CELL_W];
+    assign gain       = gain_word_r[j*GAIN_ENTRY_W+:GAIN_W];
+    assign mask       = gain_word_r[j*GAIN_ENTRY_W+GAIN_W];
+    assign scaled     = RAW_ACT_W'(cell_value) * RAW_ACT_W'(gain) + ROUND_HALF;
+    assign saturate   = |scaled[RAW_ACT_W-1:GAIN_FRAC+ACT_W];
+
+    always_comb begin
+      if (mask) begin
+        act[j] = '0;
+      end else if (saturate) begin
+        act[j] = '1;
+      end else begin
+        act[j] = scaled[GAIN_FRAC+:ACT_W];
+      end
+    end
+  end
+
+  // EDGE LINK REGISTER
+  logic                edge_valid_r;
+  act_t [FE_CELLS-1:0] edge_act_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_valid_r <= 1'b0;
+    end else begin
+      edge_valid_r <= gain_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    edge_act_r <= act;
+  end
+
+  assign o_edge_valid = {EDGE_LINKS{edge_valid_r}};
+
+  for (genvar r = 0; r < EDGE_LINKS; r++) begin : g_edge
+    assign o_edge_data[r] = {edge_act_r[2*r+1], edge_act_r[2*r]};
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_accept_needs_armed_or_expect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_accept |-> (i_state == SEQ_ARMED) || (i_expect && i_state == SEQ_RUN));
+
+  a_strobe_classified_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |-> $onehot(
+      {o_accept, o_dropped}
+  ));
+
+  a_expect_only_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_expect |-> run_state);
+
+  a_expect_outside_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_expect |-> !inframe_open);
+
+  a_edge_follows_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_accept |-> ##3 (edge_valid_r ##1 edge_valid_r ##1 edge_valid_r ##1 edge_valid_r));
+
+  a_gain_events_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_gain_ce && o_gain_ue));
+`endif
+
+endmodule

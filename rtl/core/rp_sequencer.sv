@@ -1,0 +1,446 @@
+// Array sequencer with the frame token table.
+module rp_sequencer
+  import rp_pkg::*;
+#(
+    parameter int II_MIN = II_MIN_DEFAULT
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t i_cfg,  // latent_signed is read by the egress only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_init_done,
+    input logic i_accept,
+    input tag_t i_tag,
+    input logic i_tag_gap,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic i_missing,  // an empty slot is written on every boundary without i_accept
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_offphase,
+    input logic i_inframe,
+    input logic i_alarm,
+    output seq_state_e o_state,
+    output logic o_expect,
+    output tmr_bit_t o_sync_start,
+    output tmr_bit_t o_sync_stop,
+    output tmr_bit_t o_sync_period,
+    output logic [1:0] o_eg_cap,
+    output logic o_tok_rd,
+    output token_t o_token,
+    output logic o_mem_allow,
+    output logic o_tmr_mismatch
+);
+
+  localparam int STATE_W = $bits(seq_state_e);
+  localparam int TOKEN_W = $bits(token_t);
+  localparam int PHASE_W = II_W + 1;  // holds step + offset sums up to II_MAX + 7
+  localparam int STEP0_PHASE = START_LAT - 1;
+  localparam int READ_OFFSET = STEP0_PHASE + 1 + ALARM_LAT;
+
+  typedef logic [TOKEN_IDX_W-1:0] token_idx_t;
+  typedef logic [PHASE_W-1:0] phase_sum_t;
+  typedef token_t [TOKENS-1:0] token_table_t;
+
+  // VOTED STATE
+  // verilator lint_off PINCONNECTEMPTY
+  // Only the voted value of the triplicated registers is used.
+  seq_state_e                 state;
+  seq_state_e                 state_nxt;
+  logic         [STATE_W-1:0] state_bits;
+  logic                       state_mismatch;
+  ii_t                        phase;
+  ii_t                        phase_nxt;
+  logic                       phase_mismatch;
+  token_idx_t                 period;
+  token_idx_t                 period_nxt;
+  logic                       period_mismatch;
+  token_idx_t                 elapsed;
+  token_idx_t                 elapsed_nxt;
+  logic                       elapsed_mismatch;
+  logic         [        2:0] run_flags;  // late capture, previous period, current period
+  logic         [        2:0] run_flags_nxt;
+  logic                       run_mismatch;
+  token_table_t               tokens;
+  token_table_t               tokens_nxt;
+  logic                       tokens_mismatch;
+
+  rp_tmr_reg #(
+      .WIDTH      (STATE_W),
+      .RESET_VALUE(STATE_W'(SEQ_INIT))
+  ) u_state (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (state_nxt),
+      .o_q       (state_bits),
+      .o_copy    (),
+      .o_mismatch(state_mismatch)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH(II_W)
+  ) u_phase (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (phase_nxt),
+      .o_q       (phase),
+      .o_copy    (),
+      .o_mismatch(phase_mismatch)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH(TOKEN_IDX_W)
+  ) u_period (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (period_nxt),
+      .o_q       (period),
+      .o_copy    (),
+      .o_mismatch(period_mismatch)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH(TOKEN_IDX_W)
+  ) u_elapsed (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (elapsed_nxt),
+      .o_q       (elapsed),
+      .o_copy    (),
+      .o_mismatch(elapsed_mismatch)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH(3)
+  ) u_run (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (run_flags_nxt),
+      .o_q       (run_flags),
+      .o_copy    (),
+      .o_mismatch(run_mismatch)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH(TOKENS * TOKEN_W)
+  ) u_tokens (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (tokens_nxt),
+      .o_q       (tokens),
+      .o_copy    (),
+      .o_mismatch(tokens_mismatch)
+  );
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign state = seq_state_e'(state_bits);
+
+  assign o_tmr_mismatch = state_mismatch | phase_mismatch | period_mismatch |
+                          elapsed_mismatch | run_mismatch | tokens_mismatch;
+
+  // CONFIGURATION CHECKS
+  logic cfg_ok;
+
+  assign cfg_ok = (i_cfg.ii >= ii_t'(II_MIN)) && (i_cfg.ii <= ii_t'(II_MAX)) &&
+                  (i_cfg.egress_periods <= 3'(EGRESS_PERIODS_MAX)) &&
+                  (phase_sum_t'(i_cfg.egress_step) + phase_sum_t'(3) <= phase_sum_t'(i_cfg.ii));
+
+  // EGRESS AND READ PHASES
+  // Offsets are reduced by one compare and subtract because a sum never reaches 2 * II.
+  phase_sum_t ii_wide;
+  phase_sum_t cap0_sum;
+  phase_sum_t cap1_sum;
+  phase_sum_t read_sum;
+  logic       cap0_wrap;
+  logic       cap1_wrap;
+  logic       read_wrap;
+  ii_t        cap0_phase;
+  ii_t        cap1_phase;
+  ii_t        read_phase;
+  token_idx_t read_back;
+
+  assign ii_wide    = phase_sum_t'(i_cfg.ii);
+  assign cap0_sum   = phase_sum_t'(i_cfg.egress_step) + phase_sum_t'(STEP0_PHASE);
+  assign cap1_sum   = cap0_sum + 1'b1;
+  assign read_sum   = phase_sum_t'(i_cfg.egress_step) + phase_sum_t'(READ_OFFSET);
+  assign cap0_wrap  = (cap0_sum >= ii_wide);
+  assign cap1_wrap  = (cap1_sum >= ii_wide);
+  assign read_wrap  = (read_sum >= ii_wide);
+  assign cap0_phase = ii_t'(cap0_wrap ? cap0_sum - ii_wide : cap0_sum);
+  assign cap1_phase = ii_t'(cap1_wrap ? cap1_sum - ii_wide : cap1_sum);
+  assign read_phase = ii_t'(read_wrap ? read_sum - ii_wide : read_sum);
+  assign read_back  = token_idx_t'(i_cfg.egress_periods) + token_idx_t'(read_wrap);
+
+  // PERIOD TIMING
+  logic counting;
+  logic start;
+  logic boundary;
+  logic period_end;
+  logic run_cur;
+  logic run_prev;
+  logic prev_ran;
+  logic any_valid;
+  logic stop_now;
+  logic late_cap;
+
+  assign counting   = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
+  assign start      = (state == SEQ_ARMED) & i_accept;
+  assign boundary   = counting & (phase == '0);
+  assign period_end = (phase == i_cfg.ii - 1'b1);
+  assign run_cur    = run_flags[0];
+  assign run_prev   = run_flags[1];
+
+  // The run flags move at the end of phase 0, so in that cycle run_cur still describes
+  // the period before.
+  assign prev_ran   = (phase == '0) ? run_cur : run_prev;
+  assign late_cap   = run_flags[2];
+
+  always_comb begin
+    any_valid = 1'b0;
+    for (int i = 0; i < TOKENS; i++) begin
+      any_valid = any_valid | tokens[i].valid;
+    end
+  end
+
+  assign stop_now = boundary & run_cur &
+                    ((state == SEQ_STOPPING) | ((state == SEQ_DRAIN) & ~any_valid));
+
+  always_comb begin
+    if ((state == SEQ_INIT) || (state == SEQ_CONFIG)) begin
+      phase_nxt = '0;
+    end else if (start) begin
+      phase_nxt = ii_t'(1);
+    end else if (period_end) begin
+      phase_nxt = '0;
+    end else begin
+      phase_nxt = phase + 1'b1;
+    end
+  end
+
+  always_comb begin
+    period_nxt  = period;
+    elapsed_nxt = elapsed;
+    if (start) begin
+      period_nxt  = '0;
+      elapsed_nxt = '0;
+    end else if (period_end) begin
+      period_nxt = period + 1'b1;
+      if (elapsed != '1) begin
+        elapsed_nxt = elapsed + 1'b1;
+      end
+    end
+  end
+
+  // A wrapped capture falls at phase 2 at the latest, and CONFIG clears the flags only at the
+  // end of its first cycle, so the wrapped captures of the last period still leave. A start
+  // in old phase 1 moves the phase, so a capture due in old phase 2 is carried by late_cap.
+  always_comb begin
+    run_flags_nxt = {1'b0, run_flags[1:0]};
+    if ((state == SEQ_INIT) || (state == SEQ_CONFIG)) begin
+      run_flags_nxt = '0;
+    end else if (start) begin
+      run_flags_nxt = {cap1_wrap & (cap1_phase == phase + 1'b1) & prev_ran, 2'b01};
+    end else if (phase == '0) begin
+      run_flags_nxt = {1'b0, run_cur, run_cur & ~stop_now};
+    end
+  end
+
+  // STATE
+  always_comb begin
+    state_nxt = state;
+    case (state)
+      SEQ_INIT: begin
+        if (i_init_done) begin
+          state_nxt = SEQ_CONFIG;
+        end
+      end
+      SEQ_CONFIG: begin
+        if (i_cfg.run_req && cfg_ok) begin
+          state_nxt = SEQ_ARMED;
+        end
+      end
+      SEQ_ARMED: begin
+        if (i_accept) begin
+          state_nxt = SEQ_RUN;
+        end else if (!i_cfg.run_req) begin
+          state_nxt = SEQ_CONFIG;
+        end
+      end
+      SEQ_RUN: begin
+        if (!i_cfg.run_req) begin
+          state_nxt = SEQ_STOPPING;
+        end else if (i_offphase || i_inframe) begin
+          state_nxt = SEQ_DRAIN;
+        end
+      end
+      SEQ_DRAIN: begin
+        if (!i_cfg.run_req) begin
+          state_nxt = SEQ_STOPPING;
+        end else if (stop_now) begin
+          state_nxt = SEQ_ARMED;
+        end
+      end
+      SEQ_STOPPING: begin
+        if (!run_cur && !any_valid) begin
+          state_nxt = SEQ_CONFIG;
+        end
+      end
+      default: state_nxt = SEQ_INIT;
+    endcase
+  end
+
+  assign o_state     = state;
+  assign o_expect    = (state == SEQ_RUN) & (phase == '0);
+  assign o_mem_allow = (state == SEQ_CONFIG);
+
+  // SYNC COPIES
+  logic     sync_start_nxt;
+  logic     sync_stop_nxt;
+  logic     sync_period_nxt;
+  tmr_bit_t sync_start_r;
+  tmr_bit_t sync_stop_r;
+  tmr_bit_t sync_period_r;
+
+  assign sync_start_nxt  = start;
+  assign sync_stop_nxt   = stop_now;
+  assign sync_period_nxt = start | (boundary & run_cur & ~stop_now);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sync_start_r  <= '0;
+      sync_stop_r   <= '0;
+      sync_period_r <= '0;
+    end else begin
+      sync_start_r  <= {3{sync_start_nxt}};
+      sync_stop_r   <= {3{sync_stop_nxt}};
+      sync_period_r <= {3{sync_period_nxt}};
+    end
+  end
+
+  assign o_sync_start  = sync_start_r;
+  assign o_sync_stop   = sync_stop_r;
+  assign o_sync_period = sync_period_r;
+
+  // EGRESS CAPTURE
+  assign o_eg_cap[0]   = (phase == cap0_phase) & (cap0_wrap ? prev_ran : run_cur);
+  assign o_eg_cap[1]   = ((phase == cap1_phase) & (cap1_wrap ? prev_ran : run_cur)) | late_cap;
+
+  // TOKEN READ
+  token_idx_t read_idx;
+  logic       tok_rd;
+
+  assign read_idx = period - read_back;
+  assign tok_rd   = counting & (phase == read_phase) & (elapsed >= read_back);
+
+  // The frame is in flight up to and including its read cycle, so an alarm or a stop in
+  // that cycle reaches the token directly.
+  always_comb begin
+    o_token = tokens[read_idx];
+    o_token.flags.ecc = o_token.flags.ecc | (i_alarm & o_token.valid);
+    o_token.flags.invalid = o_token.flags.invalid | ((state == SEQ_STOPPING) & o_token.valid);
+  end
+
+  assign o_tok_rd = tok_rd;
+
+  // TOKEN TABLE
+  token_idx_t write_idx;
+  token_t     new_token;
+
+  assign write_idx                = start ? '0 : period;
+  assign new_token.valid          = i_accept;
+  assign new_token.tag            = i_tag;
+  assign new_token.flags.selftest = 1'b0;
+  assign new_token.flags.tag_gap  = i_accept & i_tag_gap;
+  assign new_token.flags.ecc      = 1'b0;
+  assign new_token.flags.invalid  = 1'b0;
+
+  always_comb begin
+    tokens_nxt = tokens;
+
+    // read and free
+    if (tok_rd) begin
+      tokens_nxt[read_idx].valid = 1'b0;
+    end
+
+    // new period
+    if (start) begin
+      tokens_nxt = '0;
+    end
+    if (start || boundary) begin
+      tokens_nxt[write_idx] = new_token;
+    end
+
+    // in-frame strobe
+    if (i_inframe) begin
+      tokens_nxt[period].flags.invalid = tokens_nxt[period].flags.invalid |
+                                         tokens_nxt[period].valid;
+    end
+
+    // stopping and alarm
+    for (int i = 0; i < TOKENS; i++) begin
+      if (state == SEQ_STOPPING) begin
+        tokens_nxt[i].flags.invalid = tokens_nxt[i].flags.invalid | tokens_nxt[i].valid;
+      end
+      if (i_alarm) begin
+        tokens_nxt[i].flags.ecc = tokens_nxt[i].flags.ecc | tokens_nxt[i].valid;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_token_read_before_rewrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) boundary |-> !tokens[period].valid);
+
+  a_read_not_write_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (boundary && tok_rd) |-> (read_idx != period));
+
+  a_egress_periods_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(state inside {SEQ_INIT, SEQ_CONFIG}) |-> (i_cfg.egress_periods <= 3'(EGRESS_PERIODS_MAX)));
+
+  a_one_sync_per_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {sync_period_nxt, sync_stop_nxt}
+  ));
+
+  a_start_with_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sync_start_nxt |-> sync_period_nxt);
+
+  a_sync_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sync_start_r inside {3'b000, 3'b111}) && (sync_stop_r inside {3'b000, 3'b111}) &&
+      (sync_period_r inside {3'b000, 3'b111}));
+
+  a_sync_every_running_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (boundary && run_cur) |-> (sync_period_nxt || sync_stop_nxt));
+
+  a_phase_below_ii :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(state inside {SEQ_INIT, SEQ_CONFIG}) |-> (phase < i_cfg.ii));
+
+  a_expect_classified :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expect |-> (i_accept ^ i_missing));
+
+  a_accept_when_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_accept |-> (o_expect || state == SEQ_ARMED));
+
+  a_cfg_static_outside_config :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(state inside {SEQ_INIT, SEQ_CONFIG}) && !($past(
+      state
+  ) inside {SEQ_INIT, SEQ_CONFIG}) |-> $stable(
+      {i_cfg.ii, i_cfg.egress_periods, i_cfg.egress_step}
+  ));
+`endif
+
+endmodule
