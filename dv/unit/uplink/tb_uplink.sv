@@ -1,0 +1,183 @@
+module tb_uplink;
+
+  import rp_pkg::*;
+
+  localparam int FRAMES = 300;
+  localparam int CAPTURE_TO_READ = 1 + ALARM_LAT;  // first capture to the token read
+
+  logic                     clk;
+  logic                     rst_n;
+  logic          [ROWS-1:0] egress_valid;
+  link_t         [ROWS-1:0] egress_data;
+  logic          [     1:0] eg_cap;
+  logic                     tok_rd;
+  token_t                   token;
+  logic                     frame_valid;
+  latent_frame_t            frame;
+  logic          [    31:0] up_data;
+  logic                     up_valid;
+  logic                     up_first;
+
+  rp_egress u_egress (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_egress_valid(egress_valid),
+      .i_egress_data (egress_data),
+      .i_eg_cap      (eg_cap),
+      .i_tok_rd      (tok_rd),
+      .i_token       (token),
+      .o_frame_valid (frame_valid),
+      .o_frame       (frame)
+  );
+
+  rp_uplink_fmt u_uplink (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_frame_valid(frame_valid),
+      .i_frame      (frame),
+      .o_up_data    (up_data),
+      .o_up_valid   (up_valid),
+      .o_up_first   (up_first)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // EXPECTED WORDS
+  // Each packet is queued with the cycle of its header.
+  typedef struct {
+    int          cycle;
+    logic [31:0] data;
+    logic        first;
+  } up_word_t;
+
+  up_word_t expected       [$];
+  int       cycle = 0;
+  int       errors = 0;
+  int       packets = 0;
+  int       words_seen = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 30) $display("FAIL cycle %0d: %s", cycle, what);
+  endtask
+
+  // Header: 0xA5, tag, twelve zero bits, flags (bit 0 invalid, 1 ECC, 2 tag gap, 3 self-test).
+  // Latent word n carries latents 4n to 4n+3, lowest in the low byte.
+  task automatic expect_packet(input int read_cycle, input token_t tok,
+                               input logic [LATENTS-1:0][7:0] latents);
+    up_word_t w;
+    logic [3:0] flags;
+    if (!tok.valid) fail("packet expected for an empty token");
+    flags = {tok.flags.selftest, tok.flags.tag_gap, tok.flags.ecc, tok.flags.invalid};
+    w     = '{read_cycle + 1, {8'hA5, tok.tag, 12'h000, flags}, 1'b1};
+    expected.push_back(w);
+    for (int n = 0; n < 4; n++) begin
+      logic [31:0] data;
+      for (int m = 0; m < 4; m++) data[8*m+:8] = tok.flags.invalid ? 8'h00 : latents[4*n+m];
+      w = '{read_cycle + 2 + n, data, 1'b0};
+      expected.push_back(w);
+    end
+    packets++;
+  endtask
+
+  // STIMULUS
+  // Capture c of link r carries latents 4r+2c (low byte) and 4r+2c+1; an undriven link
+  // reads as zero.
+  int                        next_capture;
+  int                        read_cycle;
+  token_t                    pending_token;
+  logic   [LATENTS-1:0][7:0] pending_latents;
+  int                        frames_sent = 0;
+  int                        empty_slots = 0;
+
+  task automatic drive(input int now);
+    egress_valid = 4'($urandom());
+    for (int r = 0; r < ROWS; r++) egress_data[r] = link_t'($urandom());
+    eg_cap = '0;
+    tok_rd = 1'b0;
+    token  = token_t'($urandom());
+
+    for (int c = 0; c < 2; c++) begin
+      if (now == next_capture + c) begin
+        eg_cap[c] = 1'b1;
+        if ($urandom_range(7) == 0) egress_valid[$urandom_range(ROWS-1)] = 1'b0;
+        for (int r = 0; r < ROWS; r++) begin
+          pending_latents[4*r+2*c]   = egress_valid[r] ? egress_data[r][7:0] : 8'h00;
+          pending_latents[4*r+2*c+1] = egress_valid[r] ? egress_data[r][15:8] : 8'h00;
+        end
+      end
+    end
+
+    if (now == read_cycle) begin
+      tok_rd = 1'b1;
+      token  = pending_token;
+      if (token.valid) expect_packet(now, token, pending_latents);
+      else empty_slots++;
+      frames_sent++;
+    end
+  endtask
+
+  task automatic schedule_next(input int now);
+    int gap;
+    if (now != read_cycle || frames_sent >= FRAMES) return;
+    gap                         = (frames_sent % 10 == 0) ? 8 : 8 + $urandom_range(30);
+    next_capture                = now + gap - CAPTURE_TO_READ;
+    read_cycle                  = now + gap;
+    pending_token               = token_t'($urandom());
+    pending_token.valid         = ($urandom_range(9) != 0);
+    pending_token.flags.invalid = ($urandom_range(5) == 0);
+  endtask
+
+  task automatic check(input int now);
+    up_word_t w;
+    if (expected.size() > 0 && expected[0].cycle == now) begin
+      w = expected.pop_front();
+      words_seen++;
+      if (!up_valid) fail("uplink word missing");
+      else if (up_data != w.data || up_first != w.first) begin
+        fail($sformatf(
+             "uplink %h first %0b, expected %h first %0b", up_data, up_first, w.data, w.first));
+      end
+    end else if (up_valid || up_first) begin
+      fail($sformatf("unexpected uplink word %h", up_data));
+    end
+  endtask
+
+  initial begin
+    void'($urandom(32'd815));
+    rst_n               = 1'b0;
+    next_capture        = 20;
+    read_cycle          = 20 + CAPTURE_TO_READ;
+    pending_token       = token_t'($urandom());
+    pending_token.valid = 1'b1;
+    drive(0);
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    while (frames_sent < FRAMES || expected.size() > 0) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      drive(cycle);
+      schedule_next(cycle);
+      #3;
+      check(cycle);
+      if (cycle > 100 * FRAMES) begin
+        fail("stimulus did not finish");
+        break;
+      end
+    end
+
+    if (packets < FRAMES / 2) fail($sformatf("only %0d packets", packets));
+    if (errors == 0) begin
+      $display("PASS tb_uplink: %0d packets, %0d empty slots, %0d words", packets, empty_slots,
+               words_seen);
+      $finish;
+    end else begin
+      $display("FAIL tb_uplink: %0d errors", errors);
+      $fatal(1, "tb_uplink failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,75 @@
+// Capture of the latent bytes from the egress links and assembly of the outgoing frame.
+module rp_egress
+  import rp_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic          [ROWS-1:0] i_egress_valid,
+    input  link_t         [ROWS-1:0] i_egress_data,
+    input  logic          [     1:0] i_eg_cap,
+    input  logic                     i_tok_rd,
+    input  token_t                   i_token,
+    output logic                     o_frame_valid,
+    output latent_frame_t            o_frame
+);
+
+  localparam int CAPTURES = 2;
+  localparam int LINK_BYTES = LINK_W / ACT_W;
+
+  // LATENT CAPTURE
+  // Capture c of link r holds latents 4r+2c (low byte) and 4r+2c+1 (high byte). An undriven
+  // link is captured as zero.
+  link_t [ROWS-1:0][CAPTURES-1:0] latent_r;
+  link_t [ROWS-1:0][CAPTURES-1:0] latent_nxt;
+
+  always_comb begin
+    latent_nxt = latent_r;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int c = 0; c < CAPTURES; c++) begin
+        if (i_eg_cap[c]) latent_nxt[r][c] = i_egress_valid[r] ? i_egress_data[r] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latent_r <= '0;
+    end else begin
+      latent_r <= latent_nxt;
+    end
+  end
+
+  // FRAME
+  logic [LATENTS-1:0][ACT_W-1:0] latent;
+
+  always_comb begin
+    latent = '0;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int c = 0; c < CAPTURES; c++) begin
+        for (int b = 0; b < LINK_BYTES; b++) begin
+          latent[r*CAPTURES*LINK_BYTES+c*LINK_BYTES+b] = latent_r[r][c][b*ACT_W+:ACT_W];
+        end
+      end
+    end
+  end
+
+  assign o_frame_valid  = i_tok_rd & i_token.valid;
+  assign o_frame.tag    = i_token.tag;
+  assign o_frame.flags  = i_token.flags;
+  assign o_frame.latent = i_token.flags.invalid ? '0 : latent;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_tok_rd_clear_of_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tok_rd |-> (i_eg_cap == '0) && ($past(
+      i_eg_cap
+  ) == '0));
+
+  a_capture_clear_of_tok_rd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tok_rd |=> i_eg_cap == '0);
+
+  a_one_capture_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&i_eg_cap));
+`endif
+
+endmodule
