@@ -1,0 +1,503 @@
+// Unit testbench of the I2C target and the register file through an I2C master model.
+module tb_i2c;
+  import rp_pkg::*;
+  import rp_reg_pkg::*;
+
+  // verilator lint_off WIDTHEXPAND
+  // Every checked field is compared as a 32-bit number.
+
+  localparam logic [2:0] STRAP = 3'b101;
+  localparam logic [6:0] DEVICE = {4'b1010, STRAP};
+  localparam reg_data_t VARIANT = 8'd1;
+  localparam int TILE_LAT = 4;  // tile answer latency of the memory model
+  localparam int SEED = 32'h12c0_0042;
+
+  logic clk;
+  logic rst_n = 1'b0;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // I2C BUS
+  logic scl;
+  logic master_sda;
+  logic sda_oe;
+  logic sda_line;
+
+  assign sda_line = master_sda & ~sda_oe;
+
+  rp_i2c_master u_master (
+      .i_clk(clk),
+      .i_sda(sda_line),
+      .o_scl(scl),
+      .o_sda(master_sda)
+  );
+
+  // SEQUENCER STIMULUS
+  seq_state_e state = SEQ_INIT;
+  logic init_done = 1'b0;
+
+  // DUT
+  logic bus_wr;
+  logic bus_rd;
+  reg_addr_t bus_addr;
+  reg_data_t bus_wdata;
+  reg_data_t bus_rdata;
+  logic ready;
+  logic i2c_mismatch;
+  logic reg_wr;
+  reg_addr_t reg_addr;
+  reg_data_t reg_wdata;
+  reg_data_t cfg_rdata;
+  logic cfg_rhit;
+  logic cfg_refused;
+  cfg_t cfg;
+  logic cfg_mismatch;
+  reg_data_t mon_rdata;
+  logic mon_rhit;
+  logic alarm;
+  logic refused_sticky;
+  logic mon_mismatch;
+  logic alarm_clr;
+  logic refused_clr;
+  mem_cmd_t [2:0] mem_cmd;
+  logic [MEM_W-1:0] mem_wdata;
+  logic mem_done;
+  logic mem_refused;
+  logic [MEM_W-1:0] mem_rdata;
+  logic mem_ce;
+  logic mem_ue;
+  logic gain_we;
+  logic [1:0] gain_idx;
+  logic [GAIN_WORD_W-1:0] gain_wdata;
+  logic regfile_mismatch;
+
+  rp_i2c_target u_i2c (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_scl         (scl),
+      .i_sda         (sda_line),
+      .i_addr_strap  (STRAP),
+      .i_ready       (ready),
+      .o_sda_oe      (sda_oe),
+      .o_bus_wr      (bus_wr),
+      .o_bus_rd      (bus_rd),
+      .o_bus_addr    (bus_addr),
+      .o_bus_wdata   (bus_wdata),
+      .i_bus_rdata   (bus_rdata),
+      .o_tmr_mismatch(i2c_mismatch)
+  );
+
+  rp_regfile #(
+      .VARIANT(VARIANT)
+  ) u_regfile (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_bus_wr        (bus_wr),
+      .i_bus_rd        (bus_rd),
+      .i_bus_addr      (bus_addr),
+      .i_bus_wdata     (bus_wdata),
+      .o_bus_rdata     (bus_rdata),
+      .o_ready         (ready),
+      .i_state         (state),
+      .i_init_done     (init_done),
+      .i_mem_allow     (state == SEQ_CONFIG),
+      .o_reg_wr        (reg_wr),
+      .o_reg_addr      (reg_addr),
+      .o_reg_wdata     (reg_wdata),
+      .i_cfg_rdata     (cfg_rdata),
+      .i_cfg_rhit      (cfg_rhit),
+      .i_mon_rdata     (mon_rdata),
+      .i_mon_rhit      (mon_rhit),
+      .i_alarm         (alarm),
+      .i_refused_sticky(refused_sticky),
+      .o_alarm_clr     (alarm_clr),
+      .o_refused_clr   (refused_clr),
+      .o_mem_cmd       (mem_cmd),
+      .o_mem_wdata     (mem_wdata),
+      .i_mem_done      (mem_done),
+      .i_mem_refused   (mem_refused),
+      .i_mem_rdata     (mem_rdata),
+      .i_mem_ce        (mem_ce),
+      .i_mem_ue        (mem_ue),
+      .o_gain_we       (gain_we),
+      .o_gain_idx      (gain_idx),
+      .o_gain_wdata    (gain_wdata),
+      .o_tmr_mismatch  (regfile_mismatch)
+  );
+
+  rp_cfg_store u_cfg (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_wr          (reg_wr),
+      .i_addr        (reg_addr),
+      .i_wdata       (reg_wdata),
+      .i_state       (state),
+      .o_rdata       (cfg_rdata),
+      .o_rhit        (cfg_rhit),
+      .o_refused     (cfg_refused),
+      .o_cfg         (cfg),
+      .o_tmr_mismatch(cfg_mismatch)
+  );
+
+  rp_upset_mon u_mon (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_missing        (1'b0),
+      .i_dropped        (1'b0),
+      .i_tag_error      (1'b0),
+      .i_lockstep_err   (1'b0),
+      .i_control_upset  (i2c_mismatch | regfile_mismatch),
+      .i_config_upset   (cfg_mismatch),
+      .i_ecc_corrected  (1'b0),
+      .i_ecc_uncorrected(1'b0),
+      .i_alarm_set      (1'b0),
+      .i_alarm_clr      (alarm_clr),
+      .i_refused_set    (cfg_refused),
+      .i_refused_clr    (refused_clr),
+      .i_addr           (reg_addr),
+      .o_rdata          (mon_rdata),
+      .o_rhit           (mon_rhit),
+      .o_alarm          (alarm),
+      .o_refused_sticky (refused_sticky),
+      .o_tmr_mismatch   (mon_mismatch)
+  );
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    $display("FAIL %0t %s", $time, what);
+  endtask
+
+  task automatic check_eq(input string what, input longint unsigned got,
+                          input longint unsigned exp);
+    checks++;
+    if (got !== exp) fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, exp));
+  endtask
+
+  // REFERENCE ENCODER
+  // Extended Hamming code of the interface specification, written from its text.
+  function automatic logic [MEM_W-1:0] ref_codeword(input logic [56:0] data, input int data_w);
+    int r;
+    int pos;
+    logic [7:0] check;
+    logic overall;
+    int positions[57];
+    r = 1;
+    while ((1 << r) < data_w + r + 1) r++;
+    pos = 3;
+    for (int i = 0; i < data_w; i++) begin
+      while ((pos & (pos - 1)) == 0) pos++;
+      positions[i] = pos;
+      pos++;
+    end
+    check = '0;
+    for (int j = 0; j < r; j++) begin
+      for (int i = 0; i < data_w; i++) if (((positions[i] >> j) & 1) != 0) check[j] ^= data[i];
+    end
+    overall = 0;
+    for (int i = 0; i < data_w; i++) overall ^= data[i];
+    for (int j = 0; j < r; j++) overall ^= check[j];
+    check[r] = overall;
+    if (data_w == 57) return {check[6:0], data[56:0]};
+    return {9'b0, check[6:0], data[47:0]};
+  endfunction
+
+  // TILE MEMORY MODEL
+  logic [MEM_W-1:0] tile_mem[TILES][2][MEM_DEPTH];
+  bit tile_refuse = 1'b0;
+  bit inject_ce = 1'b0;
+  int commands_seen;
+  logic [TILE_LAT-1:0] resp_valid;
+  logic [TILE_LAT-1:0] resp_refused;
+  logic [TILE_LAT-1:0][MEM_W-1:0] resp_data;
+
+  // verilator lint_off BLKSEQ
+  // The models update their event counts at once for the test thread.
+  always @(posedge clk) begin
+    logic [MEM_W-1:0] word;
+    if (!rst_n) commands_seen = 0;
+    resp_valid <= {resp_valid[TILE_LAT-2:0], 1'b0};
+    resp_refused <= {resp_refused[TILE_LAT-2:0], 1'b0};
+    resp_data <= {resp_data[TILE_LAT-2:0], MEM_W'(0)};
+    if (rst_n && (mem_cmd[0].req || mem_cmd[1].req || mem_cmd[2].req)) begin
+      commands_seen++;
+      if (mem_cmd[0] != mem_cmd[1] || mem_cmd[1] != mem_cmd[2])
+        fail("memory command copies differ");
+      resp_valid[0]   <= 1'b1;
+      resp_refused[0] <= tile_refuse;
+      if (!tile_refuse) begin
+        if (mem_cmd[0].we) begin
+          tile_mem[mem_cmd[0].tile][mem_cmd[0].mem][mem_cmd[0].addr] <= mem_wdata;
+        end else begin
+          word = tile_mem[mem_cmd[0].tile][mem_cmd[0].mem][mem_cmd[0].addr];
+          resp_data[0] <= word & (mem_cmd[0].mem ? MEM_W'({48{1'b1}}) : MEM_W'({57{1'b1}}));
+        end
+      end
+    end
+  end
+
+  assign mem_done    = resp_valid[TILE_LAT-1] & ~resp_refused[TILE_LAT-1];
+  assign mem_refused = resp_valid[TILE_LAT-1] & resp_refused[TILE_LAT-1];
+  assign mem_rdata   = resp_data[TILE_LAT-1];
+  assign mem_ce      = mem_done & inject_ce;
+  assign mem_ue      = 1'b0;
+
+  // GAIN TABLE MODEL
+  logic [GAIN_WORD_W-1:0] gain_table[FE_WORDS];
+  int gain_writes;
+
+  always @(posedge clk) begin
+    if (!rst_n) gain_writes = 0;
+    if (rst_n && gain_we) begin
+      gain_table[gain_idx] <= gain_wdata;
+      gain_writes++;
+    end
+  end
+
+  // verilator lint_on BLKSEQ
+
+  // HOST ACCESS
+  task automatic host_write(input reg_addr_t addr, input byte unsigned values[$],
+                            input string what);
+    foreach (values[i]) u_master.data_buf[i] = values[i];
+    u_master.write_regs(DEVICE, addr, values.size());
+    check_eq({what, ": address ACK"}, u_master.last_ack, 1);
+    check_eq({what, ": data ACK"}, u_master.data_ok, 1);
+  endtask
+
+  task automatic host_read_check(input reg_addr_t addr, input byte unsigned expected[$],
+                                 input string what);
+    u_master.read_regs(DEVICE, addr, expected.size());
+    check_eq({what, ": address ACK"}, u_master.last_ack, 1);
+    foreach (expected[i]) begin
+      check_eq($sformatf("%s: byte at 0x%04h", what, addr + i), u_master.data_buf[i], expected[i]);
+    end
+  endtask
+
+  function automatic byte unsigned status_byte();
+    return byte'(state) | (init_done << 3) | (alarm << 4) | (refused_sticky << 5);
+  endfunction
+
+  // TESTS
+  task automatic test_not_ready();
+    u_master.data_buf[0] = 8'd40;
+    u_master.write_regs(DEVICE, ADDR_II, 1);
+    check_eq("own address NACKed during INIT", u_master.last_ack, 0);
+    check_eq("II untouched during INIT", cfg.ii, 32);
+  endtask
+
+  task automatic test_registers();
+    host_read_check(16'h0000, '{8'h52, VARIANT, 8'h00, status_byte()}, "reset read");
+    host_read_check(ADDR_II, '{8'd32, 8'd0, 8'd0}, "datapath reset read");
+    host_write(ADDR_II, '{8'd40, 8'd3, 8'd20}, "datapath write");
+    check_eq("II written", cfg.ii, 40);
+    check_eq("EGRESS_PERIODS written", cfg.egress_periods, 3);
+    check_eq("EGRESS_STEP written", cfg.egress_step, 20);
+    host_read_check(ADDR_II, '{8'd40, 8'd3, 8'd20}, "datapath read-back");
+    host_write(ADDR_CTRL, '{8'h02}, "CTRL write");
+    check_eq("latent_signed", cfg.latent_signed, 1);
+    check_eq("run_req", cfg.run_req, 0);
+    host_read_check(ADDR_CTRL, '{8'h02, status_byte()}, "CTRL read-back");
+    host_read_check(ADDR_CNT_FIRST, '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+                    "counters read");
+  endtask
+
+  task automatic test_wrong_address();
+    logic [6:0] others[3] = '{{4'b1010, STRAP ^ 3'b001}, {4'b1011, STRAP}, 7'h00};
+    foreach (others[i]) begin
+      u_master.data_buf[0] = 8'd50;
+      u_master.write_regs(others[i], ADDR_II, 1);
+      check_eq($sformatf("address 0x%02h NACKed", others[i]), u_master.last_ack, 0);
+      check_eq("II untouched by other device", cfg.ii, 40);
+    end
+    host_read_check(ADDR_II, '{8'd40}, "read after other devices");
+  endtask
+
+  task automatic test_refusal();
+    host_write(ADDR_II, '{8'd70}, "II out of range");
+    check_eq("II kept", cfg.ii, 40);
+    check_eq("write refused sticky", refused_sticky, 1);
+    host_read_check(ADDR_STATUS, '{status_byte()}, "STATUS after refusal");
+    check_eq("STATUS bit 5", u_master.data_buf[0][5], 1);
+    host_write(ADDR_STATUS_CLR, '{8'h20}, "STATUS_CLR");
+    check_eq("write refused cleared", refused_sticky, 0);
+  endtask
+
+  task automatic test_spikes();
+    u_master.spike_len  = 2;
+    u_master.spike_high = 1'b1;
+    host_write(ADDR_EGRESS_STEP, '{8'd17}, "write with SCL low spikes");
+    check_eq("EGRESS_STEP written under spikes", cfg.egress_step, 17);
+    host_read_check(ADDR_II, '{8'd40, 8'd3, 8'd17}, "read with SCL low spikes");
+    u_master.spike_high = 1'b0;
+    host_write(ADDR_EGRESS_STEP, '{8'd11}, "write with SCL high spikes");
+    check_eq("EGRESS_STEP written under spikes", cfg.egress_step, 11);
+    host_read_check(ADDR_II, '{8'd40, 8'd3, 8'd11}, "read with SCL high spikes");
+    u_master.spike_len = 0;
+  endtask
+
+  task automatic mem_command(input byte unsigned cmd, input byte unsigned expected_status,
+                             input string what);
+    host_write(ADDR_MEM_CMD, '{cmd}, what);
+    host_read_check(ADDR_MEM_STATUS, '{expected_status}, {what, " status"});
+  endtask
+
+  task automatic test_memory(input int tile, input bit weight);
+    logic [56:0] data;
+    int data_w;
+    byte unsigned bytes[$];
+    byte unsigned zeros[$];
+    byte unsigned loaded[$];
+    logic [MEM_W-1:0] expected_code;
+    int mem_addr;
+    string what;
+    data_w = weight ? 48 : 57;
+    data   = 57'({$urandom(), $urandom()});
+    data &= (57'(1) << data_w) - 1;
+    mem_addr = $urandom_range(63);
+    what = $sformatf("tile %0d %s word %0d", tile, weight ? "weight" : "schedule", mem_addr);
+    for (int i = 0; i < 8; i++) bytes.push_back(data[8*i+:8]);
+    for (int i = 0; i < 8; i++) zeros.push_back(8'h00);
+
+    // Staging bytes above a weight word must not reach the codeword
+    loaded = bytes;
+    if (weight) begin
+      loaded[6] = byte'($urandom_range(1, 255));
+      loaded[7] = byte'($urandom_range(1, 255));
+    end
+    host_write(ADDR_MEM_TARGET, '{byte'(tile | (weight << 4)), byte'(mem_addr)}, {what, " select"});
+    host_write(ADDR_MEM_DATA_FIRST, loaded, {what, " staging"});
+    mem_command(8'h01, 8'h02, {what, " write"});
+    expected_code = ref_codeword(data, data_w);
+    check_eq({what, " codeword"}, tile_mem[tile][weight][mem_addr], expected_code);
+    host_write(ADDR_MEM_DATA_FIRST, zeros, {what, " clear staging"});
+    mem_command(8'h02, 8'h02, {what, " read"});
+    host_read_check(ADDR_MEM_DATA_FIRST, bytes, {what, " read data"});
+  endtask
+
+  task automatic test_staging_upset();
+    logic [56:0] data;
+    byte unsigned first[$];
+    byte unsigned rest[$];
+    logic [MEM_W-1:0] expected_code;
+    data = 57'h0AB_CDEF_0123_4567;
+    for (int i = 0; i < 4; i++) first.push_back(data[8*i+:8]);
+    for (int i = 4; i < 8; i++) rest.push_back(data[8*i+:8]);
+    host_write(ADDR_MEM_TARGET, '{8'h09, 8'h21}, "upset select");
+    host_write(ADDR_MEM_DATA_FIRST, first, "upset first half");
+
+    // Upset one staging copy between transfers
+    @(negedge clk);
+    u_regfile.g_staging[2].u_byte.copy1_r = ~u_regfile.g_staging[2].u_byte.copy1_r;
+    #1 check_eq("staging upset: mismatch", regfile_mismatch, 1);
+    check_eq("staging upset voted out", u_regfile.staging[2], data[23:16]);
+    @(negedge clk);
+    check_eq("staging copy repaired", u_regfile.g_staging[2].u_byte.copy1_r, data[23:16]);
+
+    // Upset the receive shift register in the middle of a data byte
+    fork
+      host_write(ADDR_MEM_DATA_FIRST + 4, rest, "upset second half");
+      begin
+        wait (int'(u_i2c.state_r) == 3 && u_i2c.bit_cnt_r == 4'd4);  // receiving a data byte
+        @(negedge clk);
+        u_i2c.u_rx_shift.copy0_r = ~u_i2c.u_rx_shift.copy0_r;
+        #1 check_eq("receive shift upset: mismatch", i2c_mismatch, 1);
+      end
+    join
+    mem_command(8'h01, 8'h02, "upset write");
+    expected_code = ref_codeword(data, 57);
+    check_eq("codeword after upsets", tile_mem[9][0][6'h21], expected_code);
+    check_eq("control upsets counted", u_mon.g_cnt[CNT_CONTROL_UPSETS].u_count.o_q, 2);
+  endtask
+
+  task automatic test_gain();
+    byte unsigned bytes[$];
+    logic [GAIN_WORD_W-1:0] word;
+    int count_before;
+    for (int i = 0; i < MEM_DATA_BYTES; i++) bytes.push_back(byte'($urandom()));
+    for (int i = 0; i < MEM_DATA_BYTES; i++) word[8*i+:8] = bytes[i];
+    count_before = gain_writes;
+    host_write(ADDR_MEM_TARGET, '{8'h20, 8'h02}, "gain select");
+    host_write(ADDR_MEM_DATA_FIRST, bytes, "gain staging");
+    mem_command(8'h01, 8'h02, "gain write");
+    check_eq("one gain write", gain_writes, count_before + 1);
+    for (int i = 0; i < MEM_DATA_BYTES; i++) begin
+      check_eq($sformatf("gain word 2 byte %0d", i), gain_table[2][8*i+:8], word[8*i+:8]);
+    end
+    mem_command(8'h02, 8'h04, "gain read refused");
+    host_write(ADDR_MEM_ADDR, '{8'h04}, "gain index 4");
+    mem_command(8'h01, 8'h04, "gain index 4 refused");
+    check_eq("no gain write on refusal", gain_writes, count_before + 1);
+  endtask
+
+  task automatic test_mem_refusals();
+    int count_before;
+    host_write(ADDR_MEM_TARGET, '{8'h03, 8'h05}, "refusal select");
+    state = SEQ_RUN;
+    count_before = commands_seen;
+    mem_command(8'h01, 8'h04, "command in RUN");
+    check_eq("no tile command in RUN", commands_seen, count_before);
+    state = SEQ_CONFIG;
+    tile_refuse = 1'b1;
+    mem_command(8'h01, 8'h04, "command refused by tile");
+    tile_refuse = 1'b0;
+    mem_command(8'h03, 8'h04, "write and read together");
+    host_write(ADDR_MEM_TARGET, '{8'h30}, "reserved kind");
+    mem_command(8'h01, 8'h04, "reserved kind refused");
+    host_write(ADDR_MEM_TARGET, '{8'h03}, "schedule again");
+    inject_ce = 1'b1;
+    mem_command(8'h02, 8'h0A, "read with corrected error");
+    inject_ce = 1'b0;
+  endtask
+
+  task automatic test_standard_mode();
+    u_master.half = 480;
+    host_read_check(16'h0000, '{8'h52, VARIANT}, "standard-mode read");
+    host_write(ADDR_EGRESS_PERIODS, '{8'd6}, "standard-mode write");
+    check_eq("EGRESS_PERIODS in standard mode", cfg.egress_periods, 6);
+    u_master.half = 20;
+  endtask
+
+  // SEQUENCE
+  initial begin
+    void'($urandom(SEED));
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    test_not_ready();
+    state = SEQ_CONFIG;
+    init_done = 1'b1;
+    test_registers();
+    test_wrong_address();
+    test_refusal();
+    test_spikes();
+    for (int t = 0; t < 3; t++) begin
+      test_memory($urandom_range(TILES - 1), 1'b0);
+      test_memory($urandom_range(TILES - 1), 1'b1);
+    end
+    test_staging_upset();
+    test_gain();
+    test_mem_refusals();
+    test_standard_mode();
+    check_eq("no monitor upset", mon_mismatch, 0);
+
+    if (errors == 0) begin
+      $display("PASS tb_i2c (%0d checks)", checks);
+      $finish;
+    end else begin
+      $display("FAIL tb_i2c (%0d of %0d checks failed)", errors, checks);
+      $fatal(1, "tb_i2c failed");
+    end
+  end
+
+  initial begin
+    #100ms;
+    $display("FAIL tb_i2c time-out");
+    $fatal(1, "tb_i2c time-out");
+  end
+
+endmodule

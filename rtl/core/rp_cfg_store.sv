@@ -1,0 +1,175 @@
+// Triplicated control and datapath configuration registers with range-checked writes.
+module rp_cfg_store
+  import rp_pkg::*;
+  import rp_reg_pkg::*;
+#(
+    parameter int II_MIN = II_MIN_DEFAULT
+) (
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_wr,
+    input  reg_addr_t  i_addr,
+    input  reg_data_t  i_wdata,
+    input  seq_state_e i_state,
+    output reg_data_t  o_rdata,
+    output logic       o_rhit,
+    output logic       o_refused,      // cycle after a refused write
+    output cfg_t       o_cfg,
+    output logic       o_tmr_mismatch
+);
+
+  localparam int PERIODS_W = 3;
+
+  // VOTED VALUES
+  logic [CTRL_W-1:0] ctrl;
+  ii_t ii;
+  logic [PERIODS_W-1:0] egress_periods;
+  step_t egress_step;
+
+  // WRITE DECODE
+  logic sel_ctrl;
+  logic sel_ii;
+  logic sel_periods;
+  logic sel_step;
+  logic in_config;
+
+  assign sel_ctrl    = (i_addr == ADDR_CTRL);
+  assign sel_ii      = (i_addr == ADDR_II);
+  assign sel_periods = (i_addr == ADDR_EGRESS_PERIODS);
+  assign sel_step    = (i_addr == ADDR_EGRESS_STEP);
+  assign in_config   = (i_state == SEQ_CONFIG);
+
+  // RANGE CHECKS
+  logic ii_ok;
+  logic periods_ok;
+  logic step_ok;
+
+  assign ii_ok      = (32'(i_wdata) >= II_MIN) && (32'(i_wdata) <= II_MAX);
+  assign periods_ok = (32'(i_wdata) <= EGRESS_PERIODS_MAX);
+  assign step_ok    = (32'(i_wdata) + EGRESS_STEP_MARGIN <= 32'(ii));
+
+  logic we_ctrl;
+  logic we_ii;
+  logic we_periods;
+  logic we_step;
+  logic refused_nxt;
+
+  assign we_ctrl = i_wr & sel_ctrl;
+  assign we_ii = i_wr & sel_ii & in_config & ii_ok;
+  assign we_periods = i_wr & sel_periods & in_config & periods_ok;
+  assign we_step = i_wr & sel_step & in_config & step_ok;
+  assign refused_nxt = i_wr & ((sel_ii & ~we_ii) | (sel_periods & ~we_periods) | (sel_step & ~we_step));
+
+  // REGISTERS
+  // verilator lint_off PINCONNECTEMPTY
+  // Only the voted value of these registers is used.
+  logic mismatch_ctrl;
+  logic mismatch_ii;
+  logic mismatch_periods;
+  logic mismatch_step;
+
+  rp_tmr_reg #(
+      .WIDTH      (CTRL_W),
+      .RESET_VALUE(CTRL_RESET[CTRL_W-1:0])
+  ) u_ctrl (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (we_ctrl),
+      .i_d       (i_wdata[CTRL_W-1:0]),
+      .o_q       (ctrl),
+      .o_copy    (),
+      .o_mismatch(mismatch_ctrl)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH      (II_W),
+      .RESET_VALUE(II_RESET[II_W-1:0])
+  ) u_ii (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (we_ii),
+      .i_d       (i_wdata[II_W-1:0]),
+      .o_q       (ii),
+      .o_copy    (),
+      .o_mismatch(mismatch_ii)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH      (PERIODS_W),
+      .RESET_VALUE(EGRESS_PERIODS_RESET[PERIODS_W-1:0])
+  ) u_egress_periods (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (we_periods),
+      .i_d       (i_wdata[PERIODS_W-1:0]),
+      .o_q       (egress_periods),
+      .o_copy    (),
+      .o_mismatch(mismatch_periods)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH      (STEP_W),
+      .RESET_VALUE(EGRESS_STEP_RESET[STEP_W-1:0])
+  ) u_egress_step (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (we_step),
+      .i_d       (i_wdata[STEP_W-1:0]),
+      .o_q       (egress_step),
+      .o_copy    (),
+      .o_mismatch(mismatch_step)
+  );
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  // REFUSAL PULSE
+  logic refused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_r <= 1'b0;
+    end else begin
+      refused_r <= refused_nxt;
+    end
+  end
+
+  assign o_refused = refused_r;
+
+  // READ MUX
+  always_comb begin
+    o_rdata = '0;
+    if (sel_ctrl) o_rdata = REG_DATA_W'(ctrl);
+    if (sel_ii) o_rdata = REG_DATA_W'(ii);
+    if (sel_periods) o_rdata = REG_DATA_W'(egress_periods);
+    if (sel_step) o_rdata = REG_DATA_W'(egress_step);
+  end
+
+  assign o_rhit = sel_ctrl | sel_ii | sel_periods | sel_step;
+
+  // OUTPUTS
+  always_comb begin
+    o_cfg                = '0;
+    o_cfg.ii             = ii;
+    o_cfg.egress_periods = egress_periods;
+    o_cfg.egress_step    = egress_step;
+    o_cfg.run_req        = ctrl[CTRL_RUN];
+    o_cfg.latent_signed  = ctrl[CTRL_LATENT_SIGNED];
+  end
+
+  assign o_tmr_mismatch = mismatch_ctrl | mismatch_ii | mismatch_periods | mismatch_step;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ii_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) we_ii |=> (32'(ii) >= II_MIN) && (32'(ii) <= II_MAX));
+
+  a_refused_keeps_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refused_nxt && !o_tmr_mismatch |=> $stable(
+      {ii, egress_periods, egress_step}
+  ));
+
+  a_datapath_only_in_config :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (we_ii | we_periods | we_step) |-> in_config);
+`endif
+
+endmodule

@@ -1,0 +1,103 @@
+// Register addresses, field positions and reset values of the host register map.
+package rp_reg_pkg;
+
+  // verilator lint_off UNUSEDPARAM
+  // Every unit decodes only its own part of the map.
+
+  localparam int REG_ADDR_W = 16;
+  localparam int REG_DATA_W = 8;
+
+  typedef logic [REG_ADDR_W-1:0] reg_addr_t;
+  typedef logic [REG_DATA_W-1:0] reg_data_t;
+
+  // IDENTIFICATION AND CONTROL
+  localparam reg_addr_t ADDR_ID = 16'h0000;
+  localparam reg_addr_t ADDR_VARIANT = 16'h0001;
+  localparam reg_addr_t ADDR_CTRL = 16'h0002;
+  localparam reg_addr_t ADDR_STATUS = 16'h0003;
+  localparam reg_addr_t ADDR_STATUS_CLR = 16'h0004;
+
+  // DATAPATH CONFIGURATION
+  localparam reg_addr_t ADDR_II = 16'h0008;
+  localparam reg_addr_t ADDR_EGRESS_PERIODS = 16'h0009;
+  localparam reg_addr_t ADDR_EGRESS_STEP = 16'h000A;
+
+  // COUNTERS
+  localparam reg_addr_t ADDR_CNT_FIRST = 16'h0010;
+  localparam reg_addr_t ADDR_CNT_LAST = 16'h001F;
+  localparam reg_addr_t ADDR_CNT_MISSING = 16'h0010;
+  localparam reg_addr_t ADDR_CNT_DROPPED = 16'h0012;
+  localparam reg_addr_t ADDR_CNT_TAG_ERRORS = 16'h0014;
+  localparam reg_addr_t ADDR_CNT_LOCKSTEP_ERRORS = 16'h0016;
+  localparam reg_addr_t ADDR_CNT_CONTROL_UPSETS = 16'h0018;
+  localparam reg_addr_t ADDR_CNT_CONFIG_UPSETS = 16'h001A;
+  localparam reg_addr_t ADDR_CNT_ECC_CORRECTED = 16'h001C;
+  localparam reg_addr_t ADDR_CNT_ECC_UNCORRECTED = 16'h001E;
+
+  localparam int COUNTERS = 8;
+  localparam int COUNTER_W = 16;
+  localparam int CNT_MISSING = 0;
+  localparam int CNT_DROPPED = 1;
+  localparam int CNT_TAG_ERRORS = 2;
+  localparam int CNT_LOCKSTEP_ERRORS = 3;
+  localparam int CNT_CONTROL_UPSETS = 4;
+  localparam int CNT_CONFIG_UPSETS = 5;
+  localparam int CNT_ECC_CORRECTED = 6;
+  localparam int CNT_ECC_UNCORRECTED = 7;
+
+  // MEMORY ACCESS
+  localparam reg_addr_t ADDR_MEM_TARGET = 16'h0020;
+  localparam reg_addr_t ADDR_MEM_ADDR = 16'h0021;
+  localparam reg_addr_t ADDR_MEM_CMD = 16'h0022;
+  localparam reg_addr_t ADDR_MEM_STATUS = 16'h0023;
+  localparam reg_addr_t ADDR_MEM_DATA_FIRST = 16'h0030;
+  localparam reg_addr_t ADDR_MEM_DATA_LAST = 16'h0041;
+
+  localparam int MEM_DATA_BYTES = 18;
+  localparam int MEM_DATA_W = MEM_DATA_BYTES * REG_DATA_W;
+
+  // FIELDS
+  localparam int CTRL_RUN = 0;
+  localparam int CTRL_LATENT_SIGNED = 1;
+  localparam int CTRL_W = 2;
+
+  localparam int STATUS_STATE_LSB = 0;
+  localparam int STATUS_STATE_W = 3;
+  localparam int STATUS_INIT_DONE = 3;
+  localparam int STATUS_ALARM = 4;
+  localparam int STATUS_REFUSED = 5;
+
+  localparam int MEM_TARGET_TILE_LSB = 0;
+  localparam int MEM_TARGET_TILE_W = 4;
+  localparam int MEM_TARGET_KIND_LSB = 4;
+  localparam int MEM_TARGET_KIND_W = 2;
+  localparam int MEM_TARGET_W = MEM_TARGET_TILE_W + MEM_TARGET_KIND_W;
+  localparam logic [MEM_TARGET_KIND_W-1:0] MEM_KIND_SCHED = 2'd0;
+  localparam logic [MEM_TARGET_KIND_W-1:0] MEM_KIND_WGT = 2'd1;
+  localparam logic [MEM_TARGET_KIND_W-1:0] MEM_KIND_GAIN = 2'd2;
+
+  localparam int MEM_ADDR_FIELD_W = 6;
+
+  localparam int MEM_CMD_WRITE = 0;
+  localparam int MEM_CMD_READ = 1;
+
+  localparam int MEM_STATUS_BUSY = 0;
+  localparam int MEM_STATUS_DONE = 1;
+  localparam int MEM_STATUS_REFUSED = 2;
+  localparam int MEM_STATUS_CE = 3;
+  localparam int MEM_STATUS_UE = 4;
+
+  // VALUES
+  localparam reg_data_t ID_VALUE = 8'h52;
+  localparam reg_data_t CTRL_RESET = 8'h00;
+  localparam reg_data_t II_RESET = 8'd32;
+  localparam reg_data_t EGRESS_PERIODS_RESET = 8'd0;
+  localparam reg_data_t EGRESS_STEP_RESET = 8'd0;
+  localparam int EGRESS_STEP_MARGIN = 3;  // EGRESS_STEP at most II-3
+
+  // I2C
+  localparam logic [3:0] I2C_ADDR_HIGH = 4'b1010;
+
+  // verilator lint_on UNUSEDPARAM
+
+endpackage

@@ -1,0 +1,91 @@
+#ifndef RP_REGS_H
+#define RP_REGS_H
+
+/* Identification and control */
+#define RP_ADDR_ID              0x0000u
+#define RP_ADDR_VARIANT         0x0001u
+#define RP_ADDR_CTRL            0x0002u
+#define RP_ADDR_STATUS          0x0003u
+#define RP_ADDR_STATUS_CLR      0x0004u
+
+/* Datapath configuration */
+#define RP_ADDR_II              0x0008u
+#define RP_ADDR_EGRESS_PERIODS  0x0009u
+#define RP_ADDR_EGRESS_STEP     0x000Au
+
+/* Counters, 16 bits, low byte first */
+#define RP_ADDR_CNT_FIRST                0x0010u
+#define RP_ADDR_CNT_LAST                 0x001Fu
+#define RP_ADDR_CNT_MISSING              0x0010u
+#define RP_ADDR_CNT_DROPPED              0x0012u
+#define RP_ADDR_CNT_TAG_ERRORS           0x0014u
+#define RP_ADDR_CNT_LOCKSTEP_ERRORS      0x0016u
+#define RP_ADDR_CNT_CONTROL_UPSETS       0x0018u
+#define RP_ADDR_CNT_CONFIG_UPSETS        0x001Au
+#define RP_ADDR_CNT_ECC_CORRECTED        0x001Cu
+#define RP_ADDR_CNT_ECC_UNCORRECTED      0x001Eu
+#define RP_COUNTERS                      8u
+
+/* Memory access */
+#define RP_ADDR_MEM_TARGET      0x0020u
+#define RP_ADDR_MEM_ADDR        0x0021u
+#define RP_ADDR_MEM_CMD         0x0022u
+#define RP_ADDR_MEM_STATUS      0x0023u
+#define RP_ADDR_MEM_DATA_FIRST  0x0030u
+#define RP_ADDR_MEM_DATA_LAST   0x0041u
+#define RP_MEM_DATA_BYTES       18u
+
+/* CTRL */
+#define RP_CTRL_RUN             (1u << 0)
+#define RP_CTRL_LATENT_SIGNED   (1u << 1)
+
+/* STATUS and STATUS_CLR */
+#define RP_STATUS_STATE_MASK    0x07u
+#define RP_STATUS_INIT_DONE     (1u << 3)
+#define RP_STATUS_ALARM         (1u << 4)
+#define RP_STATUS_REFUSED       (1u << 5)
+
+/* Sequencer state codes */
+#define RP_STATE_INIT           0u
+#define RP_STATE_CONFIG         1u
+#define RP_STATE_ARMED          2u
+#define RP_STATE_RUN            3u
+#define RP_STATE_DRAIN          4u
+#define RP_STATE_STOPPING       5u
+
+/* MEM_TARGET */
+#define RP_MEM_TARGET_TILE_MASK  0x0Fu
+#define RP_MEM_TARGET_KIND_SHIFT 4u
+#define RP_MEM_TARGET_KIND_MASK  0x30u
+#define RP_MEM_KIND_SCHED        0u
+#define RP_MEM_KIND_WGT          1u
+#define RP_MEM_KIND_GAIN         2u
+
+/* MEM_ADDR */
+#define RP_MEM_ADDR_MASK        0x3Fu
+
+/* MEM_CMD */
+#define RP_MEM_CMD_WRITE        (1u << 0)
+#define RP_MEM_CMD_READ         (1u << 1)
+
+/* MEM_STATUS */
+#define RP_MEM_STATUS_BUSY      (1u << 0)
+#define RP_MEM_STATUS_DONE      (1u << 1)
+#define RP_MEM_STATUS_REFUSED   (1u << 2)
+#define RP_MEM_STATUS_CE        (1u << 3)
+#define RP_MEM_STATUS_UE        (1u << 4)
+
+/* Values and ranges */
+#define RP_ID_VALUE             0x52u
+#define RP_VARIANT_ENCODER      0u
+#define RP_VARIANT_TRIGGER      1u
+#define RP_II_RESET             32u
+#define RP_II_MIN               16u
+#define RP_II_MAX               64u
+#define RP_EGRESS_PERIODS_MAX   6u
+#define RP_EGRESS_STEP_MARGIN   3u
+
+/* I2C target address, low three bits from the address pins */
+#define RP_I2C_ADDR_BASE        0x50u
+
+#endif
