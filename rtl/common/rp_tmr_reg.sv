@@ -21,14 +21,31 @@ module rp_tmr_reg #(
   assign vote     = (copy0_r & copy1_r) | (copy1_r & copy2_r) | (copy0_r & copy2_r);
   assign copy_nxt = i_en ? i_d : vote;
 
+  // COPIES
+  // One process per copy, each kept, because synthesis merges identical flops of one process.
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       copy0_r <= RESET_VALUE;
-      copy1_r <= RESET_VALUE;
-      copy2_r <= RESET_VALUE;
     end else begin
       copy0_r <= copy_nxt;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy1_r <= RESET_VALUE;
+    end else begin
       copy1_r <= copy_nxt;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy2_r <= RESET_VALUE;
+    end else begin
       copy2_r <= copy_nxt;
     end
   end
