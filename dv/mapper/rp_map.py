@@ -337,7 +337,9 @@ class MappingError(Exception):
 def map_network(network, ii):
     """Map a one-layer network with the structured pattern that fits it, then check it."""
     import rp_structured
-    if rp_structured.is_local64(network):
+    if rp_structured.is_refnet(network):
+        program = rp_structured.map_refnet(network, ii)
+    elif rp_structured.is_local64(network):
         program = rp_structured.map_local64(network, ii)
     else:
         program = rp_structured.map_dense64_ring(network, ii)
@@ -377,4 +379,7 @@ def main(argv=None):
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    # Run through the imported module, so that its MappingError is the one the
+    # structured mappings raise.
+    import rp_map
+    sys.exit(rp_map.main())

@@ -256,6 +256,52 @@ def check_local64(ii, seed):
         assert got == rp_net.latent_bytes(network, cells), (got, rp_net.latent_bytes(network, cells))
 
 
+REFNET_LATENCY_MAX = 80
+REFNET_UTILIZATION_MIN = 0.75
+
+
+def check_refnet(ii, seed, frames=16):
+    network = rp_net.generate_refnet(seed)
+    program = rp_map.map_network(network, ii)
+    errors = rp_map.check(program)
+    assert not errors, errors[:5]
+    rng = random.Random(seed + 300)
+    cells = [rp_net.random_cells(rng) for _ in range(frames)]
+    latents = simulate(program, network, cells)
+    for frame, got in zip(cells, latents):
+        assert got == rp_net.latent_bytes(network, frame), (got, rp_net.latent_bytes(network, frame))
+    print(f"  refnet II {ii}: latency {program.latency()} cycles, "
+          f"MAC utilization {100 * program.utilization():.1f} %")
+    return program
+
+
+@case
+def refnet_ii64():
+    check_refnet(64, 1)
+
+
+@case
+def refnet_ii64_seed2():
+    check_refnet(64, 2)
+
+
+@case
+def refnet_ii32_targets():
+    program = check_refnet(32, 1)
+    assert program.latency() <= REFNET_LATENCY_MAX, program.latency()
+    assert program.utilization() >= REFNET_UTILIZATION_MIN, program.utilization()
+
+
+@case
+def refnet_lifetime_refused():
+    network = rp_net.generate_refnet(1)
+    program = rp_map.map_network(network, 64)
+    bank = next(value for value in program.values if value.name.startswith("dense bank"))
+    bank.reads = [time + program.ii for time in bank.reads]
+    errors = rp_map.check(program)
+    assert any("dense bank" in e for e in errors), errors[:5]
+
+
 def selected(name, patterns):
     """Plain names select cases by prefix; names starting with '-' leave cases out."""
     include = [p for p in patterns if not p.startswith("-")]
