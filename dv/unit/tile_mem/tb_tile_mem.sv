@@ -1,0 +1,1019 @@
+// Unit testbench of the tile control and tile memory, with its own tile model and decoder.
+module tb_tile_mem;
+
+  // The model updates its state in place at the clock edge, and helpers take int arguments.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  import rp_pkg::*;
+  import rp_sched_pkg::*;
+
+  localparam int TILE = 6;
+  localparam int RESP_LAT = 3;
+  localparam int STOPPED_SLOT = 32;
+  localparam int PASS_SLOTS = 256;
+  localparam int INIT_CYCLES = 64;
+  localparam int SEED = 32'h5eed_0042;
+
+  typedef struct {
+    logic [56:0] data;
+    bit          single;
+    bit          double_err;
+  } dec_t;
+
+  typedef struct packed {
+    sched_ctrl_t ctrl;
+    rq_coef_t    coef;
+    wgt_word_t   wgt;
+    logic        ue;
+    logic        ce;
+  } exec_t;
+
+  // DUT
+  logic                    clk;
+  logic                    rst_n;
+  tmr_bit_t                sync_start;
+  tmr_bit_t                sync_stop;
+  tmr_bit_t                sync_period;
+  ii_t                     ii;
+  mem_cmd_t    [      2:0] mem_cmd;
+  logic        [MEM_W-1:0] mem_wdata;
+  logic                    rd_en;
+  step_t                   rd_step;
+  logic                    maint_slot;
+  logic                    running;
+  step_t                   step;
+  logic                    lockstep_err;
+  logic                    ctrl_mismatch;
+  sched_ctrl_t             ctrl;
+  rq_coef_t                coef;
+  wgt_word_t               wgt;
+  logic                    exec_ue;
+  logic                    exec_ce;
+  logic                    mem_done;
+  logic                    mem_refused;
+  logic        [MEM_W-1:0] mem_rdata;
+  logic                    mem_ce;
+  logic                    mem_ue;
+  logic                    init_busy;
+  logic                    scrub_ce;
+  logic                    scrub_ue;
+  logic                    stuck;
+  logic                    mem_mismatch;
+
+  rp_tile_ctrl u_ctrl (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_sync_start  (sync_start),
+      .i_sync_stop   (sync_stop),
+      .i_sync_period (sync_period),
+      .i_ii          (ii),
+      .o_rd_en       (rd_en),
+      .o_rd_step     (rd_step),
+      .o_maint_slot  (maint_slot),
+      .o_running     (running),
+      .o_step        (step),
+      .o_lockstep_err(lockstep_err),
+      .o_tmr_mismatch(ctrl_mismatch)
+  );
+
+  rp_tile_mem #(
+      .TILE_ID(TILE)
+  ) u_mem (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_rd_en       (rd_en),
+      .i_rd_step     (rd_step),
+      .i_maint_slot  (maint_slot),
+      .i_running     (running),
+      .i_mem_cmd     (mem_cmd),
+      .i_mem_wdata   (mem_wdata),
+      .o_ctrl        (ctrl),
+      .o_coef        (coef),
+      .o_wgt         (wgt),
+      .o_exec_ue     (exec_ue),
+      .o_exec_ce     (exec_ce),
+      .o_mem_done    (mem_done),
+      .o_mem_refused (mem_refused),
+      .o_mem_rdata   (mem_rdata),
+      .o_mem_ce      (mem_ce),
+      .o_mem_ue      (mem_ue),
+      .o_init_busy   (init_busy),
+      .o_scrub_ce    (scrub_ce),
+      .o_scrub_ue    (scrub_ue),
+      .o_stuck       (stuck),
+      .o_tmr_mismatch(mem_mismatch)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // REFERENCE CODE
+  // Data bit i sits at the i-th integer from 3 up that is not a power of two.
+  function automatic int data_pos(input int index);
+    int pos;
+    int count;
+    pos   = 2;
+    count = -1;
+    while (count < index) begin
+      pos++;
+      if ((pos & (pos - 1)) != 0) count++;
+    end
+    return pos;
+  endfunction
+
+  function automatic logic [63:0] encode(input logic [56:0] data, input int width);
+    logic [6:0] check;
+    check = '0;
+    for (int i = 0; i < width; i++) begin
+      for (int j = 0; j < 6; j++) begin
+        if (((data_pos(i) >> j) & 1) == 1) check[j] ^= data[i];
+      end
+    end
+    data = data & ((57'(1) << width) - 57'(1));
+    check[6] = ^{check[5:0], data};
+    return (64'(check) << width) | 64'(data);
+  endfunction
+
+  function automatic dec_t decode(input logic [63:0] code, input int width);
+    dec_t       d;
+    logic [6:0] check;
+    int         syndrome;
+    bit         parity;
+    bit         named;
+    d.data   = '0;
+    check    = 7'(code >> width);
+    syndrome = 0;
+    parity   = ^check;
+    for (int i = 0; i < width; i++) begin
+      d.data[i] = code[i];
+      parity ^= code[i];
+      if (code[i]) syndrome ^= data_pos(i);
+    end
+    syndrome ^= int'(check[5:0]);
+    d.single     = 0;
+    d.double_err = 0;
+    if (parity) begin
+      named = (syndrome == 0) || ((syndrome & (syndrome - 1)) == 0);
+      for (int i = 0; i < width; i++) begin
+        if (data_pos(i) == syndrome) begin
+          d.data[i] = ~d.data[i];
+          named     = 1;
+        end
+      end
+      if (named) d.single = 1;
+      else d.double_err = 1;
+    end else if (syndrome != 0) begin
+      d.double_err = 1;
+    end
+    return d;
+  endfunction
+
+  // Fields placed by the schedule word table of the interface specification
+  function automatic exec_t expect_exec(input logic [63:0] sched_code, input logic [63:0] wgt_code);
+    exec_t e;
+    dec_t  ds;
+    dec_t  dw;
+    ds   = decode(sched_code, SCHED_DATA_W);
+    dw   = decode(wgt_code, WGT_DATA_W);
+    e    = '0;
+    e.ce = ds.single || dw.single;
+    if (ds.double_err) begin
+      e.ue = 1'b1;
+    end else begin
+      e.ctrl.route_n   = ds.data[56:54];
+      e.ctrl.route_e   = ds.data[53:51];
+      e.ctrl.route_s   = ds.data[50:48];
+      e.ctrl.route_w   = ds.data[47:45];
+      e.ctrl.route_c   = ds.data[44:42];
+      e.ctrl.mac_en    = ds.data[41];
+      e.ctrl.mac_bank  = ds.data[40];
+      e.ctrl.mac_clear = ds.data[39];
+      e.ctrl.mac_mode  = ds.data[38:37];
+      e.ctrl.mac_sel   = ds.data[36:33];
+      e.ctrl.red_op    = ds.data[32:30];
+      e.ctrl.red_bank  = ds.data[29];
+      e.ctrl.red_lane  = ds.data[28:27];
+      e.ctrl.rq_en     = ds.data[26];
+      e.ctrl.rq_bank   = ds.data[25];
+      e.ctrl.rq_src    = ds.data[24:21];
+      e.coef.mult      = ds.data[20:9];
+      e.coef.shift     = ds.data[8:4];
+      e.coef.relu      = ds.data[3];
+      e.ctrl.fwd_op    = ds.data[2:0];
+      e.wgt            = dw.data[47:0];
+      e.ue             = dw.double_err && ds.data[41];
+    end
+    return e;
+  endfunction
+
+  // MEMORY IMAGE
+  logic [56:0] gold_sched[MEM_DEPTH];
+  logic [47:0] gold_wgt  [MEM_DEPTH];
+  int          errors;
+  int          cyc;
+
+  function automatic logic [63:0] code_of(input bit mem, input int addr);
+    return mem ? encode(57'(gold_wgt[addr]), WGT_DATA_W) : encode(gold_sched[addr], SCHED_DATA_W);
+  endfunction
+
+  function automatic logic [63:0] ram_word(input bit mem, input int addr);
+    return mem ? u_mem.u_wgt_ram.mem_r[addr] : u_mem.u_sched_ram.mem_r[addr];
+  endfunction
+
+  task automatic ram_put(input bit mem, input int addr, input logic [63:0] code);
+    if (mem) u_mem.u_wgt_ram.mem_r[addr] = code;
+    else u_mem.u_sched_ram.mem_r[addr] = code;
+  endtask
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("FAIL: cycle %0d: %s", cyc, msg);
+  endtask
+
+  function automatic logic [56:0] random_data(input bit mem);
+    logic [63:0] r;
+    r = {$urandom(), $urandom()};
+    return mem ? 57'(r[47:0]) : r[56:0];
+  endfunction
+
+  task automatic load_word(input bit mem, input int addr, input logic [56:0] data);
+    if (mem) gold_wgt[addr] = data[47:0];
+    else gold_sched[addr] = data;
+    ram_put(mem, addr, code_of(mem, addr));
+  endtask
+
+  task automatic flip(input bit mem, input int addr, input int bit_idx);
+    logic [63:0] w;
+    w = ram_word(mem, addr);
+    w[bit_idx] = ~w[bit_idx];
+    ram_put(mem, addr, w);
+  endtask
+
+  function automatic int code_width(input bit mem);
+    return mem ? WGT_DATA_W + WGT_ECC_W : SCHED_DATA_W + SCHED_ECC_W;
+  endfunction
+
+  function automatic int clean_words();
+    int n;
+    n = 0;
+    for (int a = 0; a < MEM_DEPTH; a++) begin
+      if (ram_word(0, a) == code_of(0, a)) n++;
+      if (ram_word(1, a) == code_of(1, a)) n++;
+    end
+    return n;
+  endfunction
+
+  // TILE MODEL AND MONITOR
+  // The model follows the tile rules from the syncs the testbench drove, one cycle later.
+  tmr_bit_t prev_start;
+  tmr_bit_t prev_stop;
+  tmr_bit_t prev_period;
+  bit       model_ok;
+  bit       run_m;
+  int       count_m;
+  exec_t    exec_pipe   [2];
+  int       slot_ref;
+  bit       slot_exact;
+  int       last_slot;
+  int       n_scrub_ce;
+  int       n_scrub_ue;
+  int       n_stuck;
+  int       n_lockstep;
+  int       n_exec_ue;
+  int       n_exec_ce;
+  int       n_slots;
+  int       n_mismatch;
+
+  function automatic bit vote(input tmr_bit_t c);
+    return (c[0] & c[1]) | (c[1] & c[2]) | (c[0] & c[2]);
+  endfunction
+
+  always @(posedge clk) begin
+    bit    s_start;
+    bit    s_stop;
+    bit    s_period;
+    bit    exp_rd;
+    int    exp_step;
+    bit    exp_slot;
+    bit    exp_err;
+    bit    exp_running;
+    bit    was_running;
+    int    step_m;
+    exec_t issued;
+    exec_t got;
+
+    was_running = run_m;
+    step_m      = count_m;
+    s_start     = vote(prev_start);
+    s_stop      = vote(prev_stop);
+    s_period    = vote(prev_period);
+    exp_rd      = 0;
+    exp_step    = 0;
+    exp_slot    = 0;
+    exp_err     = 0;
+    exp_running = run_m || s_start;
+
+    if (run_m) begin
+      if (s_start || s_stop || s_period) begin
+        exp_err = (count_m != 0);
+        count_m = 1;
+        if (s_stop) begin
+          run_m      = 0;
+          slot_ref   = cyc;
+          slot_exact = 0;
+        end else begin
+          exp_rd = 1;
+        end
+      end else begin
+        exp_err = (count_m == 0);
+        if (count_m == int'(ii) - 1) begin
+          exp_slot = 1;
+          count_m  = 0;
+        end else begin
+          exp_rd   = 1;
+          exp_step = count_m;
+          count_m++;
+        end
+      end
+    end else if (s_start && !s_stop) begin
+      run_m   = 1;
+      exp_rd  = 1;
+      count_m = 1;
+    end
+
+    issued = '0;
+    if (exp_rd) begin
+      issued = expect_exec(ram_word(0, exp_step), ram_word(1, exp_step));
+      if (!decode(
+              ram_word(0, exp_step), SCHED_DATA_W
+          ).double_err && decode(
+              ram_word(0, exp_step), SCHED_DATA_W
+          ).data != gold_sched[exp_step])
+        fail($sformatf("schedule word %0d no longer holds its data", exp_step));
+      if (!decode(
+              ram_word(1, exp_step), WGT_DATA_W
+          ).double_err && 48'(decode(
+              ram_word(1, exp_step), WGT_DATA_W
+          ).data) != gold_wgt[exp_step])
+        fail($sformatf("weight word %0d no longer holds its data", exp_step));
+    end
+
+    if (model_ok && rst_n) begin
+      if (was_running && int'(step) != step_m)
+        fail($sformatf("step counter %0d, expected %0d", step, step_m));
+      if (rd_en !== exp_rd || (exp_rd && int'(rd_step) != exp_step))
+        fail($sformatf(
+             "read issue %0b step %0d, expected %0b step %0d", rd_en, rd_step, exp_rd, exp_step));
+      if (lockstep_err !== exp_err)
+        fail($sformatf("lockstep error %0b, expected %0b", lockstep_err, exp_err));
+      if (running !== exp_running)
+        fail($sformatf("running %0b, expected %0b", running, exp_running));
+      if (exp_running && maint_slot !== exp_slot)
+        fail($sformatf("maintenance slot %0b while running, expected %0b", maint_slot, exp_slot));
+      if (!exp_running && maint_slot) begin
+        if (slot_exact && cyc - slot_ref != STOPPED_SLOT)
+          fail($sformatf("stopped slot gap %0d, expected %0d", cyc - slot_ref, STOPPED_SLOT));
+        if (!slot_exact && cyc - slot_ref > STOPPED_SLOT)
+          fail($sformatf("first stopped slot after %0d cycles", cyc - slot_ref));
+      end
+      if (!exp_running && !maint_slot && cyc - slot_ref >= STOPPED_SLOT)
+        fail("stopped slot missing");
+
+      got = {ctrl, coef, wgt, exec_ue, exec_ce};
+      if (got !== exec_pipe[0])
+        fail($sformatf("decode register %h, expected %h", got, exec_pipe[0]));
+    end
+
+    if (maint_slot) last_slot = cyc;
+    if (maint_slot && !exp_running) begin
+      slot_ref   = cyc;
+      slot_exact = 1;
+    end
+    if (model_ok && rst_n) begin
+      n_scrub_ce += int'(scrub_ce);
+      n_scrub_ue += int'(scrub_ue);
+      n_stuck += int'(stuck);
+      n_lockstep += int'(lockstep_err);
+      n_exec_ue += int'(exec_ue);
+      n_exec_ce += int'(exec_ce);
+      n_slots += int'(maint_slot);
+      n_mismatch += int'(ctrl_mismatch || mem_mismatch);
+    end
+
+    exec_pipe[0] = exec_pipe[1];
+    exec_pipe[1] = issued;
+
+    if (!rst_n) begin
+      model_ok     = 1;
+      run_m        = 0;
+      count_m      = 0;
+      exec_pipe[0] = '0;
+      exec_pipe[1] = '0;
+      slot_ref     = cyc;
+      slot_exact   = 0;
+    end
+
+    prev_start  = sync_start;
+    prev_stop   = sync_stop;
+    prev_period = sync_period;
+    cyc++;
+  end
+
+  // STIMULUS HELPERS
+  int next_sync;
+  int stuck_addr;
+  int stuck_bit;
+  bit stuck_value;
+  bit stuck_on;
+
+  // A stuck cell is emulated by forcing its value back before every read edge.
+  always @(negedge clk) begin
+    if (stuck_on) begin
+      logic [63:0] w;
+      w = ram_word(0, stuck_addr);
+      w[stuck_bit] = stuck_value;
+      ram_put(0, stuck_addr, w);
+    end
+  end
+
+  task automatic cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_cycle(input int c);
+    while (cyc < c) @(negedge clk);
+    if (cyc != c) fail($sformatf("stimulus late for cycle %0d", c));
+  endtask
+
+  task automatic pulse_sync(input int kind, input tmr_bit_t copies);
+    if (kind == 0) sync_start = copies;
+    else if (kind == 1) sync_stop = copies;
+    else sync_period = copies;
+    @(negedge clk);
+    sync_start  = '0;
+    sync_stop   = '0;
+    sync_period = '0;
+  endtask
+
+  task automatic start_run(input int period);
+    ii = ii_t'(period);
+    @(negedge clk);
+    next_sync = cyc + period;
+    pulse_sync(0, 3'b111);
+  endtask
+
+  task automatic run_periods(input int n);
+    repeat (n) begin
+      wait_cycle(next_sync);
+      next_sync += int'(ii);
+      pulse_sync(2, 3'b111);
+    end
+  endtask
+
+  task automatic stop_run();
+    wait_cycle(next_sync);
+    pulse_sync(1, 3'b111);
+    cycles(4);
+  endtask
+
+  task automatic wait_slot();
+    @(negedge clk);
+    while (!maint_slot) @(negedge clk);
+  endtask
+
+  task automatic drive_cmd(input bit we, input bit mem, input int addr, input logic [63:0] wdata,
+                           input int tile);
+    mem_cmd_t c;
+    c.req = 1'b1;
+    c.we = we;
+    c.mem = mem;
+    c.tile = TILE_ID_W'(tile);
+    c.addr = MEM_ADDR_W'(addr);
+    mem_cmd = {c, c, c};
+    mem_wdata = wdata;
+  endtask
+
+  // One command, driven at a negedge, with its response checked RESP_LAT cycles later
+  task automatic mem_access(input bit we, input bit mem, input int addr, input logic [63:0] wdata,
+                            input int tile, input bit exp_refused, output logic [63:0] rdata,
+                            output bit ce, output bit ue);
+    drive_cmd(we, mem, addr, wdata, tile);
+    for (int j = 0; j <= RESP_LAT; j++) begin
+      @(posedge clk);
+      if (j < RESP_LAT && (mem_done || mem_refused)) fail($sformatf("early response at %0d", j));
+      if (j == RESP_LAT) begin
+        if (tile != TILE) begin
+          if (mem_done || mem_refused) fail("response from a tile that was not addressed");
+        end else if (exp_refused) begin
+          if (!mem_refused || mem_done) fail("command not refused");
+        end else begin
+          if (!mem_done || mem_refused) fail("command not done");
+        end
+        rdata = mem_rdata;
+        ce    = mem_ce;
+        ue    = mem_ue;
+      end
+      @(negedge clk);
+      mem_cmd   = '0;
+      mem_wdata = '0;
+    end
+  endtask
+
+  task automatic write_word(input bit mem, input int addr, input logic [56:0] data);
+    logic [63:0] rdata;
+    bit ce;
+    bit ue;
+    if (mem) gold_wgt[addr] = data[47:0];
+    else gold_sched[addr] = data;
+    mem_access(1, mem, addr, code_of(mem, addr), TILE, 0, rdata, ce, ue);
+    if (ram_word(mem, addr) != code_of(mem, addr)) fail($sformatf("write of word %0d lost", addr));
+  endtask
+
+  task automatic check_read(input bit mem, input int addr, input bit exp_ce, input bit exp_ue);
+    logic [63:0] rdata;
+    bit ce;
+    bit ue;
+    logic [63:0] expect_data;
+    mem_access(0, mem, addr, '0, TILE, 0, rdata, ce, ue);
+    expect_data = mem ? 64'(gold_wgt[addr]) : 64'(gold_sched[addr]);
+    if (!exp_ue && rdata != expect_data)
+      fail($sformatf("read of %0d/%0d gave %h, expected %h", mem, addr, rdata, expect_data));
+    if (ce != exp_ce || ue != exp_ue)
+      fail($sformatf(
+           "read of %0d/%0d status ce %0b ue %0b, expected %0b %0b",
+           mem,
+           addr,
+           ce,
+           ue,
+           exp_ce,
+           exp_ue
+           ));
+  endtask
+
+  // Direct loads bypass the command path, so no correction may still be pending
+  task automatic settle();
+    while (u_mem.u_maint.pend_q.loc.valid) @(negedge clk);
+  endtask
+
+  task automatic load_all();
+    settle();
+    for (int a = 0; a < MEM_DEPTH; a++) begin
+      load_word(0, a, random_data(0));
+      load_word(1, a, random_data(1));
+    end
+  endtask
+
+  task automatic check_clean(input string what);
+    int n;
+    n = clean_words();
+    if (n != 2 * MEM_DEPTH) fail($sformatf("%s: %0d of 128 words clean", what, n));
+  endtask
+
+  // TESTS
+  task automatic test_reset();
+    int busy_cycles;
+    int first_free;
+    logic [63:0] rdata;
+    bit ce;
+    bit ue;
+    for (int a = 0; a < MEM_DEPTH; a++) begin
+      ram_put(0, a, {$urandom(), $urandom()});
+      ram_put(1, a, {$urandom(), $urandom()});
+      gold_sched[a] = '0;
+      gold_wgt[a]   = '0;
+    end
+    rst_n = 1'b0;
+    cycles(4);
+    rst_n = 1'b1;
+    busy_cycles = 0;
+    first_free = -1;
+    fork
+      begin
+        for (int i = 0; i < INIT_CYCLES + 8; i++) begin
+          @(posedge clk);
+          if (init_busy) begin
+            busy_cycles++;
+            if (first_free >= 0) fail("zeroing resumed");
+          end else if (first_free < 0) first_free = i;
+        end
+      end
+      begin
+        cycles(10);
+        mem_access(1, 0, 3, 64'hffff, TILE, 1, rdata, ce, ue);
+        mem_access(0, 1, 3, '0, TILE, 1, rdata, ce, ue);
+        cycles(INIT_CYCLES - 10 - 2 * (RESP_LAT + 1) - RESP_LAT - 1);
+        mem_access(0, 0, 7, '0, TILE, 1, rdata, ce, ue);
+      end
+    join
+    @(negedge clk);
+    if (busy_cycles != INIT_CYCLES) fail($sformatf("zeroing took %0d cycles", busy_cycles));
+    check_clean("after zeroing");
+    check_read(0, 7, 0, 0);
+    $display("test reset: zeroing %0d cycles", busy_cycles);
+  endtask
+
+  task automatic test_commands();
+    logic [63:0] rdata;
+    logic [63:0] old_word;
+    bit ce;
+    bit ue;
+    int addr;
+    int bit_idx;
+    mem_cmd_t c;
+
+    for (int i = 0; i < 12; i++) begin
+      addr = int'($urandom_range(0, MEM_DEPTH - 1));
+      write_word(i[0], addr, random_data(i[0]));
+      check_read(i[0], addr, 0, 0);
+    end
+
+    for (int i = 0; i < 8; i++) begin
+      addr = int'($urandom_range(0, MEM_DEPTH - 1));
+      bit_idx = int'($urandom_range(0, code_width(i[0]) - 1));
+      flip(i[0], addr, bit_idx);
+      check_read(i[0], addr, 1, 0);
+      flip(i[0], addr, (bit_idx + 1 + int'($urandom_range(0, code_width(i[0]) - 3))) % code_width(
+           i[0]));
+      check_read(i[0], addr, 0, 1);
+      ram_put(i[0], addr, code_of(i[0], addr));
+    end
+
+    old_word = ram_word(0, 9);
+    mem_access(1, 0, 9, ~old_word, TILE + 1, 0, rdata, ce, ue);
+    if (ram_word(0, 9) != old_word) fail("write for another tile changed the word");
+
+    // One disagreeing copy is outvoted
+    gold_sched[11] = random_data(0);
+    n_mismatch = 0;
+    drive_cmd(1, 0, 11, code_of(0, 11), TILE);
+    c = mem_cmd[1];
+    c.addr = 6'd12;
+    mem_cmd[1] = c;
+    @(negedge clk);
+    mem_cmd = '0;
+    cycles(RESP_LAT + 1);
+    if (ram_word(0, 11) != code_of(0, 11)) fail("voted command write lost");
+    if (n_mismatch == 0) fail("disagreeing command copy not reported");
+    check_read(0, 11, 0, 0);
+
+    // Back-to-back writes and reads keep one response per cycle
+    gold_wgt[20] = 48'(random_data(1));
+    gold_wgt[21] = 48'(random_data(1));
+    fork
+      begin
+        drive_cmd(1, 1, 20, code_of(1, 20), TILE);
+        @(negedge clk);
+        drive_cmd(1, 1, 21, code_of(1, 21), TILE);
+        @(negedge clk);
+        drive_cmd(0, 1, 20, '0, TILE);
+        @(negedge clk);
+        drive_cmd(0, 1, 21, '0, TILE);
+        @(negedge clk);
+        mem_cmd = '0;
+      end
+      begin
+        for (int j = 0; j < RESP_LAT + 4; j++) begin
+          @(posedge clk);
+          if ((j >= RESP_LAT) != mem_done) fail($sformatf("burst response %0d", j));
+          if (j == RESP_LAT + 2 && mem_rdata != 64'(gold_wgt[20])) fail("burst read 20");
+          if (j == RESP_LAT + 3 && mem_rdata != 64'(gold_wgt[21])) fail("burst read 21");
+        end
+      end
+    join
+    $display("test commands done");
+  endtask
+
+  task automatic test_run(input int period);
+    logic [63:0] rdata;
+    bit ce;
+    bit ue;
+    load_all();
+    flip(0, period - 1, 5);
+    flip(0, period - 1, 9);
+    start_run(period);
+    run_periods(2);
+    wait_cycle(next_sync - 5);
+    mem_access(1, 0, 2, '0, TILE, 1, rdata, ce, ue);
+    if (ram_word(0, 2) != code_of(0, 2)) fail("refused write changed the word");
+    run_periods(2);
+    stop_run();
+    ram_put(0, period - 1, code_of(0, period - 1));
+    if (n_lockstep != 0) fail("lockstep error in a clean run");
+    $display("test run II %0d done", period);
+  endtask
+
+  task automatic test_correct_on_read();
+    int ce_before;
+    load_all();
+    flip(0, 3, 17);
+    flip(1, 5, 50);
+    flip(0, 12, 60);
+    ce_before = n_exec_ce;
+    start_run(32);
+    run_periods(7);
+    stop_run();
+    if (n_exec_ce - ce_before < 3) fail("corrections on read not seen");
+    if (ram_word(0, 3) != code_of(0, 3)) fail("schedule word 3 not written back");
+    if (ram_word(1, 5) != code_of(1, 5)) fail("weight word 5 not written back");
+    if (ram_word(0, 12) != code_of(0, 12)) fail("schedule word 12 not written back");
+    $display("test correction on read: %0d corrected reads", n_exec_ce - ce_before);
+  endtask
+
+  task automatic test_uncorrectable();
+    logic [56:0] d;
+    int ue_before;
+    load_all();
+    d = random_data(0);
+    d[41] = 1'b1;
+    load_word(0, 8, d);
+    d = random_data(0);
+    d[41] = 1'b0;
+    load_word(0, 9, d);
+    flip(0, 7, 1);
+    flip(0, 7, 40);
+    flip(1, 8, 2);
+    flip(1, 8, 30);
+    flip(1, 9, 3);
+    flip(1, 9, 31);
+    ue_before = n_exec_ue;
+    start_run(16);
+    run_periods(2);
+    stop_run();
+    if (n_exec_ue - ue_before != 6)
+      fail($sformatf("%0d uncorrectable steps, expected 6", n_exec_ue - ue_before));
+    load_all();
+    $display("test uncorrectable done");
+  endtask
+
+  task automatic test_lockstep();
+    int err_before;
+    load_all();
+    err_before = n_lockstep;
+    start_run(16);
+    run_periods(2);
+    wait_cycle(next_sync - 1);
+    next_sync = cyc + 16;
+    pulse_sync(2, 3'b111);
+    run_periods(2);
+    if (n_lockstep - err_before != 1) fail("early period sync not reported");
+    next_sync += 16;
+    cycles(20);
+    if (n_lockstep - err_before != 2) fail("missing period sync not reported");
+    run_periods(1);
+    wait_cycle(next_sync - 3);
+    pulse_sync(2, 3'b101);
+    next_sync = cyc - 1 + 16;
+    run_periods(2);
+    if (n_lockstep - err_before != 3) fail("second early period sync not reported");
+    stop_run();
+    $display("test lockstep: %0d errors", n_lockstep - err_before);
+  endtask
+
+  task automatic test_scrub_all();
+    int ce_before;
+    int slots;
+    load_all();
+    for (int a = 0; a < MEM_DEPTH; a++) begin
+      flip(0, a, int'($urandom_range(0, 63)));
+      flip(1, a, int'($urandom_range(0, 54)));
+    end
+    ce_before = n_scrub_ce;
+    slots = n_slots;
+    while (n_slots - slots < PASS_SLOTS) @(negedge clk);
+    cycles(3);
+    if (n_scrub_ce - ce_before != 2 * MEM_DEPTH)
+      fail($sformatf(
+           "scrub found %0d errors in %0d slots, expected 128", n_scrub_ce - ce_before, PASS_SLOTS
+           ));
+    wait_slot();
+    cycles(2);
+    check_clean("after a scrub pass");
+    $display("test scrub stopped: %0d errors found in %0d slots", n_scrub_ce - ce_before,
+             PASS_SLOTS);
+  endtask
+
+  task automatic test_scrub_running();
+    int ce_before;
+    load_all();
+    for (int a = 15; a < MEM_DEPTH; a++) begin
+      flip(0, a, int'($urandom_range(0, 63)));
+      flip(1, a, int'($urandom_range(0, 54)));
+    end
+    ce_before = n_scrub_ce;
+    start_run(16);
+    run_periods(PASS_SLOTS);
+    stop_run();
+    if (n_scrub_ce - ce_before != 2 * (MEM_DEPTH - 15))
+      fail($sformatf(
+           "running scrub found %0d errors, expected %0d",
+           n_scrub_ce - ce_before,
+           2 * (MEM_DEPTH - 15)
+           ));
+    check_clean("after a running scrub pass");
+    $display("test scrub running: %0d errors found in %0d periods", n_scrub_ce - ce_before,
+             PASS_SLOTS);
+  endtask
+
+  task automatic test_stuck();
+    int stuck_before;
+    int ce_before;
+    int slots;
+    load_all();
+    stuck_addr  = 20;
+    stuck_bit   = 10;
+    stuck_value = ~code_of(0, 20)[10];
+    stuck_on    = 1;
+    flip(1, 30, 7);
+    flip(0, 50, 33);
+    flip(0, 63, 62);
+    stuck_before = n_stuck;
+    ce_before = n_scrub_ce;
+    slots = n_slots;
+    while (n_slots - slots < 2 * PASS_SLOTS) @(negedge clk);
+    if (n_stuck == stuck_before) fail("stuck bit not reported");
+    if (n_stuck - stuck_before > 3) fail("stuck bit reported more than once a pass");
+    if (ram_word(
+            1, 30
+        ) != code_of(
+            1, 30
+        ) || ram_word(
+            0, 50
+        ) != code_of(
+            0, 50
+        ) || ram_word(
+            0, 63
+        ) != code_of(
+            0, 63
+        ))
+      fail("scrub stopped behind a stuck bit");
+    if (n_scrub_ce - ce_before < 5) fail("scrub made no progress past the stuck bit");
+    stuck_on = 0;
+    @(negedge clk);
+    ram_put(0, 20, code_of(0, 20));
+    $display("test stuck: %0d stuck reports, %0d scrub corrections", n_stuck - stuck_before,
+             n_scrub_ce - ce_before);
+  endtask
+
+  // A stuck bit in an executed word is found every period and must not hold up the scrub
+  task automatic test_stuck_running();
+    int stuck_before;
+    int ce_before;
+    load_all();
+    stuck_addr  = 5;
+    stuck_bit   = 20;
+    stuck_value = ~code_of(0, 5)[20];
+    stuck_on    = 1;
+    for (int a = 15; a < MEM_DEPTH; a++) flip(1, a, int'($urandom_range(0, 54)));
+    stuck_before = n_stuck;
+    ce_before = n_scrub_ce;
+    start_run(16);
+    run_periods(PASS_SLOTS);
+    stop_run();
+    stuck_on = 0;
+    if (n_stuck == stuck_before) fail("stuck bit in an executed word not reported");
+    if (n_scrub_ce - ce_before < MEM_DEPTH - 15)
+      fail($sformatf(
+           "scrub found %0d errors behind a stuck bit, expected at least %0d",
+           n_scrub_ce - ce_before,
+           MEM_DEPTH - 15
+           ));
+    ram_put(0, 5, code_of(0, 5));
+    check_clean("after a running scrub pass with a stuck bit");
+    $display("test stuck running: %0d stuck reports, %0d scrub corrections",
+             n_stuck - stuck_before, n_scrub_ce - ce_before);
+  endtask
+
+  task automatic test_write_over_scrub();
+    logic [56:0] d;
+    int guard;
+    load_all();
+    flip(0, 40, 12);
+    guard = 0;
+    @(negedge clk);
+    while (!(maint_slot && !u_mem.u_maint.o_fix && u_mem.u_maint.o_addr == 6'd40
+             && u_mem.u_maint.o_mem == 1'b0) && guard < 20 * PASS_SLOTS * STOPPED_SLOT) begin
+      @(negedge clk);
+      guard++;
+    end
+    d = gold_sched[40];
+    d[12] = ~d[12];
+    gold_sched[40] = d;
+    drive_cmd(1, 0, 40, code_of(0, 40), TILE);
+    @(negedge clk);
+    mem_cmd = '0;
+    cycles(3);
+    if (u_mem.u_maint.pend_q.loc.valid) fail("correction recorded from a stale scrub read");
+    repeat (3) wait_slot();
+    cycles(3);
+    check_read(0, 40, 0, 0);
+
+    // A pending correction is dropped by a write to its word
+    flip(0, 41, 20);
+    guard = 0;
+    while (!(u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == 6'd41)
+           && guard < 20 * PASS_SLOTS * STOPPED_SLOT) begin
+      @(negedge clk);
+      guard++;
+    end
+    d = gold_sched[41];
+    d[20] = ~d[20];
+    write_word(0, 41, d);
+    repeat (3) wait_slot();
+    cycles(3);
+    check_read(0, 41, 0, 0);
+    $display("test write over scrub done");
+  endtask
+
+  task automatic test_start_in_slot();
+    int slot_cycle;
+    load_all();
+    flip(0, 0, 4);
+    while (!(u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == 6'd0))
+      @(negedge clk);
+    slot_cycle = last_slot;
+    ii = ii_t'(16);
+    wait_cycle(slot_cycle + STOPPED_SLOT - 1);
+    next_sync = cyc + 16;
+    pulse_sync(0, 3'b111);
+    @(negedge clk);
+    if (!u_mem.u_maint.pend_q.loc.valid) fail("correction no longer pending at the start");
+    if (ram_word(0, 0) == code_of(0, 0)) fail("maintenance took the start slot");
+    run_periods(2);
+    stop_run();
+    if (ram_word(0, 0) != code_of(0, 0)) fail("correction not done after the start");
+    $display("test start in slot done");
+  endtask
+
+  task automatic test_upset();
+    int mismatch_ref;
+    mismatch_ref = n_mismatch;
+    @(negedge clk);
+    u_ctrl.u_step.copy1_r = ~u_ctrl.u_step.copy1_r;
+    u_mem.u_maint.u_scrub.copy2_r = ~u_mem.u_maint.u_scrub.copy2_r;
+    cycles(3);
+    if (n_mismatch == mismatch_ref) fail("register upset not reported");
+    start_run(16);
+    u_mem.u_dec_ctrl.copy0_r = ~u_mem.u_dec_ctrl.copy0_r;
+    run_periods(2);
+    stop_run();
+    $display("test upset done");
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    errors       = 0;
+    cyc          = 0;
+    model_ok     = 0;
+    run_m        = 0;
+    count_m      = 0;
+    stuck_on     = 0;
+    stuck_addr   = 0;
+    stuck_bit    = 0;
+    stuck_value  = 0;
+    rst_n        = 1'b0;
+    sync_start   = '0;
+    sync_stop    = '0;
+    sync_period  = '0;
+    prev_start   = '0;
+    prev_stop    = '0;
+    prev_period  = '0;
+    ii           = ii_t'(16);
+    mem_cmd      = '0;
+    mem_wdata    = '0;
+    exec_pipe[0] = '0;
+    exec_pipe[1] = '0;
+    slot_ref     = 0;
+    slot_exact   = 0;
+    last_slot    = 0;
+
+    test_reset();
+    test_commands();
+    test_run(16);
+    test_run(32);
+    test_run(64);
+    test_correct_on_read();
+    test_uncorrectable();
+    test_lockstep();
+    test_scrub_all();
+    test_scrub_running();
+    test_stuck();
+    test_stuck_running();
+    test_write_over_scrub();
+    test_start_in_slot();
+    test_upset();
+
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    $fatal(1, "FAIL: time-out");
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on BLKSEQ */
+
+endmodule

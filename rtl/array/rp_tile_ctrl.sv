@@ -1,0 +1,181 @@
+// Step counter of one tile, locked to the period syncs of the sequencer.
+module rp_tile_ctrl
+  import rp_pkg::*;
+#(
+    parameter int II_MIN = II_MIN_DEFAULT
+) (
+    input  logic     i_clk,
+    input  logic     i_rst_n,
+    input  tmr_bit_t i_sync_start,
+    input  tmr_bit_t i_sync_stop,
+    input  tmr_bit_t i_sync_period,
+    input  ii_t      i_ii,
+    output logic     o_rd_en,
+    output step_t    o_rd_step,
+    output logic     o_maint_slot,
+    output logic     o_running,
+    output step_t    o_step,
+    output logic     o_lockstep_err,
+    output logic     o_tmr_mismatch
+);
+
+  localparam int SYNCS = 3;
+  localparam int SYNC_START = 2;
+  localparam int SYNC_STOP = 1;
+  localparam int SYNC_PERIOD = 0;
+  localparam step_t STOPPED_LAST = step_t'(31);  // stopped maintenance slot every 32 cycles
+
+  // SYNC INPUT REGISTERS
+  tmr_bit_t start_copy_r;
+  tmr_bit_t stop_copy_r;
+  tmr_bit_t period_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_copy_r  <= '0;
+      stop_copy_r   <= '0;
+      period_copy_r <= '0;
+    end else begin
+      start_copy_r  <= i_sync_start;
+      stop_copy_r   <= i_sync_stop;
+      period_copy_r <= i_sync_period;
+    end
+  end
+
+  // SYNC VOTE
+  logic [      2:0][SYNCS-1:0] sync_copy;
+  logic [SYNCS-1:0]            sync_vote;
+  logic                        sync_mismatch;
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy
+    assign sync_copy[k][SYNC_START]  = start_copy_r[k];
+    assign sync_copy[k][SYNC_STOP]   = stop_copy_r[k];
+    assign sync_copy[k][SYNC_PERIOD] = period_copy_r[k];
+  end
+
+  rp_vote3 #(
+      .WIDTH(SYNCS)
+  ) u_sync_vote (
+      .i_copy    (sync_copy),
+      .o_q       (sync_vote),
+      .o_mismatch(sync_mismatch)
+  );
+
+  logic start;
+  logic stop;
+  logic period;
+
+  assign start  = sync_vote[SYNC_START];
+  assign stop   = sync_vote[SYNC_STOP];
+  assign period = sync_vote[SYNC_PERIOD];
+
+  // RUN BIT AND STEP COUNTER
+  logic  run_q;
+  logic  run_nxt;
+  logic  run_mismatch;
+  step_t step_q;
+  step_t step_nxt;
+  logic  step_mismatch;
+
+  // The copies are left open here and probed by the upset testbenches.
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_tmr_reg #(
+      .WIDTH(1)
+  ) u_run (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (run_nxt),
+      .o_q       (run_q),
+      .o_copy    (),
+      .o_mismatch(run_mismatch)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH(STEP_W)
+  ) u_step (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (step_nxt),
+      .o_q       (step_q),
+      .o_copy    (),
+      .o_mismatch(step_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // STEP SEQUENCE
+  logic  step_wrap;
+  logic  stopped_wrap;
+  step_t step_inc;
+
+  assign step_inc     = step_q + step_t'(1);
+  assign step_wrap    = (ii_t'(step_q) + ii_t'(1)) >= i_ii;
+  assign stopped_wrap = step_q >= STOPPED_LAST;
+
+  always_comb begin
+    run_nxt        = run_q;
+    step_nxt       = step_inc;
+    o_rd_en        = 1'b0;
+    o_rd_step      = step_q;
+    o_maint_slot   = 1'b0;
+    o_lockstep_err = 1'b0;
+
+    if (run_q) begin
+      if (start || stop || period) begin
+        o_lockstep_err = (step_q != '0);
+        step_nxt       = step_t'(1);
+        if (stop) begin
+          run_nxt = 1'b0;
+        end else begin
+          o_rd_en   = 1'b1;
+          o_rd_step = '0;
+        end
+      end else begin
+        // A wrap without a sync keeps counting and is reported as a lockstep error.
+        o_lockstep_err = (step_q == '0);
+        if (step_wrap) begin
+          o_maint_slot = 1'b1;
+          step_nxt     = '0;
+        end else begin
+          o_rd_en = 1'b1;
+        end
+      end
+    end else if (start && !stop) begin
+      run_nxt   = 1'b1;
+      o_rd_en   = 1'b1;
+      o_rd_step = '0;
+      step_nxt  = step_t'(1);
+    end else if (stopped_wrap) begin
+      o_maint_slot = 1'b1;
+      step_nxt     = '0;
+    end
+  end
+
+  // OUTPUTS
+  assign o_running      = run_q || start;
+  assign o_step         = step_q;
+  assign o_tmr_mismatch = sync_mismatch || run_mismatch || step_mismatch;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ii_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_q |-> (i_ii >= ii_t'(II_MIN)) && (i_ii <= ii_t'(II_MAX)));
+
+  a_read_not_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_en |-> (ii_t'(o_rd_step) + ii_t'(1)) < i_ii);
+
+  a_slot_or_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rd_en && o_maint_slot));
+
+  a_read_when_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |-> o_running);
+
+  a_start_reads_step0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start && !stop) |-> o_rd_en && (o_rd_step == '0));
+`endif
+
+endmodule
