@@ -1,0 +1,523 @@
+module tb_array;
+
+  import rp_pkg::*;
+
+  localparam int II = 16;
+  localparam int PERIODS = 3;
+  localparam int START_CYCLE = 200;  // cycle 0 of the first frame
+  localparam int STOP_CYCLE = START_CYCLE + 2 + PERIODS * II;
+  localparam int END_CYCLE = STOP_CYCLE + 80;
+  localparam int SCHED_BITS = 57;
+  localparam int WGT_BITS = 48;
+  localparam int HAM_BITS = 6;
+  localparam int MEM_LAT = 4;  // command at the array input to the registered response
+
+  // Error injection: one wrong bit in the path A word of (0,2) before period 1 reads it, and
+  // two wrong bits in the idle word 9 of (1,0) before period 2 reads it
+  localparam int CE_INJECT_CYCLE = START_CYCLE + 12;
+  localparam int CE_STEP_CYCLE = START_CYCLE + START_LAT + II + 2;
+  localparam int UE_INJECT_CYCLE = START_CYCLE + 32;
+  localparam int UE_STEP_CYCLE = START_CYCLE + START_LAT + 2 * II + 9;
+
+  // Route codes and field positions of a schedule word
+  localparam logic [2:0] R_N = 3'd1;
+  localparam logic [2:0] R_W = 3'd4;
+  localparam logic [2:0] R_C = 3'd5;
+  localparam int POS_ROUTE_N = 54;
+  localparam int POS_ROUTE_E = 51;
+  localparam int POS_ROUTE_S = 48;
+  localparam int POS_ROUTE_W = 45;
+  localparam int POS_ROUTE_C = 42;
+  localparam int POS_MAC_EN = 41;
+  localparam int POS_MAC_BANK = 40;
+  localparam int POS_MAC_CLEAR = 39;
+  localparam int POS_MAC_MODE = 37;
+  localparam int POS_MAC_SEL = 33;
+  localparam int POS_RQ_EN = 26;
+  localparam int POS_RQ_BANK = 25;
+  localparam int POS_RQ_SRC = 21;
+  localparam int POS_RQ_MULT = 9;
+  localparam int POS_RQ_SHIFT = 4;
+  localparam int POS_RQ_RELU = 3;
+  localparam int POS_FWD = 0;
+
+  logic                     clk;
+  logic                     rst_n;
+  logic     [ROWS+COLS-1:0] edge_valid;
+  link_t    [ROWS+COLS-1:0] edge_data;
+  logic     [     ROWS-1:0] egress_valid;
+  link_t    [     ROWS-1:0] egress_data;
+  tmr_bit_t                 sync_start;
+  tmr_bit_t                 sync_stop;
+  tmr_bit_t                 sync_period;
+  mem_cmd_t [          2:0] mem_cmd;
+  logic     [    MEM_W-1:0] mem_wdata;
+  logic                     mem_done;
+  logic                     mem_refused;
+  logic     [    MEM_W-1:0] mem_rdata;
+  logic                     mem_ce;
+  logic                     mem_ue;
+  logic                     alarm;
+  logic                     exec_ce;
+  logic                     scrub_ce;
+  logic                     scrub_ue;
+  logic                     lockstep_err;
+  logic                     tmr_mismatch;
+  logic                     init_done;
+  logic                     running;
+
+  rp_array #(
+      .ROWS  (ROWS),
+      .COLS  (COLS),
+      .II_MIN(II_MIN_DEFAULT)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_edge_valid  (edge_valid),
+      .i_edge_data   (edge_data),
+      .o_egress_valid(egress_valid),
+      .o_egress_data (egress_data),
+      .i_sync_start  (sync_start),
+      .i_sync_stop   (sync_stop),
+      .i_sync_period (sync_period),
+      .i_ii          (ii_t'(II)),
+      .i_mem_cmd     (mem_cmd),
+      .i_mem_wdata   (mem_wdata),
+      .o_mem_done    (mem_done),
+      .o_mem_refused (mem_refused),
+      .o_mem_rdata   (mem_rdata),
+      .o_mem_ce      (mem_ce),
+      .o_mem_ue      (mem_ue),
+      .o_alarm       (alarm),
+      .o_exec_ce     (exec_ce),
+      .o_scrub_ce    (scrub_ce),
+      .o_scrub_ue    (scrub_ue),
+      .o_lockstep_err(lockstep_err),
+      .o_tmr_mismatch(tmr_mismatch),
+      .o_init_done   (init_done),
+      .o_running     (running)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 30) $display("FAIL cycle %0d: %s", cycle, what);
+  endtask
+
+  // SECDED ENCODER
+  // Data bit i sits at the i-th positive integer that is not a power of two; check bit j < 6
+  // is the XOR of the data bits whose position has bit j set, and check bit 6 is the parity
+  // of the data and of checks 0 to 5.
+  function automatic logic [63:0] encode(input logic [63:0] data, input int data_bits);
+    logic [HAM_BITS:0] check;
+    int pos;
+    check = '0;
+    pos   = 1;
+    for (int i = 0; i < data_bits; i++) begin
+      pos++;
+      while ((pos & (pos - 1)) == 0) pos++;
+      for (int j = 0; j < HAM_BITS; j++) begin
+        if (((pos >> j) & 1) == 1) check[j] ^= data[i];
+      end
+    end
+    for (int i = 0; i < data_bits; i++) check[HAM_BITS] ^= data[i];
+    for (int j = 0; j < HAM_BITS; j++) check[HAM_BITS] ^= check[j];
+    return (data & ((64'd1 << data_bits) - 64'd1)) | (64'(check) << data_bits);
+  endfunction
+
+  // MEMORY IMAGES
+  logic [63:0] sched_img[TILES][MEM_DEPTH];
+  logic [63:0] wgt_img  [TILES][MEM_DEPTH];
+
+  function automatic int tile_index(input int row, input int col);
+    return row * COLS + col;
+  endfunction
+
+  function automatic logic [63:0] route_word(input logic [2:0] north, input logic [2:0] east,
+                                             input logic [2:0] south, input logic [2:0] west,
+                                             input logic [2:0] comp);
+    return (64'(north) << POS_ROUTE_N) | (64'(east) << POS_ROUTE_E) |
+        (64'(south) << POS_ROUTE_S) | (64'(west) << POS_ROUTE_W) | (64'(comp) << POS_ROUTE_C);
+  endfunction
+
+  function automatic logic [63:0] mac_word(input int bank, input int clear, input int mode,
+                                           input int sel);
+    return (64'd1 << POS_MAC_EN) | (64'(bank) << POS_MAC_BANK) | (64'(clear) << POS_MAC_CLEAR) |
+        (64'(mode) << POS_MAC_MODE) | (64'(sel) << POS_MAC_SEL);
+  endfunction
+
+  function automatic logic [63:0] rq_word(input int bank, input int src, input int mult,
+                                          input int shift, input int relu);
+    return (64'd1 << POS_RQ_EN) | (64'(bank) << POS_RQ_BANK) | (64'(src) << POS_RQ_SRC) |
+        (64'(mult) << POS_RQ_MULT) | (64'(shift) << POS_RQ_SHIFT) | (64'(relu) << POS_RQ_RELU);
+  endfunction
+
+  function automatic logic [63:0] fwd_word(input int op);
+    return 64'(op) << POS_FWD;
+  endfunction
+
+  function automatic logic [63:0] wgt_data(input int weight[LANES]);
+    logic [63:0] data;
+    data = '0;
+    for (int i = 0; i < LANES; i++) data |= 64'(weight[i] & 6'h3f) << (WGT_W * i);
+    return data;
+  endfunction
+
+  // REFERENCE ARITHMETIC
+  function automatic longint round_shift(input longint value, input int shift);
+    longint q;
+    longint rem;
+    longint half;
+    if (shift == 0) return value;
+    q    = value >>> shift;
+    rem  = value - (q <<< shift);
+    half = 64'sd1 <<< (shift - 1);
+    if (rem > half || (rem == half && (q & 1) == 1)) q++;
+    return q;
+  endfunction
+
+  function automatic logic [7:0] requant(input longint acc, input int mult, input int shift,
+                                         input int relu);
+    longint y;
+    y = round_shift(acc * longint'(mult), shift);
+    if (relu != 0) begin
+      if (y < 0) y = 0;
+      if (y > 255) y = 255;
+    end else begin
+      if (y < -128) y = -128;
+      if (y > 127) y = 127;
+    end
+    return 8'(y);
+  endfunction
+
+  function automatic longint wrap24(input longint value);
+    longint low;
+    low = value & 64'hff_ffff;
+    return (low >= 64'h80_0000) ? low - 64'h100_0000 : low;
+  endfunction
+
+  // TEST DATA
+  link_t [PERIODS-1:0][FE_WORDS-1:0][EDGE_LINKS-1:0] word;
+  int    weight_a[LANES];
+  int    weight_b[LANES];
+  int    weight_c[LANES];
+  int rq_mult_a;
+  int rq_shift_a;
+  int rq_mult_b;
+  int rq_shift_b;
+  int rq_mult_c;
+  int rq_shift_c;
+
+  typedef struct {
+    int    cycle;
+    int    row;
+    link_t data;
+    string what;
+  } egress_t;
+
+  egress_t expected[$];
+
+  // Schedule, in the tiles it touches:
+  //   path A: link 0 word 0 goes east along row 0 from step 0, south down column 3 from step 3,
+  //           and leaves (3,3) east at step 6
+  //   path B: link 5 word 0 goes south from (0,1) at step 0, east along row 1, leaves at step 3
+  //   path C: (2,0) MACs words 1 and 2 of link 2 at steps 1 and 2, requantizes lanes 5 and 2
+  //           at steps 4 and 5, forwards both at steps 6 and 7 and sends the result east at
+  //           step 8; it leaves (2,3) at step 11
+  //   path D: (3,0) loads word 0 of link 3 into its compute input at step 0, MACs its low byte
+  //           at step 1 into bank B, requantizes lane 7 at step 3, forwards the byte to both
+  //           halves at steps 5 and 6 and sends it east at step 7; it leaves (3,3) at step 10
+  task automatic build_schedule();
+    foreach (sched_img[t, a]) begin
+      sched_img[t][a] = '0;
+      wgt_img[t][a]   = '0;
+    end
+    for (int i = 0; i < LANES; i++) begin
+      weight_a[i] = $urandom_range(63) - 32;
+      weight_b[i] = $urandom_range(63) - 32;
+      weight_c[i] = $urandom_range(63) - 32;
+    end
+    weight_a[5] = 31;
+    weight_b[5] = 17;
+    weight_a[2] = -29;
+    weight_b[2] = -32;
+    weight_c[7] = 11;
+    rq_mult_a = 1500 + $urandom_range(500);
+    rq_shift_a = 17;
+    rq_mult_b = 2000 + $urandom_range(1000);
+    rq_shift_b = 19;
+    rq_mult_c = 3000 + $urandom_range(1000);
+    rq_shift_c = 16;
+
+    sched_img[tile_index(0, 0)][0] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(0, 1)][1] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(0, 2)][2] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(0, 3)][3] = route_word(0, 0, R_W, 0, 0);
+    sched_img[tile_index(1, 3)][4] = route_word(0, 0, R_N, 0, 0);
+    sched_img[tile_index(2, 3)][5] = route_word(0, 0, R_N, 0, 0);
+    sched_img[tile_index(3, 3)][6] = route_word(0, R_N, 0, 0, 0);
+
+    sched_img[tile_index(0, 1)][0] = route_word(0, 0, R_N, 0, 0);
+    sched_img[tile_index(1, 1)][1] = route_word(0, R_N, 0, 0, 0);
+    sched_img[tile_index(1, 2)][2] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(1, 3)][3] = route_word(0, R_W, 0, 0, 0);
+
+    sched_img[tile_index(2, 0)][1] = mac_word(0, 1, 0, 6);
+    wgt_img[tile_index(2, 0)][1] = wgt_data(weight_a);
+    sched_img[tile_index(2, 0)][2] = mac_word(0, 0, 0, 7);
+    wgt_img[tile_index(2, 0)][2] = wgt_data(weight_b);
+    sched_img[tile_index(2, 0)][4] = rq_word(0, 5, rq_mult_a, rq_shift_a, 1);
+    sched_img[tile_index(2, 0)][5] = rq_word(0, 2, rq_mult_b, rq_shift_b, 0);
+    sched_img[tile_index(2, 0)][6] = fwd_word(1);
+    sched_img[tile_index(2, 0)][7] = fwd_word(2);
+    sched_img[tile_index(2, 0)][8] = route_word(0, R_C, 0, 0, 0);
+    sched_img[tile_index(2, 1)][9] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(2, 2)][10] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(2, 3)][11] = route_word(0, R_W, 0, 0, 0);
+
+    sched_img[tile_index(3, 0)][0] = route_word(0, 0, 0, 0, R_W);
+    sched_img[tile_index(3, 0)][1] = mac_word(1, 1, 0, 8);
+    wgt_img[tile_index(3, 0)][1] = wgt_data(weight_c);
+    sched_img[tile_index(3, 0)][3] = rq_word(1, 7, rq_mult_c, rq_shift_c, 1);
+    sched_img[tile_index(3, 0)][5] = fwd_word(1);
+    sched_img[tile_index(3, 0)][6] = fwd_word(2);
+    sched_img[tile_index(3, 0)][7] = route_word(0, R_C, 0, 0, 0);
+    sched_img[tile_index(3, 1)][8] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 2)][9] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 3)][10] = route_word(0, R_W, 0, 0, 0);
+
+    foreach (sched_img[t, a]) begin
+      sched_img[t][a] = encode(sched_img[t][a], SCHED_BITS);
+      wgt_img[t][a]   = encode(wgt_img[t][a], WGT_BITS);
+    end
+  endtask
+
+  // Expected egress words of every period, from the step semantics
+  task automatic build_expected();
+    for (int p = 0; p < PERIODS; p++) begin
+      int base;
+      longint acc;
+      logic [7:0] low;
+      logic [7:0] high;
+      egress_t e;
+      base = START_CYCLE + START_LAT + p * II;
+
+      e = '{base + 3, 1, word[p][0][ROWS+1], "path B"};
+      expected.push_back(e);
+      e = '{base + 6, 3, word[p][0][0], "path A"};
+      expected.push_back(e);
+
+      acc = longint'(word[p][0][3][7:0]) * weight_c[7];
+      low = requant(wrap24(acc), rq_mult_c, rq_shift_c, 1);
+      e   = '{base + 10, 3, {low, low}, "path D"};
+      expected.push_back(e);
+
+      acc = longint'(word[p][1][2][7:0]) * weight_a[5];
+      acc += longint'(word[p][2][2][15:8]) * weight_b[5];
+      low = requant(wrap24(acc), rq_mult_a, rq_shift_a, 1);
+      acc = longint'(word[p][1][2][7:0]) * weight_a[2];
+      acc += longint'(word[p][2][2][15:8]) * weight_b[2];
+      high = requant(wrap24(acc), rq_mult_b, rq_shift_b, 0);
+      e = '{base + 11, 2, {high, low}, "path C"};
+      expected.push_back(e);
+    end
+  endtask
+
+  // BACKDOOR LOAD
+  event load_memories;
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_load_row
+    for (genvar c = 0; c < COLS; c++) begin : g_load_col
+      always @(load_memories) begin
+        for (int a = 0; a < MEM_DEPTH; a++) begin
+          u_dut.g_row[r].g_col[c].u_tile.u_mem.u_sched_ram.mem_r[a] = sched_img[r*COLS+c][a];
+          u_dut.g_row[r].g_col[c].u_tile.u_mem.u_wgt_ram.mem_r[a]   = wgt_img[r*COLS+c][a];
+        end
+      end
+    end
+  end
+
+  // STIMULUS
+  int   cmd_cycle = -1;
+  int   cmd_tile = 0;
+  int   cmd_addr = 0;
+  int   cmd_count = 0;
+  int   refused_count = 0;
+  int   egress_seen = 0;
+  int   injected_reads = 0;
+  logic injected_read;
+
+  assign injected_read = (cmd_tile == 2 && cmd_addr == 2) || (cmd_tile == 4 && cmd_addr == 9);
+
+  function automatic logic [63:0] expected_rdata(input int tile, input int addr);
+    logic [63:0] code;
+    code = sched_img[tile%TILES][addr%MEM_DEPTH];
+    return code & ((64'd1 << SCHED_BITS) - 64'd1);
+  endfunction
+
+  // Inputs for the cycle that has just begun
+  task automatic drive(input int now);
+    int rel;
+    edge_valid  = '0;
+    edge_data   = '0;
+    sync_start  = '0;
+    sync_stop   = '0;
+    sync_period = '0;
+    mem_cmd     = '0;
+    mem_wdata   = '0;
+
+    rel         = now - START_CYCLE;
+    if (rel == 2) sync_start = '1;
+    for (int p = 1; p < PERIODS; p++) if (rel == 2 + p * II) sync_period = '1;
+    if (now == STOP_CYCLE) sync_stop = '1;
+
+    for (int p = 0; p < PERIODS; p++) begin
+      for (int k = 0; k < FE_WORDS; k++) begin
+        if (rel == p * II + START_LAT - 1 + k) begin
+          edge_valid = '1;
+          edge_data  = word[p][k];
+        end
+      end
+    end
+
+    // One schedule read every 7 cycles: before the run, during it (refused), and after it
+    if ((now >= 120 && now < 180) || (now >= START_CYCLE + 20 && now < START_CYCLE + 40) ||
+        (now >= STOP_CYCLE + 20 && now < STOP_CYCLE + 60)) begin
+      if (now % 7 == 0) begin
+        mem_cmd_t cmd;
+        cmd.req   = 1'b1;
+        cmd.we    = 1'b0;
+        cmd.mem   = 1'b0;
+        cmd.tile  = TILE_ID_W'(cmd_count % TILES);
+        cmd.addr  = MEM_ADDR_W'(cmd_count % 12);
+        mem_cmd   = {cmd, cmd, cmd};
+        cmd_cycle = now;
+        cmd_tile  = cmd_count % TILES;
+        cmd_addr  = cmd_count % 12;
+        cmd_count++;
+      end
+    end
+  endtask
+
+  // Outputs of the cycle, sampled before the next edge
+  task automatic check(input int now);
+    logic [ROWS-1:0] want_valid;
+    link_t [ROWS-1:0] want_data;
+    string what[ROWS];
+    int rel;
+
+    want_valid = '0;
+    want_data  = '0;
+    foreach (expected[i]) begin
+      if (expected[i].cycle == now) begin
+        want_valid[expected[i].row] = 1'b1;
+        want_data[expected[i].row]  = expected[i].data;
+        what[expected[i].row]       = expected[i].what;
+      end
+    end
+    for (int r = 0; r < ROWS; r++) begin
+      if (egress_valid[r] != want_valid[r]) begin
+        fail($sformatf("egress %0d valid %0b, expected %0b", r, egress_valid[r], want_valid[r]));
+      end else if (want_valid[r]) begin
+        egress_seen++;
+        if (egress_data[r] != want_data[r]) begin
+          fail($sformatf(
+               "egress %0d (%s) data %h, expected %h", r, what[r], egress_data[r], want_data[r]));
+        end
+      end
+    end
+
+    rel = now - START_CYCLE;
+    if (rel >= 3 && rel <= 2 + PERIODS * II && !running) fail("array not running");
+    if ((rel < 3 || rel >= 5 + PERIODS * II) && running) fail("array running");
+    // Events: the corrected word raises o_exec_ce and the uncorrectable one o_alarm, each in
+    // the cycle after the step executes; maintenance may report either word once it is injected
+    if (alarm != (now == UE_STEP_CYCLE + 1)) fail($sformatf("alarm %0b", alarm));
+    if (exec_ce != (now == CE_STEP_CYCLE + 1) && now < START_CYCLE + START_LAT + 2 * II) begin
+      fail($sformatf("exec_ce %0b", exec_ce));
+    end
+    if ((scrub_ce || scrub_ue) && now < CE_INJECT_CYCLE) fail("scrub event before injection");
+    if (lockstep_err || tmr_mismatch) begin
+      fail($sformatf("lockstep %0b tmr %0b", lockstep_err, tmr_mismatch));
+    end
+    if ((mem_ce || mem_ue) && !injected_read) fail("command read reported an error");
+
+    // Responses, MEM_LAT cycles after the command
+    if (cmd_cycle >= 0 && now == cmd_cycle + MEM_LAT) begin
+      if (running) begin
+        if (!mem_refused || mem_done) fail("command during the run not refused");
+        refused_count++;
+      end else if (!mem_done || mem_refused) begin
+        fail($sformatf("no response to the read of tile %0d", cmd_tile));
+      end else if (injected_read) begin
+        injected_reads++;
+      end else if (mem_rdata != expected_rdata(cmd_tile, cmd_addr)) begin
+        fail($sformatf(
+             "tile %0d word %0d read %h, expected %h",
+             cmd_tile,
+             cmd_addr,
+             mem_rdata,
+             expected_rdata(
+                 cmd_tile, cmd_addr
+             )
+             ));
+      end
+    end else if (mem_done || mem_refused) begin
+      fail("response at an unexpected cycle");
+    end
+  endtask
+
+  initial begin
+    void'($urandom(32'd4711));
+    foreach (word[p, k, l]) word[p][k][l] = link_t'($urandom());
+    build_schedule();
+    build_expected();
+
+    rst_n = 1'b0;
+    drive(0);
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    while (cycle < END_CYCLE) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      if (cycle == 100) begin
+        if (!init_done) fail("memories not zeroed 100 cycles after reset");
+        ->load_memories;
+      end
+      if (cycle == CE_INJECT_CYCLE) begin
+        u_dut.g_row[0].g_col[2].u_tile.u_mem.u_sched_ram.mem_r[2] ^= 64'd1 << POS_ROUTE_E;
+      end
+      if (cycle == UE_INJECT_CYCLE) begin
+        u_dut.g_row[1].g_col[0].u_tile.u_mem.u_sched_ram.mem_r[9] ^= 64'h3;
+      end
+      drive(cycle);
+      #3;
+      if (cycle > 100) check(cycle);
+    end
+
+    if (egress_seen != 4 * PERIODS) fail($sformatf("%0d egress words seen", egress_seen));
+    if (refused_count == 0) fail("no command refused during the run");
+    if (errors == 0) begin
+      $display("PASS tb_array: %0d periods, %0d egress words, %0d commands (%0d refused)", PERIODS,
+               egress_seen, cmd_count, refused_count);
+      $finish;
+    end else begin
+      $display("FAIL tb_array: %0d errors", errors);
+      $fatal(1, "tb_array failed");
+    end
+  end
+
+  initial begin
+    #10ms;
+    $display("FAIL tb_array: timeout");
+    $fatal(1, "timeout");
+  end
+
+endmodule

@@ -1,0 +1,242 @@
+// ROWS x COLS grid of tiles joined by the static network, with the array-level event ORs.
+module rp_array
+  import rp_pkg::link_t;
+  import rp_pkg::step_t;
+  import rp_pkg::ii_t;
+  import rp_pkg::tmr_bit_t;
+  import rp_pkg::mem_cmd_t;
+  import rp_pkg::MEM_W;
+  import rp_pkg::DIRS;
+  import rp_pkg::DIR_N;
+  import rp_pkg::DIR_E;
+  import rp_pkg::DIR_S;
+  import rp_pkg::DIR_W;
+  import rp_pkg::II_MIN_DEFAULT;
+#(
+    parameter int ROWS   = rp_pkg::ROWS,
+    parameter int COLS   = rp_pkg::COLS,
+    parameter int II_MIN = II_MIN_DEFAULT
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic     [ROWS+COLS-1:0] i_edge_valid,
+    input  link_t    [ROWS+COLS-1:0] i_edge_data,
+    output logic     [     ROWS-1:0] o_egress_valid,
+    output link_t    [     ROWS-1:0] o_egress_data,
+    input  tmr_bit_t                 i_sync_start,
+    input  tmr_bit_t                 i_sync_stop,
+    input  tmr_bit_t                 i_sync_period,
+    input  ii_t                      i_ii,
+    input  mem_cmd_t [          2:0] i_mem_cmd,
+    input  logic     [    MEM_W-1:0] i_mem_wdata,
+    output logic                     o_mem_done,
+    output logic                     o_mem_refused,
+    output logic     [    MEM_W-1:0] o_mem_rdata,
+    output logic                     o_mem_ce,
+    output logic                     o_mem_ue,
+    output logic                     o_alarm,
+    output logic                     o_exec_ce,
+    output logic                     o_scrub_ce,
+    output logic                     o_scrub_ue,
+    output logic                     o_stuck,
+    output logic                     o_lockstep_err,
+    output logic                     o_tmr_mismatch,
+    output logic                     o_init_done,
+    output logic                     o_running
+);
+
+  localparam int TILE_COUNT = ROWS * COLS;
+
+  // TILE SIGNALS
+  logic  [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_in_valid;
+  link_t [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_in_data;
+  logic  [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_out_valid;
+  link_t [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_out_data;
+
+  logic  [TILE_COUNT-1:0]                      tile_mem_done;
+  logic  [TILE_COUNT-1:0]                      tile_mem_refused;
+  logic  [TILE_COUNT-1:0][MEM_W-1:0]           tile_mem_rdata;
+  logic  [TILE_COUNT-1:0]                      tile_mem_ce;
+  logic  [TILE_COUNT-1:0]                      tile_mem_ue;
+  logic  [TILE_COUNT-1:0]                      tile_init_busy;
+  logic  [TILE_COUNT-1:0]                      tile_exec_ue;
+  logic  [TILE_COUNT-1:0]                      tile_exec_ce;
+  logic  [TILE_COUNT-1:0]                      tile_scrub_ce;
+  logic  [TILE_COUNT-1:0]                      tile_scrub_ue;
+  logic  [TILE_COUNT-1:0]                      tile_stuck;
+  logic  [TILE_COUNT-1:0]                      tile_lockstep_err;
+  logic  [TILE_COUNT-1:0]                      tile_tmr_mismatch;
+  logic  [TILE_COUNT-1:0]                      tile_running;
+  step_t [TILE_COUNT-1:0]                      tile_step;
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      localparam int ID = r * COLS + c;
+
+      // LINK WIRING
+      if (r == 0) begin : g_north_edge
+        assign link_in_valid[r][c][DIR_N] = i_edge_valid[ROWS+c];
+        assign link_in_data[r][c][DIR_N]  = i_edge_data[ROWS+c];
+      end else begin : g_north
+        assign link_in_valid[r][c][DIR_N] = link_out_valid[r-1][c][DIR_S];
+        assign link_in_data[r][c][DIR_N]  = link_out_data[r-1][c][DIR_S];
+      end
+
+      if (r == ROWS - 1) begin : g_south_edge
+        assign link_in_valid[r][c][DIR_S] = 1'b0;
+        assign link_in_data[r][c][DIR_S]  = '0;
+      end else begin : g_south
+        assign link_in_valid[r][c][DIR_S] = link_out_valid[r+1][c][DIR_N];
+        assign link_in_data[r][c][DIR_S]  = link_out_data[r+1][c][DIR_N];
+      end
+
+      if (c == 0) begin : g_west_edge
+        assign link_in_valid[r][c][DIR_W] = i_edge_valid[r];
+        assign link_in_data[r][c][DIR_W]  = i_edge_data[r];
+      end else begin : g_west
+        assign link_in_valid[r][c][DIR_W] = link_out_valid[r][c-1][DIR_E];
+        assign link_in_data[r][c][DIR_W]  = link_out_data[r][c-1][DIR_E];
+      end
+
+      if (c == COLS - 1) begin : g_east_edge
+        assign link_in_valid[r][c][DIR_E] = 1'b0;
+        assign link_in_data[r][c][DIR_E]  = '0;
+      end else begin : g_east
+        assign link_in_valid[r][c][DIR_E] = link_out_valid[r][c+1][DIR_W];
+        assign link_in_data[r][c][DIR_E]  = link_out_data[r][c+1][DIR_W];
+      end
+
+      // TILE
+      rp_tile #(
+          .TILE_ID(ID),
+          .II_MIN (II_MIN)
+      ) u_tile (
+          .i_clk         (i_clk),
+          .i_rst_n       (i_rst_n),
+          .i_link_valid  (link_in_valid[r][c]),
+          .i_link_data   (link_in_data[r][c]),
+          .o_link_valid  (link_out_valid[r][c]),
+          .o_link_data   (link_out_data[r][c]),
+          .i_sync_start  (i_sync_start),
+          .i_sync_stop   (i_sync_stop),
+          .i_sync_period (i_sync_period),
+          .i_ii          (i_ii),
+          .i_mem_cmd     (i_mem_cmd),
+          .i_mem_wdata   (i_mem_wdata),
+          .o_mem_done    (tile_mem_done[ID]),
+          .o_mem_refused (tile_mem_refused[ID]),
+          .o_mem_rdata   (tile_mem_rdata[ID]),
+          .o_mem_ce      (tile_mem_ce[ID]),
+          .o_mem_ue      (tile_mem_ue[ID]),
+          .o_init_busy   (tile_init_busy[ID]),
+          .o_exec_ue     (tile_exec_ue[ID]),
+          .o_exec_ce     (tile_exec_ce[ID]),
+          .o_scrub_ce    (tile_scrub_ce[ID]),
+          .o_scrub_ue    (tile_scrub_ue[ID]),
+          .o_stuck       (tile_stuck[ID]),
+          .o_lockstep_err(tile_lockstep_err[ID]),
+          .o_tmr_mismatch(tile_tmr_mismatch[ID]),
+          .o_running     (tile_running[ID]),
+          .o_step        (tile_step[ID])
+      );
+    end
+
+    // EGRESS
+    assign o_egress_valid[r] = link_out_valid[r][COLS-1][DIR_E];
+    assign o_egress_data[r]  = link_out_data[r][COLS-1][DIR_E];
+  end
+
+  // RESPONSES AND EVENTS
+  // A command reaches o_mem_* four cycles after it is at the array input, three in the tile
+  // and one here.
+  // Read data is masked with the responding tile's done so that a tile with stale data
+  // cannot corrupt the OR.
+  logic [MEM_W-1:0] rdata_any;
+
+  always_comb begin
+    rdata_any = '0;
+    for (int t = 0; t < TILE_COUNT; t++) begin
+      rdata_any |= tile_mem_rdata[t] & {MEM_W{tile_mem_done[t]}};
+    end
+  end
+
+  logic             mem_done_r;
+  logic             mem_refused_r;
+  logic [MEM_W-1:0] mem_rdata_r;
+  logic             mem_ce_r;
+  logic             mem_ue_r;
+  logic             alarm_r;
+  logic             exec_ce_r;
+  logic             scrub_ce_r;
+  logic             scrub_ue_r;
+  logic             stuck_r;
+  logic             lockstep_err_r;
+  logic             tmr_mismatch_r;
+  logic             init_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_done_r     <= 1'b0;
+      mem_refused_r  <= 1'b0;
+      mem_rdata_r    <= '0;
+      mem_ce_r       <= 1'b0;
+      mem_ue_r       <= 1'b0;
+      alarm_r        <= 1'b0;
+      exec_ce_r      <= 1'b0;
+      scrub_ce_r     <= 1'b0;
+      scrub_ue_r     <= 1'b0;
+      stuck_r        <= 1'b0;
+      lockstep_err_r <= 1'b0;
+      tmr_mismatch_r <= 1'b0;
+      init_done_r    <= 1'b0;
+    end else begin
+      mem_done_r     <= |tile_mem_done;
+      mem_refused_r  <= |tile_mem_refused;
+      mem_rdata_r    <= rdata_any;
+      mem_ce_r       <= |tile_mem_ce;
+      mem_ue_r       <= |tile_mem_ue;
+      alarm_r        <= |tile_exec_ue;
+      exec_ce_r      <= |tile_exec_ce;
+      scrub_ce_r     <= |tile_scrub_ce;
+      scrub_ue_r     <= |tile_scrub_ue;
+      stuck_r        <= |tile_stuck;
+      lockstep_err_r <= |tile_lockstep_err;
+      tmr_mismatch_r <= |tile_tmr_mismatch;
+      init_done_r    <= ~|tile_init_busy;
+    end
+  end
+
+  assign o_mem_done     = mem_done_r;
+  assign o_mem_refused  = mem_refused_r;
+  assign o_mem_rdata    = mem_rdata_r;
+  assign o_mem_ce       = mem_ce_r;
+  assign o_mem_ue       = mem_ue_r;
+  assign o_alarm        = alarm_r;
+  assign o_exec_ce      = exec_ce_r;
+  assign o_scrub_ce     = scrub_ce_r;
+  assign o_scrub_ue     = scrub_ue_r;
+  assign o_stuck        = stuck_r;
+  assign o_lockstep_err = lockstep_err_r;
+  assign o_tmr_mismatch = tmr_mismatch_r;
+  assign o_init_done    = init_done_r;
+  assign o_running      = |tile_running;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_running_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tile_running == '0) || (&tile_running));
+
+  for (genvar t = 1; t < TILE_COUNT; t++) begin : g_sva_step
+    a_step_equal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_running |-> tile_step[t] == tile_step[0]);
+  end
+
+  a_one_responder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tile_mem_done));
+
+  a_alarm_follows_exec_ue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |tile_exec_ue |=> o_alarm);
+`endif
+
+endmodule
