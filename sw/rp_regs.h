@@ -44,6 +44,7 @@
 #define RP_STATUS_INIT_DONE     (1u << 3)
 #define RP_STATUS_ALARM         (1u << 4)
 #define RP_STATUS_REFUSED       (1u << 5)
+#define RP_STATUS_STUCK         (1u << 6)
 
 /* Sequencer state codes */
 #define RP_STATE_INIT           0u

@@ -27,8 +27,10 @@ module rp_regfile
     input  logic                         i_mon_rhit,
     input  logic                         i_alarm,
     input  logic                         i_refused_sticky,
+    input  logic                         i_stuck_sticky,
     output logic                         o_alarm_clr,
     output logic                         o_refused_clr,
+    output logic                         o_stuck_clr,
     output mem_cmd_t   [            2:0] o_mem_cmd,
     output logic       [      MEM_W-1:0] o_mem_wdata,
     input  logic                         i_mem_done,
@@ -67,6 +69,7 @@ module rp_regfile
   assign sel_status_clr = host_wr && (i_bus_addr == ADDR_STATUS_CLR);
   assign o_alarm_clr    = sel_status_clr & i_bus_wdata[STATUS_ALARM];
   assign o_refused_clr  = sel_status_clr & i_bus_wdata[STATUS_REFUSED];
+  assign o_stuck_clr    = sel_status_clr & i_bus_wdata[STATUS_STUCK];
 
   // verilator lint_off PINCONNECTEMPTY
   // Only the voted value of the triplicated registers is used, except for the command copies.
@@ -301,6 +304,7 @@ module rp_regfile
     status[STATUS_INIT_DONE]                 = i_init_done;
     status[STATUS_ALARM]                     = i_alarm;
     status[STATUS_REFUSED]                   = i_refused_sticky;
+    status[STATUS_STUCK]                     = i_stuck_sticky;
   end
 
   assign in_staging  = (i_bus_addr >= ADDR_MEM_DATA_FIRST) && (i_bus_addr <= ADDR_MEM_DATA_LAST);

@@ -1,4 +1,4 @@
-// Triplicated saturating event counters and the sticky alarm and write-refused bits.
+// Triplicated saturating event counters and the sticky status bits.
 module rp_upset_mon
   import rp_reg_pkg::*;
 (
@@ -16,11 +16,14 @@ module rp_upset_mon
     input  logic      i_alarm_clr,
     input  logic      i_refused_set,
     input  logic      i_refused_clr,
+    input  logic      i_stuck_set,
+    input  logic      i_stuck_clr,
     input  reg_addr_t i_addr,
     output reg_data_t o_rdata,
     output logic      o_rhit,
     output logic      o_alarm,
     output logic      o_refused_sticky,
+    output logic      o_stuck_sticky,
     output logic      o_tmr_mismatch
 );
 
@@ -90,6 +93,7 @@ module rp_upset_mon
   // Set wins over clear when both arrive in one cycle, so an event is never lost to a clear.
   logic alarm_mismatch;
   logic refused_mismatch;
+  logic stuck_mismatch;
 
   rp_tmr_reg #(
       .WIDTH      (1),
@@ -117,9 +121,22 @@ module rp_upset_mon
       .o_mismatch(refused_mismatch)
   );
 
+  rp_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_stuck (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_stuck_set | i_stuck_clr),
+      .i_d       (i_stuck_set),
+      .o_q       (o_stuck_sticky),
+      .o_copy    (),
+      .o_mismatch(stuck_mismatch)
+  );
+
   // verilator lint_on PINCONNECTEMPTY
 
-  assign self_mismatch  = (|count_mismatch) | alarm_mismatch | refused_mismatch;
+  assign self_mismatch  = (|count_mismatch) | alarm_mismatch | refused_mismatch | stuck_mismatch;
   assign o_tmr_mismatch = self_mismatch;
 
   // READ MUX

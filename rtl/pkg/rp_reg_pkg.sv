@@ -66,6 +66,7 @@ package rp_reg_pkg;
   localparam int STATUS_INIT_DONE = 3;
   localparam int STATUS_ALARM = 4;
   localparam int STATUS_REFUSED = 5;
+  localparam int STATUS_STUCK = 6;
 
   localparam int MEM_TARGET_TILE_LSB = 0;
   localparam int MEM_TARGET_TILE_W = 4;

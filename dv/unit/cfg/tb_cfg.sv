@@ -74,11 +74,14 @@ module tb_cfg;
       .i_alarm_clr      (alarm_clr),
       .i_refused_set    (refused_set | cfg_refused),
       .i_refused_clr    (refused_clr),
+      .i_stuck_set      (1'b0),
+      .i_stuck_clr      (1'b0),
       .i_addr           (addr),
       .o_rdata          (mon_rdata),
       .o_rhit           (mon_rhit),
       .o_alarm          (alarm),
       .o_refused_sticky (refused_sticky),
+      .o_stuck_sticky   (),
       .o_tmr_mismatch   (mon_mismatch)
   );
 

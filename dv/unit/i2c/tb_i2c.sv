@@ -60,6 +60,9 @@ module tb_i2c;
   logic mon_mismatch;
   logic alarm_clr;
   logic refused_clr;
+  logic stuck_sticky;
+  logic stuck_set;
+  logic stuck_clr;
   mem_cmd_t [2:0] mem_cmd;
   logic [MEM_W-1:0] mem_wdata;
   logic mem_done;
@@ -111,8 +114,10 @@ module tb_i2c;
       .i_mon_rhit      (mon_rhit),
       .i_alarm         (alarm),
       .i_refused_sticky(refused_sticky),
+      .i_stuck_sticky  (stuck_sticky),
       .o_alarm_clr     (alarm_clr),
       .o_refused_clr   (refused_clr),
+      .o_stuck_clr     (stuck_clr),
       .o_mem_cmd       (mem_cmd),
       .o_mem_wdata     (mem_wdata),
       .i_mem_done      (mem_done),
@@ -155,11 +160,14 @@ module tb_i2c;
       .i_alarm_clr      (alarm_clr),
       .i_refused_set    (cfg_refused),
       .i_refused_clr    (refused_clr),
+      .i_stuck_set      (stuck_set),
+      .i_stuck_clr      (stuck_clr),
       .i_addr           (reg_addr),
       .o_rdata          (mon_rdata),
       .o_rhit           (mon_rhit),
       .o_alarm          (alarm),
       .o_refused_sticky (refused_sticky),
+      .o_stuck_sticky   (stuck_sticky),
       .o_tmr_mismatch   (mon_mismatch)
   );
 
@@ -278,7 +286,8 @@ module tb_i2c;
   endtask
 
   function automatic byte unsigned status_byte();
-    return byte'(state) | (init_done << 3) | (alarm << 4) | (refused_sticky << 5);
+    return byte'(state) | (init_done << 3) | (alarm << 4) | (refused_sticky << 5) |
+        (stuck_sticky << 6);
   endfunction
 
   // TESTS
@@ -324,6 +333,18 @@ module tb_i2c;
     check_eq("STATUS bit 5", u_master.data_buf[0][5], 1);
     host_write(ADDR_STATUS_CLR, '{8'h20}, "STATUS_CLR");
     check_eq("write refused cleared", refused_sticky, 0);
+  endtask
+
+  task automatic test_stuck();
+    @(negedge clk);
+    stuck_set = 1'b1;
+    @(negedge clk);
+    stuck_set = 1'b0;
+    check_eq("stuck bit sticky", stuck_sticky, 1);
+    host_read_check(ADDR_STATUS, '{status_byte()}, "STATUS after a stuck bit");
+    check_eq("STATUS bit 6", u_master.data_buf[0][6], 1);
+    host_write(ADDR_STATUS_CLR, '{8'h40}, "STATUS_CLR");
+    check_eq("stuck bit cleared", stuck_sticky, 0);
   endtask
 
   task automatic test_spikes();
@@ -463,6 +484,7 @@ module tb_i2c;
 
   // SEQUENCE
   initial begin
+    stuck_set = 1'b0;
     void'($urandom(SEED));
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -474,6 +496,7 @@ module tb_i2c;
     test_registers();
     test_wrong_address();
     test_refusal();
+    test_stuck();
     test_spikes();
     for (int t = 0; t < 3; t++) begin
       test_memory($urandom_range(TILES - 1), 1'b0);
