@@ -37,7 +37,7 @@ module rp_ram_sp #(
 `else
   // MODEL
   // The read register holds across writes and idle cycles, as the macro does.
-  logic [WIDTH-1:0] mem_r  [DEPTH];
+  logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
   always_ff @(posedge i_clk) begin

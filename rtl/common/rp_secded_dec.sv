@@ -1,14 +1,14 @@
 // Syndrome decoder and single-bit corrector of the extended Hamming code.
 module rp_secded_dec #(
     parameter int DATA_W = 57,
-    parameter int ECC_W = rp_pkg::ecc_width(DATA_W),
+    parameter int ECC_W  = rp_pkg::ecc_width(DATA_W),
     parameter int CODE_W = DATA_W + ECC_W
 ) (
     input  logic [DATA_W-1:0] i_data,
     input  logic [ ECC_W-1:0] i_check,
     output logic [DATA_W-1:0] o_data,
-    output logic              o_single,  // one bit was wrong and is corrected
-    output logic              o_double,  // uncorrectable
+    output logic              o_single,   // one bit was wrong and is corrected
+    output logic              o_double,   // uncorrectable
     output logic [CODE_W-1:0] o_fix_mask  // codeword bit that was wrong, layout {check, data}
 );
 

@@ -1,7 +1,7 @@
 // Check-bit generator of the extended Hamming code used on every protected word.
 module rp_secded_enc #(
     parameter int DATA_W = 57,
-    parameter int ECC_W = rp_pkg::ecc_width(DATA_W)
+    parameter int ECC_W  = rp_pkg::ecc_width(DATA_W)
 ) (
     input  logic [DATA_W-1:0] i_data,
     output logic [ ECC_W-1:0] o_check

@@ -3,13 +3,13 @@ module rp_tmr_reg #(
     parameter int WIDTH = 1,
     parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_en,
-    input  logic [     WIDTH-1:0] i_d,
-    output logic [     WIDTH-1:0] o_q,
-    output logic [2:0][WIDTH-1:0] o_copy,
-    output logic                  o_mismatch
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_en,
+    input  logic [WIDTH-1:0]            i_d,
+    output logic [WIDTH-1:0]            o_q,
+    output logic [      2:0][WIDTH-1:0] o_copy,
+    output logic                        o_mismatch
 );
 
   (* keep *)logic [WIDTH-1:0] copy0_r;
@@ -57,7 +57,9 @@ module rp_tmr_reg #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_copies_agree_after_reset :
-  assert property (@(posedge i_clk) $rose(i_rst_n) |-> (copy0_r == copy1_r) && (copy1_r == copy2_r));
+  assert property (@(posedge i_clk) $rose(
+      i_rst_n
+  ) |-> (copy0_r == copy1_r) && (copy1_r == copy2_r));
 `endif
 
 endmodule

@@ -2,9 +2,9 @@
 module rp_vote3 #(
     parameter int WIDTH = 1
 ) (
-    input  logic [2:0][WIDTH-1:0] i_copy,
-    output logic      [WIDTH-1:0] o_q,
-    output logic                  o_mismatch
+    input  logic [      2:0][WIDTH-1:0] i_copy,
+    output logic [WIDTH-1:0]            o_q,
+    output logic                        o_mismatch
 );
 
   assign o_q = (i_copy[0] & i_copy[1]) | (i_copy[1] & i_copy[2]) | (i_copy[0] & i_copy[2]);

@@ -2,13 +2,13 @@
 module rp_uplink_fmt
   import rp_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_frame_valid,
-    input  latent_frame_t        i_frame,
-    output logic          [31:0] o_up_data,
-    output logic                 o_up_valid,
-    output logic                 o_up_first
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_frame_valid,
+    input  latent_frame_t                i_frame,
+    output logic          [UPLINK_W-1:0] o_up_data,
+    output logic                         o_up_valid,
+    output logic                         o_up_first
 );
 
   localparam int UP_W = 32;

@@ -40,6 +40,10 @@ package rp_pkg;
   localparam int GAIN_ENTRY_W = GAIN_W + 1;  // gain and mask bit
   localparam int GAIN_WORD_W = FE_CELLS * GAIN_ENTRY_W;
 
+  // UPLINK AND SLOW CONTROL
+  localparam int UPLINK_W = 32;
+  localparam int I2C_STRAP_W = 3;
+
   // SCHEDULE
   localparam int STEPS = 64;
   localparam int STEP_W = 6;

@@ -23,16 +23,16 @@ package rp_sched_pkg;
 
   typedef enum logic [1:0] {
     MODE_BCAST = 2'd0,
-    MODE_QUAD = 2'd1,
+    MODE_QUAD  = 2'd1,
     MODE_OCTET = 2'd2,
-    MODE_ZERO = 2'd3
+    MODE_ZERO  = 2'd3
   } mac_mode_e;
 
   typedef enum logic [2:0] {
-    RED_NONE = 3'd0,
-    RED_LOAD = 3'd1,
-    RED_ADD = 3'd2,
-    RED_PLO = 3'd3,
+    RED_NONE  = 3'd0,
+    RED_LOAD  = 3'd1,
+    RED_ADD   = 3'd2,
+    RED_PLO   = 3'd3,
     RED_PADD0 = 3'd4,
     RED_PADD1 = 3'd5
   } red_op_e;
@@ -127,9 +127,9 @@ package rp_sched_pkg;
 
   function automatic rq_coef_t sched_coef(input sched_word_t w);
     rq_coef_t c;
-    c.mult = w.rq_mult;
+    c.mult  = w.rq_mult;
     c.shift = w.rq_shift;
-    c.relu = w.rq_relu;
+    c.relu  = w.rq_relu;
     return c;
   endfunction
 

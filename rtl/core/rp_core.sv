@@ -1,0 +1,317 @@
+// Front end, sequencer, array, configuration and egress shared by both variants.
+module rp_core
+  import rp_pkg::*;
+  import rp_reg_pkg::*;
+#(
+    parameter int   II_MIN  = II_MIN_DEFAULT,
+    parameter logic VARIANT = 1'b0
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic          [       FE_W-1:0] i_fe_cells,
+    input  logic                            i_fe_strobe,
+    input  logic          [      TAG_W-1:0] i_fe_tag,
+    input  logic                            i_scl,
+    input  logic                            i_sda,
+    output logic                            o_sda_oe,
+    input  logic          [I2C_STRAP_W-1:0] i_i2c_addr,
+    output logic                            o_frame_valid,
+    output latent_frame_t                   o_frame,
+    output logic                            o_raw_valid,
+    output logic          [       FE_W-1:0] o_raw_word,
+    output logic          [            1:0] o_raw_idx,
+    output logic                            o_alarm
+);
+
+  // CONFIGURATION
+  cfg_t                         cfg;
+  seq_state_e                   state;
+
+  // FRONT END TO SEQUENCER
+  logic                         accept;
+  tag_t                         accept_tag;
+  logic                         tag_gap;
+  logic                         missing;
+  logic                         offphase;
+  logic                         inframe;
+  logic                         dropped;
+  logic                         expect_strobe;
+
+  // EDGE AND EGRESS LINKS
+  logic       [ EDGE_LINKS-1:0] edge_valid;
+  link_t      [ EDGE_LINKS-1:0] edge_data;
+  logic       [       ROWS-1:0] egress_valid;
+  link_t      [       ROWS-1:0] egress_data;
+
+  // SYNC AND TOKENS
+  tmr_bit_t                     sync_start;
+  tmr_bit_t                     sync_stop;
+  tmr_bit_t                     sync_period;
+  logic       [            1:0] eg_cap;
+  logic                         tok_rd;
+  token_t                       token;
+
+  // ARRAY EVENTS
+  logic                         array_alarm;
+  logic                         array_exec_ce;
+  logic                         array_scrub_ce;
+  logic                         array_scrub_ue;
+  logic                         array_stuck;
+  logic                         array_lockstep_err;
+  logic                         array_tmr_mismatch;
+  logic                         array_init_done;
+  logic                         array_running;
+
+  // MEMORY ACCESS
+  mem_cmd_t   [            2:0] mem_cmd;  // three copies
+  logic       [      MEM_W-1:0] mem_wdata;
+  logic                         mem_done;
+  logic                         mem_refused;
+  logic       [      MEM_W-1:0] mem_rdata;
+  logic                         mem_ce;
+  logic                         mem_ue;
+  logic                         mem_allow;
+
+  // GAIN TABLE ACCESS
+  logic                         gain_we;
+  logic       [            1:0] gain_idx;
+  logic       [GAIN_WORD_W-1:0] gain_wdata;
+  logic                         gain_ce;
+  logic                         gain_ue;
+
+  // HOST BUS
+  logic                         bus_wr;
+  logic                         bus_rd;
+  reg_addr_t                    bus_addr;
+  reg_data_t                    bus_wdata;
+  reg_data_t                    bus_rdata;
+  logic                         bus_ready;
+  logic                         reg_wr;
+  reg_addr_t                    reg_addr;
+  reg_data_t                    reg_wdata;
+  reg_data_t                    cfg_rdata;
+  logic                         cfg_rhit;
+  reg_data_t                    mon_rdata;
+  logic                         mon_rhit;
+  logic                         cfg_refused;
+  logic                         refused_sticky;
+  logic                         alarm_clr;
+  logic                         refused_clr;
+  logic                         stuck_sticky;
+  logic                         stuck_clr;
+
+  // PROTECTION EVENTS
+  logic                         fe_tmr_mismatch;
+  logic                         seq_tmr_mismatch;
+  logic                         cfg_tmr_mismatch;
+  logic                         i2c_tmr_mismatch;
+  logic                         regs_tmr_mismatch;
+
+  // SLOW CONTROL
+  rp_i2c_target u_i2c_target (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_scl         (i_scl),
+      .i_sda         (i_sda),
+      .i_addr_strap  (i_i2c_addr),
+      .i_ready       (bus_ready),
+      .o_sda_oe      (o_sda_oe),
+      .o_bus_wr      (bus_wr),
+      .o_bus_rd      (bus_rd),
+      .o_bus_addr    (bus_addr),
+      .o_bus_wdata   (bus_wdata),
+      .i_bus_rdata   (bus_rdata),
+      .o_tmr_mismatch(i2c_tmr_mismatch)
+  );
+
+  rp_regfile #(
+      .VARIANT(reg_data_t'(VARIANT))
+  ) u_regfile (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_bus_wr        (bus_wr),
+      .i_bus_rd        (bus_rd),
+      .i_bus_addr      (bus_addr),
+      .i_bus_wdata     (bus_wdata),
+      .o_bus_rdata     (bus_rdata),
+      .o_ready         (bus_ready),
+      .i_state         (state),
+      .i_init_done     (array_init_done),
+      .i_mem_allow     (mem_allow & ~array_running),
+      .o_reg_wr        (reg_wr),
+      .o_reg_addr      (reg_addr),
+      .o_reg_wdata     (reg_wdata),
+      .i_cfg_rdata     (cfg_rdata),
+      .i_cfg_rhit      (cfg_rhit),
+      .i_mon_rdata     (mon_rdata),
+      .i_mon_rhit      (mon_rhit),
+      .i_alarm         (o_alarm),
+      .i_refused_sticky(refused_sticky),
+      .i_stuck_sticky  (stuck_sticky),
+      .o_alarm_clr     (alarm_clr),
+      .o_refused_clr   (refused_clr),
+      .o_stuck_clr     (stuck_clr),
+      .o_mem_cmd       (mem_cmd),
+      .o_mem_wdata     (mem_wdata),
+      .i_mem_done      (mem_done),
+      .i_mem_refused   (mem_refused),
+      .i_mem_rdata     (mem_rdata),
+      .i_mem_ce        (mem_ce),
+      .i_mem_ue        (mem_ue),
+      .o_gain_we       (gain_we),
+      .o_gain_idx      (gain_idx),
+      .o_gain_wdata    (gain_wdata),
+      .o_tmr_mismatch  (regs_tmr_mismatch)
+  );
+
+  rp_cfg_store #(
+      .II_MIN(II_MIN)
+  ) u_cfg_store (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wr          (reg_wr),
+      .i_addr        (reg_addr),
+      .i_wdata       (reg_wdata),
+      .i_state       (state),
+      .o_rdata       (cfg_rdata),
+      .o_rhit        (cfg_rhit),
+      .o_refused     (cfg_refused),
+      .o_cfg         (cfg),
+      .o_tmr_mismatch(cfg_tmr_mismatch)
+  );
+
+  // UPSET MONITOR
+  // The monitor counts its own copy disagreements, so its mismatch output is not used here.
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_upset_mon u_upset_mon (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_missing(missing),
+      .i_dropped(dropped),
+      .i_tag_error(accept & tag_gap),
+      .i_lockstep_err(array_lockstep_err),
+      .i_control_upset  (fe_tmr_mismatch | seq_tmr_mismatch | array_tmr_mismatch |
+                         i2c_tmr_mismatch | regs_tmr_mismatch),
+      .i_config_upset(cfg_tmr_mismatch),
+      .i_ecc_corrected(array_exec_ce | array_scrub_ce | gain_ce | mem_ce),
+      .i_ecc_uncorrected(array_alarm | array_scrub_ue | gain_ue | mem_ue),
+      .i_alarm_set(array_alarm | array_lockstep_err),
+      .i_alarm_clr(alarm_clr),
+      .i_refused_set(cfg_refused),
+      .i_refused_clr(refused_clr),
+      .i_stuck_set(array_stuck),
+      .i_stuck_clr(stuck_clr),
+      .i_addr(reg_addr),
+      .o_rdata(mon_rdata),
+      .o_rhit(mon_rhit),
+      .o_alarm(o_alarm),
+      .o_refused_sticky(refused_sticky),
+      .o_stuck_sticky(stuck_sticky),
+      .o_tmr_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // FRONT END
+  rp_fe_port u_fe_port (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_fe_cells    (i_fe_cells),
+      .i_fe_strobe   (i_fe_strobe),
+      .i_fe_tag      (i_fe_tag),
+      .i_state       (state),
+      .i_expect      (expect_strobe),
+      .o_accept      (accept),
+      .o_tag         (accept_tag),
+      .o_tag_gap     (tag_gap),
+      .o_missing     (missing),
+      .o_offphase    (offphase),
+      .o_inframe     (inframe),
+      .o_dropped     (dropped),
+      .o_edge_valid  (edge_valid),
+      .o_edge_data   (edge_data),
+      .o_raw_valid   (o_raw_valid),
+      .o_raw_word    (o_raw_word),
+      .o_raw_idx     (o_raw_idx),
+      .i_gain_we     (gain_we),
+      .i_gain_idx    (gain_idx),
+      .i_gain_wdata  (gain_wdata),
+      .o_gain_ce     (gain_ce),
+      .o_gain_ue     (gain_ue),
+      .o_tmr_mismatch(fe_tmr_mismatch)
+  );
+
+  // SEQUENCER
+  rp_sequencer #(
+      .II_MIN(II_MIN)
+  ) u_sequencer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (cfg),
+      .i_init_done   (array_init_done),
+      .i_accept      (accept),
+      .i_tag         (accept_tag),
+      .i_tag_gap     (tag_gap),
+      .i_missing     (missing),
+      .i_offphase    (offphase),
+      .i_inframe     (inframe),
+      .i_alarm       (array_alarm),
+      .o_state       (state),
+      .o_expect      (expect_strobe),
+      .o_sync_start  (sync_start),
+      .o_sync_stop   (sync_stop),
+      .o_sync_period (sync_period),
+      .o_eg_cap      (eg_cap),
+      .o_tok_rd      (tok_rd),
+      .o_token       (token),
+      .o_mem_allow   (mem_allow),
+      .o_tmr_mismatch(seq_tmr_mismatch)
+  );
+
+  // ARRAY
+  rp_array #(
+      .ROWS  (ROWS),
+      .COLS  (COLS),
+      .II_MIN(II_MIN)
+  ) u_array (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_edge_valid  (edge_valid),
+      .i_edge_data   (edge_data),
+      .o_egress_valid(egress_valid),
+      .o_egress_data (egress_data),
+      .i_sync_start  (sync_start),
+      .i_sync_stop   (sync_stop),
+      .i_sync_period (sync_period),
+      .i_ii          (cfg.ii),
+      .i_mem_cmd     (mem_cmd),
+      .i_mem_wdata   (mem_wdata),
+      .o_mem_done    (mem_done),
+      .o_mem_refused (mem_refused),
+      .o_mem_rdata   (mem_rdata),
+      .o_mem_ce      (mem_ce),
+      .o_mem_ue      (mem_ue),
+      .o_alarm       (array_alarm),
+      .o_exec_ce     (array_exec_ce),
+      .o_scrub_ce    (array_scrub_ce),
+      .o_scrub_ue    (array_scrub_ue),
+      .o_stuck       (array_stuck),
+      .o_lockstep_err(array_lockstep_err),
+      .o_tmr_mismatch(array_tmr_mismatch),
+      .o_init_done   (array_init_done),
+      .o_running     (array_running)
+  );
+
+  // EGRESS
+  rp_egress u_egress (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_egress_valid(egress_valid),
+      .i_egress_data (egress_data),
+      .i_eg_cap      (eg_cap),
+      .i_tok_rd      (tok_rd),
+      .i_token       (token),
+      .o_frame_valid (o_frame_valid),
+      .o_frame       (o_frame)
+  );
+
+endmodule
