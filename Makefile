@@ -5,7 +5,7 @@ BUILD        ?= build
 VERILATOR    ?= verilator
 SLANG        ?= slang
 YOSYS        ?= yosys
-JOBS         ?= 2
+JOBS         ?= 4
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
@@ -46,6 +46,11 @@ synth:
 synth-tile:
 	@mkdir -p $(BUILD)/synth
 	bash syn/synth.sh $(BUILD)/synth rp_tile
+
+pnr-tile:
+	@mkdir -p $(BUILD)/orfs
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/tile.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs $(ORFS_TARGET)
 
 ci: lint test elab mutants-ci
 

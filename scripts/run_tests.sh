@@ -1,102 +1,119 @@
 #!/usr/bin/env bash
-# Builds and runs every test of dv/tests/tests.list and prints the tally.
+# Builds and runs every test of dv/tests/tests.list in parallel and prints the tally.
 set -u
 out=${1:-build/test}
-jobs=${2:-2}
+jobs=${2:-4}
 list=dv/tests/tests.list
 known=dv/tests/known_failures.list
+only=${TESTS:-}
+verilator_bin=${VERILATOR:-verilator}
 vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
-        -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY -Wno-GENUNNAMED -j "$jobs" -O2
+        -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY -Wno-GENUNNAMED -j 2 -O2
         --x-initial unique --x-assign unique)
+top_flags="--timescale 1ns/1ps -CFLAGS -O1 -CFLAGS -I$PWD/dv/model $PWD/dv/model/rp_model.c"
 mkdir -p "$out"
-passed=0
-failed=0
-known_count=0
-declare -A built
 
-is_known() {
-  [ -f "$known" ] && grep -qE "^$1( |$)" "$known"
-}
-
-build_tb() {
-  local name=$1 flist=$2 top=$3 extra=$4
-  local dir="$out/$name"
-  if [ -n "${built[$name]:-}" ]; then return "${built[$name]}"; fi
-  mkdir -p "$dir"
-  if $VERILATOR_BIN "${vflags[@]}" $extra -f "$flist" --top-module "$top" \
-      -Mdir "$dir/obj" -o "../$top" >"$dir/build.log" 2>&1; then
-    built[$name]=0
-  else
-    built[$name]=1
-  fi
-  return "${built[$name]}"
-}
-
-report() {
-  local name=$1 status=$2 log=$3
-  if [ "$status" = pass ]; then
-    passed=$((passed + 1))
-    echo "PASS  $name"
-  elif is_known "$name"; then
-    known_count=$((known_count + 1))
-    echo "KNOWN $name (listed in the known issues; see $log)"
-  else
-    failed=$((failed + 1))
-    echo "FAIL  $name (see $log)"
-  fi
-}
-
-VERILATOR_BIN=${VERILATOR:-verilator}
-command -v "$VERILATOR_BIN" >/dev/null || { echo "verilator not found"; echo "0 passed, 1 failed"; exit 1; }
+command -v "$verilator_bin" >/dev/null || { echo "verilator not found"; echo "0 passed, 1 failed"; exit 1; }
 [ -f "$list" ] || { echo "$list missing"; echo "0 passed, 1 failed"; exit 1; }
 
-only=${TESTS:-}
+# TEST LIST
+names=()
+kinds=()
+args=()
 while read -r kind name rest; do
   case "$kind" in
     ''|'#'*) continue ;;
   esac
   if [ -n "$only" ] && ! [[ "$name" =~ ^($only)$ ]]; then continue; fi
-  log="$out/$name.log"
+  names+=("$name")
+  kinds+=("$kind")
+  args+=("$rest")
+done <"$list"
+
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+}
+
+# BUILDS
+build() {
+  local name=$1 flist=$2 top=$3 extra=$4
+  local dir="$out/build_$name"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if $verilator_bin "${vflags[@]}" $extra -f "$flist" --top-module "$top" \
+      -Mdir "$dir/obj" -o "../$top" >"$dir/build.log" 2>&1; then
+    touch "$dir/ok"
+  fi
+}
+
+need_top=0
+for i in "${!names[@]}"; do
+  case "${kinds[$i]}" in
+    unit) throttle; build "${names[$i]}" "dv/unit/${names[$i]}/files.f" "tb_${names[$i]}" "" & ;;
+    top) need_top=1 ;;
+  esac
+done
+if [ "$need_top" -eq 1 ]; then
+  throttle
+  build top_encoder dv/tb/files.f tb_encoder "$top_flags" &
+fi
+wait
+
+# RUNS
+run() {
+  local i=$1
+  local name=${names[$i]} kind=${kinds[$i]} rest=${args[$i]}
+  local log="$out/$name.log" status=fail
   case "$kind" in
-    unit)
-      if build_tb "$name" "dv/unit/$name/files.f" "tb_$name" ""; then
-        if timeout 600 "$out/$name/tb_$name" $rest >"$log" 2>&1 && grep -q PASS "$log" \
-            && ! grep -q FAIL "$log"; then
-          report "$name" pass "$log"
-        else
-          report "$name" fail "$log"
-        fi
+    unit | top)
+      local dir exe
+      if [ "$kind" = unit ]; then
+        dir="$out/build_$name"
+        exe="$dir/tb_$name"
       else
-        cp "$out/$name/build.log" "$log"
-        report "$name" fail "$log"
+        dir="$out/build_top_encoder"
+        exe="$dir/tb_encoder"
       fi
-      ;;
-    top)
-      if build_tb top_encoder dv/tb/files.f tb_encoder "-CFLAGS -O1"; then
-        if timeout 900 "$out/top_encoder/tb_encoder" $rest >"$log" 2>&1 && grep -q PASS "$log" \
-            && ! grep -q FAIL "$log"; then
-          report "$name" pass "$log"
-        else
-          report "$name" fail "$log"
-        fi
-      else
-        cp "$out/top_encoder/build.log" "$log"
-        report "$name" fail "$log"
+      if [ ! -f "$dir/ok" ]; then
+        cp "$dir/build.log" "$log"
+      elif timeout 900 "$exe" $rest >"$log" 2>&1 && grep -q PASS "$log" && ! grep -q FAIL "$log"; then
+        status=pass
       fi
       ;;
     py)
-      if timeout 900 bash -c "$rest" >"$log" 2>&1; then
-        report "$name" pass "$log"
-      else
-        report "$name" fail "$log"
-      fi
+      if timeout 900 bash -c "$rest" >"$log" 2>&1; then status=pass; fi
       ;;
     *)
-      echo "unknown test kind $kind"
-      failed=$((failed + 1))
+      echo "unknown test kind $kind" >"$log"
       ;;
   esac
-done <"$list"
+  echo "$status" >"$out/$name.status"
+}
+
+for i in "${!names[@]}"; do
+  rm -f "$out/${names[$i]}.status"
+  throttle
+  run "$i" &
+done
+wait
+
+# TALLY
+passed=0
+failed=0
+known_count=0
+for name in "${names[@]}"; do
+  status=$(cat "$out/$name.status" 2>/dev/null || echo fail)
+  if [ "$status" = pass ]; then
+    passed=$((passed + 1))
+    echo "PASS  $name"
+  elif [ -f "$known" ] && grep -qE "^$name( |$)" "$known"; then
+    known_count=$((known_count + 1))
+    echo "KNOWN $name (in the known issues; see $out/$name.log)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $name (see $out/$name.log)"
+  fi
+done
 
 [ "$known_count" -gt 0 ] && echo "$known_count known failures, listed in the README"
 echo "$passed passed, $failed failed"

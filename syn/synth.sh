@@ -22,13 +22,13 @@ files="rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv $(tr '\n'
 cat >"$out/$top.ys" <<YS
 read_liberty -lib $lib_typ
 read_liberty -lib $sram_typ
-read_slang -D SYNTHESIS -D RP_SRAM_MACRO -D RP_CELL_LIB --top $top $files
+read_slang -D SYNTHESIS -D RP_SRAM_MACRO -D RP_CELL_LIB --keep-hierarchy --top $top $files
 hierarchy -top $top
 synth -top $top
 dfflibmap -liberty $lib_typ
 abc -liberty $lib_typ -D 10400
 opt_clean
-stat -liberty $lib_typ -liberty $sram_typ
+stat -top $top -liberty $lib_typ -liberty $sram_typ
 tee -o $out/$top.tmr_copies.txt select -count */w:copy0_r */w:copy1_r */w:copy2_r
 write_verilog -noattr $out/$top.netlist.v
 YS

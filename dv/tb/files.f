@@ -1,0 +1,9 @@
+rtl/pkg/rp_pkg.sv
+rtl/pkg/rp_sched_pkg.sv
+rtl/pkg/rp_reg_pkg.sv
+-f rtl/encoder.f
++incdir+dv/tb
+dv/tb/rp_scoreboard.sv
+dv/bfm/rp_fe_driver.sv
+dv/bfm/rp_uplink_monitor.sv
+dv/tb/tb_encoder.sv

@@ -1,0 +1,94 @@
+`define RP_BD_CORE dut.u_core
+`define RP_BD_CFG `RP_BD_CORE.u_cfg_store
+`define RP_BD_GAIN `RP_BD_CORE.u_fe_port.gain_code_r
+`define RP_BD_STATE `RP_BD_CORE.u_sequencer.o_state
+`define RP_BD_MEM(row, col) `RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem
+
+// Counter array of rp_upset_mon, indexed by rp_reg_pkg::CNT_*
+`define RP_BD_COUNTERS `RP_BD_CORE.u_upset_mon.count
+
+`define RP_BD_TMR_WRITE(register, value) \
+  begin \
+    `RP_BD_CFG.register.copy0_r = value; \
+    `RP_BD_CFG.register.copy1_r = value; \
+    `RP_BD_CFG.register.copy2_r = value; \
+  end
+
+`define RP_BD_TILE_WRITE(row, col) \
+  if (weight) `RP_BD_MEM(row, col).u_wgt_ram.mem_r[addr] = word; \
+  else `RP_BD_MEM(row, col).u_sched_ram.mem_r[addr] = word;
+
+`define RP_BD_TILE_READ(row, col) \
+  word = weight ? `RP_BD_MEM(row, col).u_wgt_ram.mem_r[addr] : `RP_BD_MEM(row, col).u_sched_ram.mem_r[addr];
+
+// CONFIGURATION REGISTERS
+task automatic bd_write_ctrl(logic [7:0] value);
+  `RP_BD_TMR_WRITE(u_ctrl, value)
+endtask
+
+task automatic bd_write_datapath(int ii, int egress_periods, int egress_step);
+  `RP_BD_TMR_WRITE(u_ii, ii)
+  `RP_BD_TMR_WRITE(u_egress_periods, egress_periods)
+  `RP_BD_TMR_WRITE(u_egress_step, egress_step)
+endtask
+
+// GAIN TABLE
+task automatic bd_write_gain(int k, logic [152:0] code);
+  `RP_BD_GAIN[k] = code;
+endtask
+
+// TILE MEMORIES
+task automatic bd_write_mem(int tile, bit weight, int addr, logic [63:0] word);
+  case (tile)
+    0: `RP_BD_TILE_WRITE(0, 0)
+    1: `RP_BD_TILE_WRITE(0, 1)
+    2: `RP_BD_TILE_WRITE(0, 2)
+    3: `RP_BD_TILE_WRITE(0, 3)
+    4: `RP_BD_TILE_WRITE(1, 0)
+    5: `RP_BD_TILE_WRITE(1, 1)
+    6: `RP_BD_TILE_WRITE(1, 2)
+    7: `RP_BD_TILE_WRITE(1, 3)
+    8: `RP_BD_TILE_WRITE(2, 0)
+    9: `RP_BD_TILE_WRITE(2, 1)
+    10: `RP_BD_TILE_WRITE(2, 2)
+    11: `RP_BD_TILE_WRITE(2, 3)
+    12: `RP_BD_TILE_WRITE(3, 0)
+    13: `RP_BD_TILE_WRITE(3, 1)
+    14: `RP_BD_TILE_WRITE(3, 2)
+    15: `RP_BD_TILE_WRITE(3, 3)
+    default: $fatal(1, "no tile %0d", tile);
+  endcase
+endtask
+
+function automatic logic [63:0] bd_read_mem(int tile, bit weight, int addr);
+  logic [63:0] word;
+  case (tile)
+    0: `RP_BD_TILE_READ(0, 0)
+    1: `RP_BD_TILE_READ(0, 1)
+    2: `RP_BD_TILE_READ(0, 2)
+    3: `RP_BD_TILE_READ(0, 3)
+    4: `RP_BD_TILE_READ(1, 0)
+    5: `RP_BD_TILE_READ(1, 1)
+    6: `RP_BD_TILE_READ(1, 2)
+    7: `RP_BD_TILE_READ(1, 3)
+    8: `RP_BD_TILE_READ(2, 0)
+    9: `RP_BD_TILE_READ(2, 1)
+    10: `RP_BD_TILE_READ(2, 2)
+    11: `RP_BD_TILE_READ(2, 3)
+    12: `RP_BD_TILE_READ(3, 0)
+    13: `RP_BD_TILE_READ(3, 1)
+    14: `RP_BD_TILE_READ(3, 2)
+    15: `RP_BD_TILE_READ(3, 3)
+    default: word = 'x;
+  endcase
+  return word;
+endfunction
+
+// SEQUENCER AND COUNTERS
+function automatic logic [2:0] bd_state();
+  return `RP_BD_STATE;
+endfunction
+
+function automatic int bd_counter(int index);
+  return index >= 0 && index < COUNTERS ? int'(`RP_BD_COUNTERS[index]) : -1;
+endfunction
