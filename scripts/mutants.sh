@@ -1,0 +1,168 @@
+#!/usr/bin/env bash
+# Draws one-line RTL faults into the mutant table and runs them against their tests.
+#   mutants.sh draw N SEED     add N rows drawn with shuf over the unit files
+#   mutants.sh run all|ci OUT  apply each row to a copy of the tree and run its test
+set -uo pipefail
+table=dv/mutants/mutants.tsv
+cmd=${1:-run}
+
+# UNITS AND THEIR TESTS
+declare -A unit_test=(
+  [rtl/array/rp_tile_compute.sv]=tile_compute
+  [rtl/array/rp_tile_switch.sv]=tile_switch
+  [rtl/array/rp_tile_mem.sv]=tile_mem
+  [rtl/array/rp_tile_maint.sv]=tile_mem
+  [rtl/array/rp_tile_ctrl.sv]=tile_mem
+  [rtl/common/rp_secded_enc.sv]=secded
+  [rtl/common/rp_secded_dec.sv]=secded
+  [rtl/common/rp_tmr_reg.sv]=tmr
+  [rtl/core/rp_fe_port.sv]=fe_seq
+  [rtl/core/rp_gain_table.sv]=fe_seq
+  [rtl/core/rp_sequencer.sv]=fe_seq
+  [rtl/core/rp_token_table.sv]=fe_seq
+  [rtl/core/rp_cfg_store.sv]=cfg
+  [rtl/core/rp_upset_mon.sv]=cfg
+  [rtl/core/rp_regfile.sv]=i2c
+  [rtl/core/rp_i2c_target.sv]=i2c
+  [rtl/array/rp_tile.sv]=array
+  [rtl/array/rp_array.sv]=array
+  [rtl/core/rp_egress.sv]=uplink
+  [rtl/core/rp_uplink_fmt.sv]=uplink
+)
+
+# OPERATORS, tried in this order on a drawn line
+operators=(
+  's/ == / != /'
+  's/ != / == /'
+  's/ && / || /'
+  's/ || / \&\& /'
+  's/ & / | /'
+  's/ | / \& /'
+  's/ + / - /'
+  's/ - / + /'
+  's/ < / <= /'
+  's/ >= / > /'
+  "s/1'b1/1'b0/"
+  "s/1'b0/1'b1/"
+  's/if (\(.*\)) begin/if (!(\1)) begin/'
+)
+
+control_words='state|valid|req|run|sync|phase|step|count|cnt|pending|busy|allow|accept|tok|en\b|_en|wr|we\b|_we|done|stop|start|ptr|idx|sel'
+
+draw() {
+  local count=$1 seed=$2
+  local cand
+  cand=$(mktemp)
+  for file in "${!unit_test[@]}"; do
+    [ -f "$file" ] || continue
+    # Candidate lines: logic statements between the first port list and the assertions.
+    awk -v f="$file" '
+      /ASSERTIONS/ { stop = 1 }
+      stop { next }
+      /^\s*\/\// { next }
+      /(assign |<=|=)/ && !/localparam|parameter|input|output|logic \[|^\s*\./ { print f "\t" NR "\t" $0 }
+    ' "$file" >>"$cand"
+  done
+  local half=$((count / 2))
+  local next_id
+  next_id=$(($(grep -cv '^#' "$table" 2>/dev/null || true) + 1))
+  for pool in control datapath; do
+    local want=$half
+    [ "$pool" = datapath ] && want=$((count - half))
+    if [ "$pool" = control ]; then
+      grep -iE "$control_words" "$cand"
+    else
+      grep -viE "$control_words" "$cand"
+    fi | shuf --random-source=<(yes "$seed") | while IFS=$'\t' read -r file line text; do
+      [ "$want" -gt 0 ] || break
+      for op in "${operators[@]}"; do
+        new=$(printf '%s\n' "$text" | sed "$op")
+        if [ "$new" != "$text" ]; then
+          printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tno\n' "$next_id" "$file" "$line" "$pool" \
+            "$op" "$(echo "$text" | sed 's/^\s*//')" "$(echo "$new" | sed 's/^\s*//')" \
+            "${unit_test[$file]}" >>"$table"
+          next_id=$((next_id + 1))
+          want=$((want - 1))
+          break
+        fi
+      done
+      echo "$next_id $want" >"$cand.state"
+    done
+    if [ -f "$cand.state" ]; then read -r next_id _ <"$cand.state"; fi
+  done
+  rm -f "$cand" "$cand.state"
+}
+
+one() {
+  local out=$1 id=$2 file=$3 line=$4 op=$5 old=$6 test=$7
+  local tree="$out/$id" result="$out/$id.result" log="$out/$id.log"
+  rm -rf "$tree"
+  mkdir -p "$tree"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$tree" -xf -
+  local target="$tree/$file"
+  local current
+  current=$(sed -n "${line}p" "$target" | sed 's/^\s*//')
+  if [ "$current" != "$old" ]; then
+    # The line moved: take the one line that still holds the drawn text.
+    local hits
+    hits=$(awk -v t="$old" '{ s = $0; sub(/^[ \t]+/, "", s); if (s == t) print NR }' "$target")
+    if [ "$(echo "$hits" | grep -c .)" -ne 1 ]; then
+      echo "GONE $id $file:$line (the drawn line is gone)" >"$result"
+      rm -rf "$tree"
+      return
+    fi
+    line=$hits
+  fi
+  sed -i "${line}${op}" "$target"
+  if ! (cd "$tree" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      -j 2 -f "dv/unit/$test/files.f" --top-module "tb_$test" -Mdir obj -o tb >"$log" 2>&1); then
+    echo "NOBUILD $id $file:$line" >"$result"
+    rm -rf "$tree"
+    return
+  fi
+  (cd "$tree" && timeout 600 obj/tb >>"$log" 2>&1)
+  local rc=$?
+  if [ "$rc" -eq 124 ]; then
+    echo "SURVIVED $id $file:$line (a wall-clock time-out is no kill)" >"$result"
+  elif [ "$rc" -eq 0 ] && grep -q PASS "$log" && ! grep -q FAIL "$log"; then
+    echo "SURVIVED $id $file:$line ($test)" >"$result"
+  else
+    echo "KILLED $id by $test" >"$result"
+  fi
+  rm -rf "$tree"
+}
+
+run() {
+  local which=$1 out=$2 jobs=${3:-4}
+  local ids=()
+  mkdir -p "$out"
+  while IFS=$'\t' read -r id file line pool op old new test ci; do
+    case "$id" in '#'* | '') continue ;; esac
+    [ "$which" = ci ] && [ "$ci" != yes ] && continue
+    ids+=("$id")
+    rm -f "$out/$id.result"
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    one "$out" "$id" "$file" "$line" "$op" "$old" "$test" &
+  done <"$table"
+  wait
+  local killed=0 survived=0 unbuilt=0
+  for id in "${ids[@]}"; do
+    local result
+    result=$(cat "$out/$id.result" 2>/dev/null || echo "SURVIVED $id (no result)")
+    echo "$result"
+    case "$result" in
+      KILLED*) killed=$((killed + 1)) ;;
+      GONE* | NOBUILD*) unbuilt=$((unbuilt + 1)) ;;
+      *) survived=$((survived + 1)) ;;
+    esac
+  done
+  echo "$unbuilt mutants not built or gone"
+  echo "$killed passed, $survived failed"
+  [ "$survived" -eq 0 ]
+}
+
+case "$cmd" in
+  draw) draw "${2:-30}" "${3:-1}" ;;
+  run) run "${2:-all}" "${3:-build/mutants}" ;;
+  *) echo "usage: mutants.sh draw N SEED | run all|ci OUT"; exit 2 ;;
+esac
