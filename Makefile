@@ -9,7 +9,7 @@ JOBS         ?= 4
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab mutants mutants-ci coverage formal synth pnr model ci clean
+.PHONY: all lint test elab mutants mutants-ci synth synth-tile pnr-tile ci clean
 
 all: lint test elab
 
