@@ -31,6 +31,43 @@ FORWARD_FIRST = REQUANT_FIRST + rp_map.DELAY["rq"]
 EGRESS_STEP = FORWARD_FIRST + 2
 
 
+def add_pair_tail(program, layer, tile, outputs, mac_times, reduce_first, egress_step):
+    """Reduce both lane groups, requantize the two outputs and pack them into one word."""
+    requant_first = reduce_first + 4
+    forward_first = requant_first + rp_map.DELAY["rq"]
+    for lane in range(4):
+        program.add(tile, reduce_first + lane, "red",
+                    {"red_op": rp_map.RED_LOAD if lane == 0 else rp_map.RED_ADD,
+                     "red_bank": 0, "red_lane": lane})
+    for index, output in enumerate(outputs):
+        program.add(tile, requant_first + index, "rq",
+                    {"rq_en": 1, "rq_src": rp_map.RQ_SRC_CAP0 + index,
+                     "rq_mult": layer.mult[output], "rq_shift": layer.shift[output],
+                     "rq_relu": layer.relu[output]})
+    program.add(tile, forward_first, "fwd", {"fwd_op": rp_map.FWD_RQ_LO})
+    program.add(tile, forward_first + 1, "fwd", {"fwd_op": rp_map.FWD_RQ_HI})
+    program.add_value(f"bank A {tile}", (tile, "bank0"), list(mac_times),
+                      range(reduce_first, reduce_first + 4))
+    for index in range(2):
+        program.add_value(f"capture {index} {tile}", (tile, f"cap{index}"),
+                          range(reduce_first, reduce_first + 4), [requant_first + index])
+        program.add_value(f"latent {outputs[index]}", (tile, "rq"),
+                          [requant_first + index], [forward_first + index])
+    program.add_value(f"latent pair {tile}", (tile, "out"),
+                      [forward_first, forward_first + 1], [egress_step])
+
+
+def add_row_egress(program, egress_step):
+    """Tile (r, 3) sends its own pair, then the pair of tile (r, 2) one step later."""
+    tid = rp_map.tile_id
+    for row in range(4):
+        program.add(tid(row, 2), egress_step, "route_e", {"route_e": rp_map.SRC_C})
+        program.add(tid(row, 3), egress_step, "route_e", {"route_e": rp_map.SRC_C})
+        program.add(tid(row, 3), egress_step + 1, "route_e", {"route_e": rp_map.SRC_W})
+        program.add_value(f"latents {4 * row + 2} {4 * row + 3} in tile {tid(row, 3)}",
+                          (tid(row, 3), "W"), [egress_step], [egress_step + 1])
+
+
 def latent_tile(latent):
     row, slot = divmod(latent, 4)
     return row, COMPUTE_COLS[slot // 2], slot % 2
@@ -111,35 +148,9 @@ def map_local64(network, ii=32):
                             {"mac_en": 1, "mac_bank": 0, "mac_clear": int(time == first),
                              "mac_mode": rp_map.MODE_QUAD, "mac_sel": pair},
                             weights, useful=useful)
-            for lane in range(4):
-                program.add(tile, REDUCE_FIRST + lane, "red",
-                            {"red_op": rp_map.RED_LOAD if lane == 0 else rp_map.RED_ADD,
-                             "red_bank": 0, "red_lane": lane})
-            for index, output in enumerate(outputs):
-                program.add(tile, REQUANT_FIRST + index, "rq",
-                            {"rq_en": 1, "rq_src": rp_map.RQ_SRC_CAP0 + index,
-                             "rq_mult": layer.mult[output], "rq_shift": layer.shift[output],
-                             "rq_relu": layer.relu[output]})
-            program.add(tile, FORWARD_FIRST, "fwd", {"fwd_op": rp_map.FWD_RQ_LO})
-            program.add(tile, FORWARD_FIRST + 1, "fwd", {"fwd_op": rp_map.FWD_RQ_HI})
+            add_pair_tail(program, layer, tile, outputs, mac_times, REDUCE_FIRST, EGRESS_STEP)
 
-            program.add_value(f"bank A {tile}", (tile, "bank0"), mac_times,
-                              range(REDUCE_FIRST, REDUCE_FIRST + 4))
-            for index in range(2):
-                program.add_value(f"capture {index} {tile}", (tile, f"cap{index}"),
-                                  range(REDUCE_FIRST, REDUCE_FIRST + 4), [REQUANT_FIRST + index])
-                program.add_value(f"latent {outputs[index]}", (tile, "rq"),
-                                  [REQUANT_FIRST + index], [FORWARD_FIRST + index])
-            program.add_value(f"latent pair {tile}", (tile, "out"),
-                              [FORWARD_FIRST, FORWARD_FIRST + 1], [EGRESS_STEP])
-
-    # EGRESS
-    for row in range(4):
-        program.add(tid(row, 2), EGRESS_STEP, "route_e", {"route_e": rp_map.SRC_C})
-        program.add(tid(row, 3), EGRESS_STEP, "route_e", {"route_e": rp_map.SRC_C})
-        program.add(tid(row, 3), EGRESS_STEP + 1, "route_e", {"route_e": rp_map.SRC_W})
-        program.add_value(f"latents {4 * row + 2} {4 * row + 3} in tile {tid(row, 3)}",
-                          (tid(row, 3), "W"), [EGRESS_STEP], [EGRESS_STEP + 1])
+    add_row_egress(program, EGRESS_STEP)
     return program
 
 
@@ -232,34 +243,9 @@ def map_dense64_ring(network, ii=32):
                             {"mac_en": 1, "mac_bank": 0, "mac_clear": int(time == RING_FIRST),
                              "mac_mode": rp_map.MODE_QUAD, "mac_sel": pair},
                             weights, useful=8)
-            for lane in range(4):
-                program.add(tile, DENSE_REDUCE + lane, "red",
-                            {"red_op": rp_map.RED_LOAD if lane == 0 else rp_map.RED_ADD,
-                             "red_bank": 0, "red_lane": lane})
-            for index, output in enumerate(outputs):
-                program.add(tile, DENSE_REQUANT + index, "rq",
-                            {"rq_en": 1, "rq_src": rp_map.RQ_SRC_CAP0 + index,
-                             "rq_mult": layer.mult[output], "rq_shift": layer.shift[output],
-                             "rq_relu": layer.relu[output]})
-            program.add(tile, DENSE_FORWARD, "fwd", {"fwd_op": rp_map.FWD_RQ_LO})
-            program.add(tile, DENSE_FORWARD + 1, "fwd", {"fwd_op": rp_map.FWD_RQ_HI})
-            program.add_value(f"bank A {tile}", (tile, "bank0"), list(mac_times),
-                              range(DENSE_REDUCE, DENSE_REDUCE + 4))
-            for index in range(2):
-                program.add_value(f"capture {index} {tile}", (tile, f"cap{index}"),
-                                  range(DENSE_REDUCE, DENSE_REDUCE + 4), [DENSE_REQUANT + index])
-                program.add_value(f"latent {outputs[index]}", (tile, "rq"),
-                                  [DENSE_REQUANT + index], [DENSE_FORWARD + index])
-            program.add_value(f"latent pair {tile}", (tile, "out"),
-                              [DENSE_FORWARD, DENSE_FORWARD + 1], [DENSE_EGRESS])
+            add_pair_tail(program, layer, tile, outputs, mac_times, DENSE_REDUCE, DENSE_EGRESS)
 
-    # EGRESS
-    for row in range(4):
-        program.add(tid(row, 2), DENSE_EGRESS, "route_e", {"route_e": rp_map.SRC_C})
-        program.add(tid(row, 3), DENSE_EGRESS, "route_e", {"route_e": rp_map.SRC_C})
-        program.add(tid(row, 3), DENSE_EGRESS + 1, "route_e", {"route_e": rp_map.SRC_W})
-        program.add_value(f"latents {4 * row + 2} {4 * row + 3} in tile {tid(row, 3)}",
-                          (tid(row, 3), "W"), [DENSE_EGRESS], [DENSE_EGRESS + 1])
+    add_row_egress(program, DENSE_EGRESS)
     return program
 
 

@@ -43,6 +43,7 @@ module tb_array;
 
   logic                     clk;
   logic                     rst_n;
+  logic                     stuck;
   logic     [ROWS+COLS-1:0] edge_valid;
   link_t    [ROWS+COLS-1:0] edge_data;
   logic     [     ROWS-1:0] egress_valid;
@@ -94,6 +95,7 @@ module tb_array;
       .o_scrub_ue    (scrub_ue),
       .o_lockstep_err(lockstep_err),
       .o_tmr_mismatch(tmr_mismatch),
+      .o_stuck       (stuck),
       .o_init_done   (init_done),
       .o_running     (running)
   );
@@ -108,6 +110,15 @@ module tb_array;
     errors++;
     if (errors <= 30) $display("FAIL cycle %0d: %s", cycle, what);
   endtask
+
+  // QUIET AFTER RESET
+  // Nothing has run yet, so no event output may be raised from reset until the memories load.
+  always @(posedge clk) begin
+    if (rst_n && cycle < 100 &&
+        (alarm || exec_ce || scrub_ce || scrub_ue || lockstep_err || tmr_mismatch || stuck ||
+         mem_done || mem_refused || running))
+      fail("event output raised before any command or sync");
+  end
 
   // SECDED ENCODER
   // Data bit i sits at the i-th positive integer that is not a power of two; check bit j < 6

@@ -11,6 +11,8 @@ module tb_i2c;
   localparam reg_data_t VARIANT = 8'd1;
   localparam int TILE_LAT = 4;  // tile answer latency of the memory model
   localparam int SEED = 32'h12c0_0042;
+  localparam int MAX_ERRORS = 20;
+  localparam int QUIET_CYCLES = 8;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -177,6 +179,7 @@ module tb_i2c;
   task automatic fail(input string what);
     errors++;
     $display("FAIL %0t %s", $time, what);
+    if (errors >= MAX_ERRORS) $fatal(1, "tb_i2c stopped after %0d failures", errors);
   endtask
 
   task automatic check_eq(input string what, input longint unsigned got,
@@ -221,6 +224,18 @@ module tb_i2c;
   logic [TILE_LAT-1:0] resp_valid;
   logic [TILE_LAT-1:0] resp_refused;
   logic [TILE_LAT-1:0][MEM_W-1:0] resp_data;
+
+  // QUIET AFTER RESET
+  // No strobe may leave the target or the register file in reset or in the cycles after it,
+  // before any I2C transfer could have started.
+  int cycles_since_reset;
+
+  always @(posedge clk) begin
+    cycles_since_reset <= rst_n ? cycles_since_reset + 1 : 0;
+    if (cycles_since_reset < QUIET_CYCLES &&
+        (bus_wr || bus_rd || gain_we || mem_cmd[0].req || mem_cmd[1].req || mem_cmd[2].req))
+      fail("strobe during or right after reset");
+  end
 
   // verilator lint_off BLKSEQ
   // The models update their event counts at once for the test thread.
@@ -518,7 +533,8 @@ module tb_i2c;
   end
 
   initial begin
-    #100ms;
+    // about seven times the length of a passing run
+    #20us;
     $display("FAIL tb_i2c time-out");
     $fatal(1, "tb_i2c time-out");
   end
