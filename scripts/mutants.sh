@@ -2,6 +2,7 @@
 # Draws one-line RTL faults into the mutant table and runs them against their tests.
 #   mutants.sh draw N SEED     add N rows drawn with shuf over the unit files
 #   mutants.sh run all|ci OUT  apply each row to a copy of the tree and run its test
+#                              (a row whose test is "eqy" needs a proof of equivalence)
 set -uo pipefail
 table=dv/mutants/mutants.tsv
 cmd=${1:-run}
@@ -114,6 +115,18 @@ one() {
     line=$hits
   fi
   sed -i "${line}${op}" "$target"
+  if [ "$test" = eqy ]; then
+    # An equivalent mutant is closed by a proof against the unmutated unit instead of a test.
+    local top
+    top=$(basename "$file" .sv)
+    if bash scripts/mutant_eqy.sh "$top" "$file" "$target" "$out/$id.eqy" >"$log" 2>&1; then
+      echo "EQUIVALENT $id proved by eqy" >"$result"
+    else
+      echo "SURVIVED $id $file:$line (no equivalence proof)" >"$result"
+    fi
+    rm -rf "$tree"
+    return
+  fi
   if ! (cd "$tree" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -j 2 -f "dv/unit/$test/files.f" --top-module "tb_$test" -Mdir obj -o tb >"$log" 2>&1); then
     echo "NOBUILD $id $file:$line" >"$result"
@@ -136,29 +149,45 @@ run() {
   local which=$1 out=$2 jobs=${3:-4}
   local ids=()
   mkdir -p "$out"
+  out=$(cd "$out" && pwd)
   while IFS=$'\t' read -r id file line pool op old new test ci; do
     case "$id" in '#'* | '') continue ;; esac
     [ "$which" = ci ] && [ "$ci" != yes ] && continue
+    if [ -n "${MUTANTS:-}" ] && ! [[ "$id" =~ ^(${MUTANTS})$ ]]; then continue; fi
     ids+=("$id")
     rm -f "$out/$id.result"
+    if [ "$test" = waived ]; then
+      echo "WAIVED $id (reason in the table)" >"$out/$id.result"
+      continue
+    fi
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
     one "$out" "$id" "$file" "$line" "$op" "$old" "$test" &
   done <"$table"
   wait
-  local killed=0 survived=0 unbuilt=0
+  local killed=0 survived=0 unbuilt=0 waived=0
   for id in "${ids[@]}"; do
     local result
     result=$(cat "$out/$id.result" 2>/dev/null || echo "SURVIVED $id (no result)")
     echo "$result"
     case "$result" in
-      KILLED*) killed=$((killed + 1)) ;;
+      KILLED* | EQUIVALENT*) killed=$((killed + 1)) ;;
+      WAIVED*) waived=$((waived + 1)) ;;
       GONE* | NOBUILD*) unbuilt=$((unbuilt + 1)) ;;
       *) survived=$((survived + 1)) ;;
     esac
   done
-  echo "$unbuilt mutants not built or gone"
-  echo "$killed passed, $survived failed"
-  [ "$survived" -eq 0 ]
+  # A row that no longer builds or whose line is gone must leave the table, so it fails here.
+  echo "$killed killed or proved equivalent, $survived survived, $waived waived, $unbuilt not built or gone"
+  if [ "$waived" -gt 2 ]; then
+    echo "more than two waivers"
+    unbuilt=$((unbuilt + 1))
+  fi
+  if [ "${#ids[@]}" -eq 0 ]; then
+    echo "no mutant was run"
+    unbuilt=1
+  fi
+  echo "$killed passed, $((survived + unbuilt)) failed"
+  [ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
 }
 
 case "$cmd" in
