@@ -27,8 +27,7 @@ Ports of ``rp_encoder_top``
    * - ``i_rst_n``
      - in
      - 1
-     - Reset, active low. Sampled through a two-flop synchronizer, so it takes effect two
-       cycles after it is seen low and ends two cycles after it is seen high.
+     - Reset, active low, synchronized inside the block (see `Reset`_).
    * - ``i_fe_cells``
      - in
      - 160
@@ -159,7 +158,7 @@ with ``o_up_first`` high on the header. An empty slot gives nothing.
 
 The latents of a frame with the invalid flag are sent as zero. Latents are bytes. With
 ``CTRL.LATENT_SIGNED`` clear they are unsigned; with it set, the network is expected to
-end in a layer without ReLU and the bytes are two's complement (see `Requantization`_).
+end in a layer without ReLU and the bytes are two's complement (see `Step semantics`_).
 
 The header leaves a fixed number of cycles after the frame's strobe, set by the loaded
 schedule: ``START_LAT + II * EGRESS_PERIODS + EGRESS_STEP + 1 + ALARM_LAT + 1`` cycles
@@ -357,9 +356,21 @@ value can be routed from ``E+1`` on.
 Reserved step and maintenance
 -----------------------------
 
-Step II-1 executes as idle in every tile. Its memory read slot is used for maintenance:
-rewriting a bit that was corrected on read, or scrubbing the next word. The contents of
-word II-1 are never executed.
+Step II-1 executes as idle in every tile. Its memory read slot is used for maintenance, and
+the contents of word II-1 are never executed. While the array is stopped, maintenance uses
+one slot every 32 cycles instead, and memory commands take the port ahead of it.
+
+* A single error found by an execution read or by scrub becomes the tile's pending
+  correction when none is pending. The next maintenance slot rewrites only that bit, through
+  the SRAM bit mask.
+* Otherwise the slot scrub-reads the next word. One pointer walks all 64 words of both
+  memories whatever II is, so a full pass of the 128 words takes at most 256 maintenance
+  slots (256 periods while running). The slot after a rewrite is always a scrub read.
+* A bit found wrong again on the first read after its rewrite is a stuck bit. It is not
+  recorded again until the scrub pass in progress has ended, and it sets ``STATUS`` bit 6.
+* A memory write command to a word cancels the pending correction of that word and any read
+  of it still in the SRAM or decode stage, so a correction never writes over new contents.
+* An uncorrectable error found by scrub is counted and flags no frame.
 
 Configuration state
 -------------------
@@ -433,12 +444,13 @@ triplicated flops with refreshing voters.
      - ``STATUS``
      - RO
      - 0
-     - Bits 2:0 state code, bit 3 memories initialised, bit 4 alarm, bit 5 write refused.
+     - Bits 2:0 state code, bit 3 memories initialised, bit 4 alarm, bit 5 write refused,
+       bit 6 stuck memory bit.
    * - ``0x0004``
      - ``STATUS_CLR``
      - WO
      -
-     - Writing 1 to bit 4 or bit 5 clears that sticky bit of ``STATUS``.
+     - Writing 1 to bit 4, 5 or 6 clears that sticky bit of ``STATUS``.
    * - ``0x0008``
      - ``II``
      - RW
@@ -475,6 +487,80 @@ sync and was reloaded; ``CONTROL_UPSETS`` and ``CONFIG_UPSETS``: cycles in which
 of a triplicated register disagreed; ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``: memory and
 table reads). When two events of one counter meet in a cycle, the counter counts one.
 
+Memory access
+^^^^^^^^^^^^^
+
+The tile memories and the gain table are written and read through a staging buffer of 18
+bytes. The host selects a memory and a word, loads the staging bytes, and writes a command.
+The staging bytes, the target and the word address are held in triplicated flops, and the
+block computes the check bits itself, so the host writes data only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - ``0x0020``
+     - ``MEM_TARGET``
+     - RW
+     - 0
+     - Bits 3:0 tile (row * 4 + column), bits 5:4 memory: 0 schedule, 1 weight, 2 gain
+       table, 3 reserved.
+   * - ``0x0021``
+     - ``MEM_ADDR``
+     - RW
+     - 0
+     - Bits 5:0 word address. The gain table uses 0 to 3.
+   * - ``0x0022``
+     - ``MEM_CMD``
+     - WO
+     -
+     - Writing 1 to bit 0 writes the staging data to the selected word. Writing 1 to bit 1
+       reads the selected word into the staging bytes.
+   * - ``0x0023``
+     - ``MEM_STATUS``
+     - RO
+     - 0
+     - Bit 0 busy, bit 1 done, bit 2 refused, bit 3 corrected error, bit 4 uncorrectable
+       error. Bits 1 to 4 are cleared by the next write to ``MEM_CMD``.
+   * - ``0x0030`` to ``0x0041``
+     - ``MEM_DATA``
+     - RW
+     - 0
+     - Staging bytes. Byte ``k`` holds data bits ``[8k+7:8k]``.
+
+A schedule word takes data bits 56:0 and a weight word bits 47:0. Staging bits above the
+data width are ignored on a write. A read loads the corrected data into the staging bytes,
+zero-extended to all 18 bytes, and reports a corrected or uncorrectable error in
+``MEM_STATUS``. A gain table write takes all 144 bits as one table word.
+
+A command is refused, and ``MEM_STATUS`` shows refused and not done, when:
+
+* the state is not ``CONFIG``;
+* a command is still busy;
+* both command bits or neither are set;
+* the memory code is reserved;
+* it reads the gain table, or addresses a gain word above 3;
+* the tile refuses it because it is running, or does not answer within 31 cycles.
+
+A tile command completes within a few cycles, far below one I2C byte time, so the host can
+read ``MEM_STATUS`` directly after ``MEM_CMD``. A refused command does not set ``STATUS``
+bit 5, which reports refused register writes only.
+
+I2C access
+^^^^^^^^^^
+
+The block is an I2C target at the 7-bit address ``{4'b1010, i_i2c_addr}`` in standard and fast
+mode. A write transfer carries the register address, high byte first, and then data bytes.
+A read transfer returns bytes from the current register address. The address steps by one
+after every data byte in both directions, so a read of a register is normally a write of the
+two address bytes, a repeated START and a read. The target acknowledges its own address
+only after ``INIT`` has ended, and never stretches the clock. Pulses on SCL or SDA shorter
+than three clock cycles are ignored.
+
 Configuration tables
 ^^^^^^^^^^^^^^^^^^^^
 
@@ -487,18 +573,45 @@ zero, so every cell has gain 0 and gives activation 0 until the table is written
 Reset
 -----
 
-The block has one clock and one reset. After ``i_rst_n`` rises the synchronized reset ends
-two cycles later, and the block is in ``INIT`` for 66 cycles while the tile memories are
-zeroed. A strobe in the first cycle after reset, or at any time in ``INIT``, is dropped
-and counted. Counters, tokens, the state and every configuration register take their reset
-values. Reset in the middle of traffic drops every frame in flight: no further uplink word
-is sent for them, and ``o_up_valid`` is low from the first cycle of reset.
+The block has one clock and one reset, so a reset always covers the whole block. The reset
+input passes through a two-flop synchronizer. Counting rising clock edges:
+
+* the first edge that samples ``i_rst_n`` low clears the synchronizer, and the next edge
+  resets every register of the block, so ``o_up_valid`` is low from that edge on and a
+  packet in progress is cut without any further word;
+* the first edge that samples ``i_rst_n`` high starts the release, and the block runs from
+  the second edge after it. The input registers of the front end first capture the pins at
+  that second edge.
+
+The block is then in ``INIT`` for about 66 cycles while the tile memories are zeroed. Every
+strobe in ``INIT``, including one captured at the first running edge, is dropped and
+counted in ``DROPPED``. Frames in flight when reset is asserted are lost and give no uplink
+word. Counters, tokens, the state and every configuration register take their reset values,
+and the I2C target acknowledges nothing until ``INIT`` has ended.
+
+Trigger variant
+---------------
+
+The trigger variant is specified here ahead of its design, so that the scorer, the raw-frame
+pipeline and the reference model follow one set of rules.
+
+* The score of a frame is the sum over the 16 latents of ``w_i * (z_i - m_i)^2``, shifted
+  right by a configured amount and saturated to 8 bits. With ``CTRL.LATENT_SIGNED`` set,
+  latents and means are two's complement bytes; otherwise they are unsigned.
+* The prescale counter advances on every accepted frame, whatever its score or flags, and
+  wraps at the configured prescale N. A frame whose score exceeds the threshold is kept when
+  the counter is at zero. A datapath upset can therefore change the decision of its own
+  frame only, never the phase of the prescale.
+* A self-test slot gets a decision with trigger bit 0. It advances neither the prescale nor
+  any raw-store or derandomizer state.
+* Every token carries the raw-store slot of its frame and a bit that says whether the frame
+  was stored, so a decision is applied to the frame it belongs to and never to the next one
+  in store order.
 
 Not built yet
 -------------
 
-The I2C target and register file, the scorer and raw-frame pipeline of the trigger variant,
-the golden-frame self-test, soft reset, and the scrub and write-back of the tile memories
-and the gain table. Until the register file exists, testbenches load configuration
-registers into all three copies of their triplicated flops and load memories as whole
-codewords.
+The scorer and raw-frame pipeline of the trigger variant, the golden-frame self-test and
+soft reset. The top-level testbenches load configuration registers into all three copies
+of their triplicated flops and load memories as whole codewords, to keep simulation short;
+register access over I2C is covered by the I2C unit test.

@@ -1,0 +1,176 @@
+Design review
+=============
+
+The architecture was reviewed before design by reviewers who had no part in it and who
+read only the requirements and the plan. They worked concrete cases through it and reported
+only faults they could show. A second review of the plan, by reading only, added six cases.
+Every finding below is folded into the design or the specification. The last column names
+the test or run that covers it, or says plainly that nothing covers it yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - The tiles start about five cycles after the first strobe, so words 0 to 2 of the
+       first frame after a start are overwritten in the edge registers before any tile
+       routes them, and the frame is accepted unflagged. Every relock repeats it.
+     - high
+     - Starts and stops only at a period boundary. The start sync launches the two-cycle
+       read-ahead, the front-end pipeline to the edge is exactly ``START_LAT`` deep, and the
+       input words occupy steps 0 to 3.
+     - ``top_dense_random`` (first frame after ``CONFIG``), ``top_offphase_relock`` (first
+       frame after a relock), ``fe_seq``
+   * - DR2
+     - After ``DRAIN`` the tiles still count the old period, so the new start reloads them
+       (16 false lockstep errors) and stale read-ahead words run as steps 0 and 1. Stopped
+       tiles can lose the read of step 0 to the free-running maintenance slot.
+     - high
+     - Tiles stop on a stop sync at a period boundary. The execution read of step 0 takes
+       the SRAM port ahead of any maintenance operation due in the same cycle.
+     - ``tile_mem`` (start while a maintenance operation is due), ``top_offphase_relock``
+       (no lockstep error after the relock); a relock with a correction pending at the
+       strobe is not tested at the top level
+   * - DR3
+     - At II 32 the next frame's first dense MAC clears bank B before a partner two hops
+       away has delivered its partial, so one latent is wrong in every frame.
+     - high
+     - A group reducer with its own bank read path captures each group within four cycles,
+       and partial sends read only the capture registers. The mapper checks every bank and
+       capture lifetime against II.
+     - ``mapper`` (checker refuses an overlapping lifetime), ``top_dense_random``
+   * - DR4
+     - At II 16 with the largest egress offset and the readout stalled, a 24-slot raw store
+       has no slot for the next frame and drops or overwrites one silently.
+     - high
+     - 32 slots, and a frame that finds no slot or a full derandomizer is flagged and
+       counted.
+     - not covered: the trigger variant is not built
+   * - DR5
+     - A scrub read of word X finds a single error, a configuration write to X follows, and
+       the pending write-back later restores the old word over the new one.
+     - high
+     - A write command cancels a pending correction for that word and any read of it in
+       the SRAM or decode stage. A correction rewrites only the corrected bit through the
+       bit mask.
+     - ``tile_mem`` (write while a scrub read of a planted error is in flight)
+   * - DR6
+     - A double error in the word of the last egress hop is decoded one cycle before the
+       hop, and the alarm reaches the tokens after the back end has read them.
+     - high
+     - The alarm reaches the tokens ``ALARM_LAT`` cycles after the step executes, and the
+       flags are read ``ALARM_LAT`` cycles after the second egress capture.
+     - ``top_ecc_double``, ``fe_seq`` (alarm at the read boundary)
+   * - DR7
+     - An upset in the address of a pending write-back writes a valid codeword into
+       another word, which stays wrong and is never seen by scrub.
+     - high
+     - The pending record and the address and enable of the memory write path are
+       triplicated.
+     - not covered: the records are triplicated (``u_pend``, ``u_watch``, ``u_block``), but
+       no test injects an upset into them and the upset campaign is not built
+   * - DR8
+     - At full frame rate the golden frame either replaces an accepted frame or waits
+       forever for an empty slot.
+     - high
+     - Self-test only in ``RUN``. The golden frame takes the next slot and that slot's
+       strobe is counted as displaced.
+     - not covered: self-test is not built
+   * - DR9
+     - A soft reset during a readout cuts a packet, and the receiver cannot find the start
+       of the next one.
+     - medium
+     - Readout words carry first-word and last-word markers, and a cut packet is not
+       resumed.
+     - not covered: the readout is not built
+   * - DR10
+     - The golden frame is read only on self-test, so single upsets pile up into an
+       uncorrectable word.
+     - medium
+     - The configuration tables are scrubbed in the background and corrected words are
+       written back.
+     - ``fe_seq`` (gain table correction, write-back and background scrub); the golden
+       table is not built
+   * - DR11
+     - A count from IHP cell areas gives 2.6 mm2 for the encoder against 2.0 mm2.
+     - high
+     - Clock-gated banks and link registers, a serial group reducer, a 12-bit requant
+       multiplier, bit-mask corrections, triplication only where control is used.
+     - ``make synth``: 3.03 mm2 of standard cells for the encoder, 0.168 mm2 per tile
+       (``make synth-tile``); the target is missed and listed in the known issues
+   * - DR12
+     - The start-matching delay, the alarm latency and shared requant slots add about 10
+       cycles to the first latency table.
+     - medium
+     - Revised budget of about 75 cycles against 80 for the encoder and 81 against 96 for
+       the trigger.
+     - ``top_dense_random`` measures 39 cycles on every frame of the one-layer network;
+       the reference network maps at II 64 only (69 cycles, ``top_refnet_ii64``) and the
+       II 32 case ``mapper_refnet_ii32`` fails
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - At II 16 with an egress offset of 7 and the second capture at step 14, the flags of
+       frame p are read at step 0 of period p+8, after the token of frame p+8 has taken the
+       same entry. Frame p leaves with the wrong tag or not at all.
+     - high
+     - ``EGRESS_PERIODS`` is limited to 6 and a larger value is refused. The sequencer
+       asserts that every token is read before its entry is rewritten.
+     - ``cfg`` (value 7 refused), ``fe_seq`` (II 16 at the largest offset and step, token
+       assertion)
+   * - R2
+     - With a prescale of 2, one datapath upset that drops one frame below the threshold
+       shifts the prescale phase and changes every later trigger decision.
+     - high
+     - The prescale counter advances on every accepted frame, whatever its score, and a
+       passing frame is kept when the counter is at zero.
+     - not covered: the scorer is not built; the rule is in the test plan
+   * - R3
+     - A self-test frame gets a trigger decision but no raw-store entry, so a raw pipe that
+       matches decisions to stored frames in order is off by one from then on.
+     - high
+     - A self-test decision has trigger bit 0 and touches neither the prescale nor the raw
+       store. Each token carries its raw-slot number and a stored bit.
+     - not covered: the trigger variant and self-test are not built
+   * - R4
+     - A bit of the I2C staging registers flips during a slow load, the encoder computes
+       correct check bits for the wrong data, and the wrong weight is never flagged.
+     - high
+     - The I2C receive register and the staging registers are triplicated up to the
+       encoder.
+     - ``i2c`` (an upset of a staging copy and of the receive shift register during a load
+       leaves the written codeword correct)
+   * - R5
+     - With ReLU off the result format is undefined, so a result of -5 can be read as 0,
+       251 or -5 by the requantizer, scorer and model.
+     - medium
+     - ReLU on saturates to 0..255. ReLU off saturates to -128..127 as a two's complement
+       byte, and ``CTRL.LATENT_SIGNED`` tells software and the scorer that latents are
+       signed.
+     - ``tile_compute`` (signed saturation at both ends)
+   * - R6
+     - A stuck bit is found and rewritten every period, the single pending record stays
+       taken, and the scrub pointer never moves again, so errors elsewhere pile up.
+     - high
+     - The slot after a correction write is always a scrub read. A bit whose rewrite did
+       not hold is not recorded again until a full scrub pass has ended, and is reported.
+     - ``tile_mem`` (a stuck bit does not stop scrub), ``i2c`` (``STATUS`` bit 6)
