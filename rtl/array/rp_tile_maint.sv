@@ -45,8 +45,19 @@ module rp_tile_maint
 
   typedef struct packed {
     logic               after_fix;  // the next granted slot must scrub
+    logic               fix_sent;   // a rewrite took the port last cycle
+    logic               pass_sent;  // the last word of a pass was granted last cycle
     logic [SCRUB_W-1:0] ptr;
   } scrub_t;
+
+  // Decode results of one read, checked one cycle after the decode
+  typedef struct packed {
+    logic [1:0]            checked;  // memories read by execution or scrub
+    logic [1:0]            found;    // single error found
+    logic [1:0]            stale;    // written by a command while in the SRAM stage
+    logic [MEM_ADDR_W-1:0] addr;
+    logic [1:0][BIT_W-1:0] bit_idx;
+  } chk_t;
 
   // STATE
   fix_t     pend_q;
@@ -57,10 +68,13 @@ module rp_tile_maint
   bit_loc_t block_nxt;
   scrub_t   scrub_q;
   scrub_t   scrub_nxt;
+  chk_t     chk_q;
+  chk_t     chk_nxt;
   logic     pend_mismatch;
   logic     watch_mismatch;
   logic     block_mismatch;
   logic     scrub_mismatch;
+  logic     chk_mismatch;
 
   /* verilator lint_off PINCONNECTEMPTY */
   rp_tmr_reg #(
@@ -110,6 +124,18 @@ module rp_tile_maint
       .o_copy    (),
       .o_mismatch(scrub_mismatch)
   );
+
+  rp_tmr_reg #(
+      .WIDTH($bits(chk_t))
+  ) u_chk (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (chk_nxt),
+      .o_q       (chk_q),
+      .o_copy    (),
+      .o_mismatch(chk_mismatch)
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // OPERATION OF THE NEXT SLOT
@@ -124,9 +150,25 @@ module rp_tile_maint
   assign o_bit_value = pend_q.value;
   assign pass_end    = i_grant && !fix_due && (scrub_q.ptr == '1);
 
-  // CHECK OF THE WORD IN THE SRAM STAGE
-  logic [1:0] checked;
-  logic [1:0] found;
+  // CHECK STAGE
+  // The SRAM read and decode leave no time for the maintenance update, so the decode results
+  // are registered first. A command write to the word in the SRAM stage marks it stale here.
+  logic [1:0] chk_value_r;
+
+  for (genvar m = 0; m < 2; m++) begin : g_capture
+    assign chk_nxt.checked[m] = i_exec_chk || (i_scrub_chk && (i_chk_mem == 1'(m)));
+    assign chk_nxt.found[m]   = chk_nxt.checked[m] && i_single[m];
+    assign chk_nxt.stale[m]   = i_cmd_wr && (i_cmd_mem == 1'(m)) && (i_cmd_addr == i_chk_addr);
+  end
+
+  assign chk_nxt.addr    = i_chk_addr;
+  assign chk_nxt.bit_idx = i_fixed_idx;
+
+  always_ff @(posedge i_clk) begin
+    chk_value_r <= i_fixed_value;
+  end
+
+  // CHECK OF THE REGISTERED WORD
   logic [1:0] stale;
   logic [1:0] watched;
   logic [1:0] stuck;
@@ -134,20 +176,20 @@ module rp_tile_maint
   logic [1:0] record;
 
   for (genvar m = 0; m < 2; m++) begin : g_check
-    assign checked[m] = i_exec_chk || (i_scrub_chk && (i_chk_mem == 1'(m)));
-    assign found[m] = checked[m] && i_single[m];
-    assign stale[m] = i_cmd_wr && (i_cmd_mem == 1'(m)) && (i_cmd_addr == i_chk_addr);
-    assign watched[m] = checked[m] && watch_q.valid && (watch_q.mem == 1'(m))
-        && (watch_q.addr == i_chk_addr);
-    assign stuck[m] = watched[m] && found[m] && (i_fixed_idx[m] == watch_q.bit_idx);
-    assign blocked[m] = block_q.valid && (block_q.mem == 1'(m)) && (block_q.addr == i_chk_addr)
-        && (block_q.bit_idx == i_fixed_idx[m]);
-    assign record[m] = found[m] && !stale[m] && !stuck[m] && !blocked[m];
+    assign stale[m] = chk_q.stale[m]
+        || (i_cmd_wr && (i_cmd_mem == 1'(m)) && (i_cmd_addr == chk_q.addr));
+    assign watched[m] = chk_q.checked[m] && watch_q.valid && (watch_q.mem == 1'(m))
+        && (watch_q.addr == chk_q.addr);
+    assign stuck[m] = watched[m] && chk_q.found[m] && (chk_q.bit_idx[m] == watch_q.bit_idx);
+    assign blocked[m] = block_q.valid && (block_q.mem == 1'(m)) && (block_q.addr == chk_q.addr)
+        && (block_q.bit_idx == chk_q.bit_idx[m]);
+    assign record[m] = chk_q.found[m] && !stale[m] && !stuck[m] && !blocked[m];
   end
 
   // PENDING CORRECTION
-  // A record is taken only while none is held at the start of the cycle. In the cycle of a
-  // rewrite the SRAM stage can still hold the old word, which must not be recorded again.
+  // A record is taken only while none is held at the start of the cycle and no rewrite was
+  // granted the cycle before. Up to then the check stage can hold a read of the word issued
+  // ahead of its rewrite, which must not be recorded again.
   logic cmd_hits_pend;
 
   assign cmd_hits_pend = i_cmd_wr && (i_cmd_mem == pend_q.loc.mem)
@@ -159,24 +201,27 @@ module rp_tile_maint
       pend_nxt.loc.valid = 1'b0;
     end
 
-    if (!pend_q.loc.valid) begin
+    if (!pend_q.loc.valid && !scrub_q.fix_sent) begin
       if (record[0]) begin
         pend_nxt.loc.valid   = 1'b1;
         pend_nxt.loc.mem     = 1'b0;
-        pend_nxt.loc.addr    = i_chk_addr;
-        pend_nxt.loc.bit_idx = i_fixed_idx[0];
-        pend_nxt.value       = i_fixed_value[0];
+        pend_nxt.loc.addr    = chk_q.addr;
+        pend_nxt.loc.bit_idx = chk_q.bit_idx[0];
+        pend_nxt.value       = chk_value_r[0];
       end else if (record[1]) begin
         pend_nxt.loc.valid   = 1'b1;
         pend_nxt.loc.mem     = 1'b1;
-        pend_nxt.loc.addr    = i_chk_addr;
-        pend_nxt.loc.bit_idx = i_fixed_idx[1];
-        pend_nxt.value       = i_fixed_value[1];
+        pend_nxt.loc.addr    = chk_q.addr;
+        pend_nxt.loc.bit_idx = chk_q.bit_idx[1];
+        pend_nxt.value       = chk_value_r[1];
       end
     end
   end
 
   // REWRITE WATCH
+  // The watch is armed one cycle after the rewrite, so the read issued just ahead of the
+  // rewrite, which reaches the check stage then, is not taken for the first read after it.
+  // The cleared pending record still holds the rewritten location.
   logic cmd_hits_watch;
 
   assign cmd_hits_watch = i_cmd_wr && (i_cmd_mem == watch_q.mem) && (i_cmd_addr == watch_q.addr);
@@ -186,28 +231,32 @@ module rp_tile_maint
     if ((|watched) || cmd_hits_watch) begin
       watch_nxt.valid = 1'b0;
     end
-    if (i_grant && fix_due) begin
-      watch_nxt = pend_q.loc;
+    if (scrub_q.fix_sent) begin
+      watch_nxt       = pend_q.loc;
+      watch_nxt.valid = !cmd_hits_pend;
     end
   end
 
   // STUCK BIT BLOCK
+  // The block is lifted one cycle after the pass ends, in step with the check stage.
   always_comb begin
     block_nxt = block_q;
-    if (pass_end) begin
+    if (scrub_q.pass_sent) begin
       block_nxt.valid = 1'b0;
     end
     if (stuck[0] || stuck[1]) begin
       block_nxt.valid   = 1'b1;
       block_nxt.mem     = stuck[1];
-      block_nxt.addr    = i_chk_addr;
+      block_nxt.addr    = chk_q.addr;
       block_nxt.bit_idx = watch_q.bit_idx;
     end
   end
 
   // SCRUB POINTER
   always_comb begin
-    scrub_nxt = scrub_q;
+    scrub_nxt           = scrub_q;
+    scrub_nxt.fix_sent  = i_grant && fix_due;
+    scrub_nxt.pass_sent = pass_end;
     if (i_grant) begin
       scrub_nxt.after_fix = fix_due;
       if (!fix_due) begin
@@ -233,10 +282,11 @@ module rp_tile_maint
     end
   end
 
-  assign o_scrub_ce     = scrub_ce_r;
-  assign o_scrub_ue     = scrub_ue_r;
-  assign o_stuck        = stuck_r;
-  assign o_tmr_mismatch = pend_mismatch || watch_mismatch || block_mismatch || scrub_mismatch;
+  assign o_scrub_ce = scrub_ce_r;
+  assign o_scrub_ue = scrub_ue_r;
+  assign o_stuck = stuck_r;
+  assign o_tmr_mismatch = pend_mismatch || watch_mismatch || block_mismatch || scrub_mismatch
+      || chk_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -253,6 +303,15 @@ module rp_tile_maint
   a_no_stale_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_grant && fix_due) |-> (pend_nxt.loc.valid == 1'b0));
+
+  a_no_record_after_fix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_q.fix_sent |-> (pend_nxt.loc.valid == 1'b0));
+
+  a_watch_location_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_grant && fix_due) |=> $stable(
+      {pend_q.loc.mem, pend_q.loc.addr, pend_q.loc.bit_idx}
+  ));
 `endif
 
 endmodule
