@@ -369,7 +369,8 @@ one slot every 32 cycles instead, and memory commands take the port ahead of it.
 * A bit found wrong again on the first read after its rewrite is a stuck bit. It is not
   recorded again until the scrub pass in progress has ended, and it sets ``STATUS`` bit 6.
 * A memory write command to a word cancels the pending correction of that word and any read
-  of it still in the SRAM or decode stage, so a correction never writes over new contents.
+  of it still in flight (SRAM, decode or check stage), so a correction never writes over new
+  contents.
 * An uncorrectable error found by scrub is counted and flags no frame.
 
 Configuration state

@@ -78,6 +78,12 @@ The control that travels with the accumulate and requant stages is triplicated.
 The read address of step ``s`` wraps at II by compare. In the slot of step II-1 the SRAMs
 are free for maintenance and the decode register loads an idle word.
 
+The maintenance engine does not act on the decoder outputs directly. A check stage registers
+the single-error flags, address and bit index of every read one cycle after the decode, and
+the pending correction, rewrite watch and stuck-bit block are updated from it. This keeps the
+SRAM access and the SECDED decode alone in their cycle, which the slow corner needs because
+the macro's clock-to-output is about half the period there.
+
 Lockstep
 ^^^^^^^^
 

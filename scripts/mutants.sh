@@ -66,7 +66,7 @@ draw() {
   done
   local half=$((count / 2))
   local next_id
-  next_id=$(($(grep -cv '^#' "$table" 2>/dev/null || true) + 1))
+  next_id=$(($(grep -v '^#' "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed 's/^0//') + 1))
   for pool in control datapath; do
     local want=$half
     [ "$pool" = datapath ] && want=$((count - half))

@@ -592,6 +592,7 @@ module tb_tile_mem;
       begin
         for (int i = 0; i < INIT_CYCLES + 8; i++) begin
           @(posedge clk);
+          if (stuck || lockstep_err) fail("event reported right after reset");
           if (init_busy) begin
             busy_cycles++;
             if (first_free >= 0) fail("zeroing resumed");
@@ -855,6 +856,26 @@ module tb_tile_mem;
              n_scrub_ce - ce_before);
   endtask
 
+  // A bit whose rewrite held is an ordinary cell again: a later upset of the same bit must be
+  // corrected, not taken for a stuck bit.
+  task automatic test_refault();
+    int stuck_before;
+    int slots;
+    load_all();
+    flip(0, 9, 13);
+    slots = n_slots;
+    while (n_slots - slots < PASS_SLOTS) @(negedge clk);
+    if (ram_word(0, 9) != code_of(0, 9)) fail("first upset of the bit not corrected");
+    stuck_before = n_stuck;
+    flip(0, 9, 13);
+    slots = n_slots;
+    while (n_slots - slots < PASS_SLOTS) @(negedge clk);
+    cycles(4);
+    if (ram_word(0, 9) != code_of(0, 9)) fail("second upset of a repaired bit not corrected");
+    if (n_stuck != stuck_before) fail("repaired bit taken for a stuck bit");
+    $display("test refault done");
+  endtask
+
   // A stuck bit in an executed word is found every period and must not hold up the scrub
   task automatic test_stuck_running();
     int stuck_before;
@@ -998,6 +1019,7 @@ module tb_tile_mem;
     test_scrub_all();
     test_scrub_running();
     test_stuck();
+    test_refault();
     test_stuck_running();
     test_write_over_scrub();
     test_start_in_slot();

@@ -51,6 +51,8 @@ make test    # unit tests, mapper tests, model check and top-level tests
 make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make ci      # all of the above plus the unit mutants, as CI runs it
 make synth-tile   # one tile in SG13G2 standard cells (outside CI)
+make synth        # the whole encoder (outside CI)
+make pnr-tile ORFS_TARGET=grt   # one tile through the OpenROAD flow (outside CI)
 ```
 
 CI runs `bash .ci/run`, which checks the tools, runs `make lint`, `make elab`, `make test`
@@ -71,7 +73,7 @@ the specification. `dv/mapper/gen_cases.py` writes the committed cases in
 | MAC-slot utilization, reference network | at least 75% at II 32 | no mapping at II 32; 36.8% of the II 64 slots | `make test` (`mapper`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.03 mm2 (32 macros: 1.62 mm2) | `make synth` |
 | One tile, standard cells | about 0.105 mm2 (share of the target) | 0.168 mm2: compute 0.101, memory controller 0.056, switch 0.008, control 0.003 | `make synth-tile` |
-| One tile, slow-corner setup slack at 10.4 ns after global route | 0 or more | -0.771 ns (hold met at both corners) | `make pnr-tile ORFS_TARGET=grt` |
+| One tile, worst setup slack at 10.4 ns after global route | 0 or more | +0.001 ns slow corner, +4.29 ns fast; hold +0.34 and +0.19 ns | `make pnr-tile ORFS_TARGET=grt` |
 | TMR copies kept through synthesis | three per register | 222 registers, three copies each | `make synth` |
 
 `make synth` and `make synth-tile` use Yosys and ABC without buffering or sizing, so their
@@ -87,9 +89,9 @@ taken to global route for one tile only.
 - Area: 3.03 mm2 of standard cells against 2.0 mm2 (first attempt). The compute block alone
   is about 0.1 mm2 per tile, of which the eight lane multipliers and the 24x12 requant
   multiplier are about half.
-- Timing: one tile misses 96 MHz at the slow corner by 0.77 ns after global route. The
-  failing paths run from an SRAM output through the SECDED decoder into the maintenance
-  records in one cycle. The whole encoder has not been through the OpenROAD flow.
+- Timing: one tile meets 96 MHz after global route with no margin left on the requant
+  path (+0.001 ns from the decode register into the requant multiplier). Detailed routing
+  and the whole encoder have not been through the OpenROAD flow.
 - Not built: the trigger variant (scorer, raw-frame pipeline and derandomizer), the
   golden-frame self-test, soft reset and the upset campaign. The rules the trigger variant
   must follow are already in the specification.
