@@ -334,13 +334,16 @@ class MappingError(Exception):
     pass
 
 
-def map_network(network, ii):
-    """Map a one-layer network with the structured pattern that fits it, then check it."""
+def map_network(network, ii, egress_time=None):
+    """Map a network with the structured pattern that fits it, then check it."""
     import rp_structured
     if rp_structured.is_refnet(network):
         program = rp_structured.map_refnet(network, ii)
     elif rp_structured.is_local64(network):
-        program = rp_structured.map_local64(network, ii)
+        if egress_time is None:
+            program = rp_structured.map_local64(network, ii)
+        else:
+            program = rp_structured.map_local64(network, ii, egress_time)
     else:
         program = rp_structured.map_dense64_ring(network, ii)
     errors = check(program)

@@ -105,13 +105,15 @@ def is_local64(network):
                for cell in range(rp_net.CELLS) if cell not in receptive_field(latent))
 
 
-def map_local64(network, ii=32):
+def map_local64(network, ii=32, egress_time=EGRESS_STEP):
     if not is_local64(network):
         raise rp_map.MappingError("not a locally connected 64 -> 16 layer")
-    if ii < EGRESS_STEP + 3:
-        raise rp_map.MappingError(f"II {ii} below {EGRESS_STEP + 3}")
+    if egress_time < EGRESS_STEP:
+        raise rp_map.MappingError(f"egress at {egress_time}, before the latents are ready")
+    if egress_time % ii > ii - 3:
+        raise rp_map.MappingError(f"egress step {egress_time % ii} above II-3")
     layer = network.layers[0]
-    program = Program(ii, 0, EGRESS_STEP)
+    program = Program(ii, egress_time // ii, egress_time % ii)
     tid = rp_map.tile_id
 
     # ROW AND COLUMN STREAMS
@@ -148,9 +150,9 @@ def map_local64(network, ii=32):
                             {"mac_en": 1, "mac_bank": 0, "mac_clear": int(time == first),
                              "mac_mode": rp_map.MODE_QUAD, "mac_sel": pair},
                             weights, useful=useful)
-            add_pair_tail(program, layer, tile, outputs, mac_times, REDUCE_FIRST, EGRESS_STEP)
+            add_pair_tail(program, layer, tile, outputs, mac_times, REDUCE_FIRST, egress_time)
 
-    add_row_egress(program, EGRESS_STEP)
+    add_row_egress(program, egress_time)
     return program
 
 

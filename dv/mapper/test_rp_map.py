@@ -238,15 +238,20 @@ def local64_ii64():
 def local64_ii_too_short():
     network = rp_structured.generate_local64(2)
     try:
-        rp_structured.map_local64(network, 16)
+        rp_map.map_network(network, 16)
     except rp_map.MappingError:
         return
     raise AssertionError("II 16 mapped although the egress needs step 18")
 
 
-def check_local64(ii, seed):
+@case
+def local64_late_egress():
+    check_local64(20, 5, egress_time=20)
+
+
+def check_local64(ii, seed, egress_time=rp_structured.EGRESS_STEP):
     network = rp_structured.generate_local64(seed)
-    program = rp_structured.map_local64(network, ii)
+    program = rp_structured.map_local64(network, ii, egress_time)
     errors = rp_map.check(program)
     assert not errors, errors[:5]
     rng = random.Random(seed + 200)

@@ -59,7 +59,8 @@ CI runs `bash .ci/run`, which checks the tools, runs `make lint`, `make elab`, `
 and `make mutants-ci`, and ends with a line `N passed, N failed`.
 
 Test schedules come from the mapper in `dv/mapper/` (test scaffolding). It maps a
-one-layer network (`local64`, `dense64`) at II 32 and the reference network at II 64, checks
+one-layer network (`local64`, `dense64`) at II 32, `local64` also at II 20 with its egress
+one period later, and the reference network at II 64, checks
 every booking, and checks its output on a cycle-level simulator of the array written from
 the specification. `dv/mapper/gen_cases.py` writes the committed cases in
 `dv/tests/cases/`. Expected latents come from the C reference model in `dv/model/`.
@@ -75,6 +76,7 @@ the specification. `dv/mapper/gen_cases.py` writes the committed cases in
 | One tile, standard cells | about 0.105 mm2 (share of the target) | 0.168 mm2: compute 0.101, memory controller 0.056, switch 0.008, control 0.003 | `make synth-tile` |
 | One tile, worst setup slack at 10.4 ns after global route | 0 or more | +0.001 ns slow corner, +4.29 ns fast; hold +0.34 and +0.19 ns | `make pnr-tile ORFS_TARGET=grt` |
 | TMR copies kept through synthesis | three per register | 222 registers, three copies each | `make synth` |
+| Mutants (deliberate one-line faults) | 30, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 
 `make synth` and `make synth-tile` use Yosys and ABC without buffering or sizing, so their
 timing report is not a timing figure; the tile timing comes from the OpenROAD flow, which was
@@ -99,10 +101,12 @@ taken to global route for one tile only.
   proof yet; the invariants are checked by concurrent assertions in simulation only.
 - The top-level tests load configuration registers and memories by backdoor; register
   access over I2C is tested at unit level only.
-- The top-level cases run at II 32 and II 64 with `EGRESS_PERIODS` 0, so only one or two
-  frames are in flight at a time; the sequencer test covers larger offsets at unit level.
+- The top-level cases use `EGRESS_PERIODS` 0 and 1 (II 20, 32 and 64), so at most two
+  frames are in flight; the sequencer test covers offsets up to 6 at unit level.
 - A reset that cuts an uplink packet in the middle is not tested.
 - The I2C bit-level state machine, its transmit shift register and `MEM_STATUS` are single
   flops, and the two bytes of a 16-bit counter are not read atomically.
 - The gain table cannot be read back through the register file.
-- Mutant M01 is waived (the gain-table scrub order is left free).
+- Mutants M01 and M25 are waived, with their reasons in `dv/mutants/mutants.tsv`: M01 only
+  reverses the gain-table scrub order, which is left free, and M25 reads a constant table one
+  entry past its end, which a two-state simulator cannot see.
