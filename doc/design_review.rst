@@ -104,7 +104,7 @@ First review
      - high
      - Clock-gated banks and link registers, a serial group reducer, a 12-bit requant
        multiplier, bit-mask corrections, triplication only where control is used.
-     - ``make synth``: 3.03 mm2 of standard cells for the encoder, 0.168 mm2 per tile
+     - ``make synth``: 3.13 mm2 of standard cells for the encoder, 0.175 mm2 per tile
        (``make synth-tile``); the target is missed and listed in the known issues
    * - DR12
      - The start-matching delay, the alarm latency and shared requant slots add about 10

@@ -67,7 +67,9 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - ``rp_encoder_top``
      - bit-exact latents by tag on random frames, constant latency, ECC alarm on double
        errors and none on single errors, missing strobes and tag gaps, off-phase relock,
-       reconfiguration, reset in traffic and a strobe in the first cycle after reset
+       reconfiguration, reset in traffic and a strobe in the first cycle after reset; the
+       ``top_late_*`` tests repeat several of these at II 20 with the egress one period
+       after the frame's own period
 
 Planned cases
 -------------

@@ -72,10 +72,10 @@ the specification. `dv/mapper/gen_cases.py` writes the committed cases in
 | Latency, dense 64 -> 16 at II 32, last input word to last latent word | | 39 cycles, equal on every frame | `make test` (`top_dense_random`) |
 | Latency, reference network | at most 80 cycles at II 32 | no mapping at II 32; 69 cycles at II 64 | `make test` (`top_refnet_ii64`, `mapper_refnet_ii32`) |
 | MAC-slot utilization, reference network | at least 75% at II 32 | no mapping at II 32; 36.8% of the II 64 slots | `make test` (`mapper`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.03 mm2 (32 macros: 1.62 mm2) | `make synth` |
-| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.168 mm2: compute 0.101, memory controller 0.056, switch 0.008, control 0.003 | `make synth-tile` |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.13 mm2 (32 macros: 1.62 mm2) | `make synth` |
+| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.175 mm2: compute 0.101, memory controller 0.062, switch 0.008, control 0.003 | `make synth-tile` |
 | One tile, worst setup slack at 10.4 ns after global route | 0 or more | +0.001 ns slow corner, +4.29 ns fast; hold +0.34 and +0.19 ns | `make pnr-tile ORFS_TARGET=grt` |
-| TMR copies kept through synthesis | three per register | 222 registers, three copies each | `make synth` |
+| TMR copies kept through synthesis | three per register | 239 registers, three copies each | `make synth` |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 
 `make synth` and `make synth-tile` use Yosys and ABC without buffering or sizing, so their
@@ -88,9 +88,9 @@ taken to global route for one tile only.
   tile for 9 convolution taps, 18 dense steps and the hand-over between them). The encoder
   latency and utilization targets are therefore unmet, and the test `mapper_refnet_ii32`
   fails and is kept. Best figures: 69 cycles and 36.8% at II 64.
-- Area: 3.03 mm2 of standard cells against 2.0 mm2 (first attempt). The compute block alone
-  is about 0.1 mm2 per tile, of which the eight lane multipliers and the 24x12 requant
-  multiplier are about half.
+- Area: 3.13 mm2 of standard cells against 2.0 mm2, measured once and not yet cut. The
+  compute block alone is about 0.1 mm2 per tile, of which the eight lane multipliers and the
+  24x12 requant multiplier are about half; the memory controller adds 0.062 mm2 per tile.
 - Timing: one tile meets 96 MHz after global route with no margin left on the requant
   path (+0.001 ns from the decode register into the requant multiplier). Detailed routing
   and the whole encoder have not been through the OpenROAD flow.
