@@ -75,8 +75,9 @@ First review
      - high
      - The pending record and the address and enable of the memory write path are
        triplicated.
-     - not covered: the records are triplicated (``u_pend``, ``u_watch``, ``u_block``), but
-       no test injects an upset into them and the upset campaign is not built
+     - ``top_upset_campaign`` (random single-copy upsets of the pending, watch, block and
+       check records among the other triplicated registers, every frame bit-exact); no
+       directed upset of the pending address at the moment of its rewrite
    * - DR8
      - At full frame rate the golden frame either replaces an accepted frame or waits
        forever for an empty slot.

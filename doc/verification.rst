@@ -69,7 +69,9 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        errors and none on single errors, missing strobes and tag gaps, off-phase relock,
        reconfiguration, reset in traffic and a strobe in the first cycle after reset; the
        ``top_late_*`` tests repeat several of these at II 20 with the egress one period
-       after the frame's own period
+       after the frame's own period, and ``top_upset_campaign`` runs 200,000 cycles with
+       one upset every 500 cycles in one copy of a random triplicated register, one tile
+       sync copy or one SRAM bit, and requires every frame to stay exact
 
 Planned cases
 -------------
@@ -83,5 +85,5 @@ These cases belong to units that are not built yet. Each becomes a test when its
 * Upset in the I2C staging registers during a slow load leaves the written codeword correct.
 * Derandomizer full at II 16 with the largest egress offset and readout held off: every
   frame's overflow flag matches the model.
-* Upset campaign: 200,000 cycles with one upset every 500 cycles in a random control,
-  configuration or SRAM bit, checked against the model frame by frame.
+* Upsets of datapath flops in the campaign, each allowed to corrupt only the frame in
+  flight, and double SRAM errors drawn by the campaign.

@@ -398,6 +398,8 @@ module tb_encoder;
     drain();
   endtask
 
+  `include "rp_upsets.svh"
+
   // RUN AND REPORT
   task automatic finish_test();
     int failed = sb.report(test_name);
@@ -436,6 +438,7 @@ module tb_encoder;
       "offphase_relock": test_offphase_relock();
       "reconfig": test_reconfig();
       "reset_traffic": test_reset_traffic();
+      "upset_campaign": test_upset_campaign();
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();

@@ -1,0 +1,193 @@
+// UPSET INJECTION
+// Every upset inverts one bit between two clock edges. A triplicated register is hit in one
+// copy only, and an SRAM word in one bit only, so every upset here must leave every frame
+// exactly as the model gives it.
+
+localparam int UPSET_SPACING = 500;
+localparam int UPSET_CYCLES = 200000;
+// A word hit again before scrub has repaired it would hold a double error, which this
+// campaign does not cover, so a word is hit at most once in this window.
+localparam int SRAM_REHIT_GAP = 20000;
+
+int upset_count[string];
+
+`define RP_UP_COPY(path) \
+  begin \
+    int copy_sel = $urandom_range(0, 2); \
+    int bit_sel; \
+    case (copy_sel) \
+      0: begin bit_sel = $urandom_range(0, $bits(path.copy0_r) - 1); path.copy0_r[bit_sel] = ~path.copy0_r[bit_sel]; end \
+      1: begin bit_sel = $urandom_range(0, $bits(path.copy1_r) - 1); path.copy1_r[bit_sel] = ~path.copy1_r[bit_sel]; end \
+      default: begin bit_sel = $urandom_range(0, $bits(path.copy2_r) - 1); path.copy2_r[bit_sel] = ~path.copy2_r[bit_sel]; end \
+    endcase \
+  end
+
+`define RP_UP_TILE_REG(row, col) \
+  case (which) \
+    0: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_ctrl.u_step) \
+    1: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_ctrl.u_run) \
+    2: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_dec_ctrl) \
+    3: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_stage) \
+    4: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_pend) \
+    5: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_scrub) \
+    6: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_watch) \
+    7: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_block) \
+    8: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_chk) \
+    9: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_compute.u_acc_ctrl) \
+    default: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_compute.u_rq_valid) \
+  endcase
+
+`define RP_UP_TILE_SRAM(row, col) \
+  if (weight) `RP_BD_MEM(row, col).u_wgt_ram.mem_r[addr][bit_sel] = ~`RP_BD_MEM(row, col).u_wgt_ram.mem_r[addr][bit_sel]; \
+  else `RP_BD_MEM(row, col).u_sched_ram.mem_r[addr][bit_sel] = ~`RP_BD_MEM(row, col).u_sched_ram.mem_r[addr][bit_sel];
+
+`define RP_UP_TILE_SYNC(row, col) \
+  `RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_ctrl.period_copy_r[copy_sel] = \
+      ~`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_ctrl.period_copy_r[copy_sel];
+
+task automatic upset_tile_register(int tile, int which);
+  case (tile)
+    0: `RP_UP_TILE_REG(0, 0)
+    1: `RP_UP_TILE_REG(0, 1)
+    2: `RP_UP_TILE_REG(0, 2)
+    3: `RP_UP_TILE_REG(0, 3)
+    4: `RP_UP_TILE_REG(1, 0)
+    5: `RP_UP_TILE_REG(1, 1)
+    6: `RP_UP_TILE_REG(1, 2)
+    7: `RP_UP_TILE_REG(1, 3)
+    8: `RP_UP_TILE_REG(2, 0)
+    9: `RP_UP_TILE_REG(2, 1)
+    10: `RP_UP_TILE_REG(2, 2)
+    11: `RP_UP_TILE_REG(2, 3)
+    12: `RP_UP_TILE_REG(3, 0)
+    13: `RP_UP_TILE_REG(3, 1)
+    14: `RP_UP_TILE_REG(3, 2)
+    default: `RP_UP_TILE_REG(3, 3)
+  endcase
+endtask
+
+task automatic upset_tile_sram(int tile, bit weight, int addr, int bit_sel);
+  case (tile)
+    0: `RP_UP_TILE_SRAM(0, 0)
+    1: `RP_UP_TILE_SRAM(0, 1)
+    2: `RP_UP_TILE_SRAM(0, 2)
+    3: `RP_UP_TILE_SRAM(0, 3)
+    4: `RP_UP_TILE_SRAM(1, 0)
+    5: `RP_UP_TILE_SRAM(1, 1)
+    6: `RP_UP_TILE_SRAM(1, 2)
+    7: `RP_UP_TILE_SRAM(1, 3)
+    8: `RP_UP_TILE_SRAM(2, 0)
+    9: `RP_UP_TILE_SRAM(2, 1)
+    10: `RP_UP_TILE_SRAM(2, 2)
+    11: `RP_UP_TILE_SRAM(2, 3)
+    12: `RP_UP_TILE_SRAM(3, 0)
+    13: `RP_UP_TILE_SRAM(3, 1)
+    14: `RP_UP_TILE_SRAM(3, 2)
+    default: `RP_UP_TILE_SRAM(3, 3)
+  endcase
+endtask
+
+task automatic upset_tile_sync(int tile, int copy_sel);
+  case (tile)
+    0: `RP_UP_TILE_SYNC(0, 0)
+    1: `RP_UP_TILE_SYNC(0, 1)
+    2: `RP_UP_TILE_SYNC(0, 2)
+    3: `RP_UP_TILE_SYNC(0, 3)
+    4: `RP_UP_TILE_SYNC(1, 0)
+    5: `RP_UP_TILE_SYNC(1, 1)
+    6: `RP_UP_TILE_SYNC(1, 2)
+    7: `RP_UP_TILE_SYNC(1, 3)
+    8: `RP_UP_TILE_SYNC(2, 0)
+    9: `RP_UP_TILE_SYNC(2, 1)
+    10: `RP_UP_TILE_SYNC(2, 2)
+    11: `RP_UP_TILE_SYNC(2, 3)
+    12: `RP_UP_TILE_SYNC(3, 0)
+    13: `RP_UP_TILE_SYNC(3, 1)
+    14: `RP_UP_TILE_SYNC(3, 2)
+    default: `RP_UP_TILE_SYNC(3, 3)
+  endcase
+endtask
+
+task automatic upset_core_register(int which);
+  case (which)
+    0: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_state)
+    1: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_phase)
+    2: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_period)
+    3: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_elapsed)
+    4: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_run)
+    5: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_tokens)
+    6: `RP_UP_COPY(`RP_BD_CORE.u_fe_port.u_strobe)
+    7: `RP_UP_COPY(`RP_BD_CORE.u_fe_port.u_prev_tag)
+    8: `RP_UP_COPY(`RP_BD_CORE.u_fe_port.u_inframe)
+    9: `RP_UP_COPY(`RP_BD_CFG.u_ctrl)
+    10: `RP_UP_COPY(`RP_BD_CFG.u_ii)
+    11: `RP_UP_COPY(`RP_BD_CFG.u_egress_periods)
+    default: `RP_UP_COPY(`RP_BD_CFG.u_egress_step)
+  endcase
+endtask
+
+// One upset of a random class
+task automatic inject_upset(ref longint sram_hit[string]);
+  int kind = $urandom_range(0, 3);
+  int tile = $urandom_range(0, TILES - 1);
+  @(negedge clk);
+  #1;
+  case (kind)
+    0: begin
+      upset_tile_register(tile, $urandom_range(0, 10));
+      upset_count["tile control"]++;
+    end
+    1: begin
+      upset_core_register($urandom_range(0, 12));
+      upset_count["sequencer, front end and configuration"]++;
+    end
+    2: begin
+      bit weight;
+      int addr;
+      int width;
+      string key;
+      do begin
+        weight = 1'($urandom_range(0, 1));
+        addr = $urandom_range(0, STEPS - 1);
+        key = $sformatf("%0d/%0d/%0d", tile, weight, addr);
+      end while (sram_hit.exists(key) && cycle - sram_hit[key] < SRAM_REHIT_GAP);
+      sram_hit[key] = cycle;
+      width = weight ? WGT_DATA_W + WGT_ECC_W : SCHED_DATA_W + SCHED_ECC_W;
+      upset_tile_sram(tile, weight, addr, $urandom_range(0, width - 1));
+      upset_count["SRAM bit"]++;
+    end
+    default: begin
+      upset_tile_sync(tile, $urandom_range(0, 2));
+      upset_count["tile sync copy"]++;
+    end
+  endcase
+endtask
+
+task automatic test_upset_campaign();
+  longint sram_hit[string];
+  longint stop;
+  int frames = UPSET_CYCLES / cfg_ii;
+  bring_up();
+  stop = cycle + UPSET_CYCLES;
+  fork
+    u_fe.run(frames);
+    begin
+      while (cycle + UPSET_SPACING < stop) begin
+        repeat (UPSET_SPACING - 1) @(negedge clk);
+        inject_upset(sram_hit);
+      end
+    end
+  join
+  drain();
+  sb.check(alarm === 1'b0, "alarm raised by single upsets");
+
+  // The upsets must have landed: the monitor sees copy disagreements and corrected words.
+  sb.check(bd_counter(CNT_CONTROL_UPSETS) > 0, "no control upset counted");
+  sb.check(bd_counter(CNT_CONFIG_UPSETS) > 0, "no configuration upset counted");
+  sb.check(bd_counter(CNT_ECC_CORRECTED) > 0, "no corrected memory word counted");
+  sb.check(bd_counter(CNT_ECC_UNCORRECTED) == 0, "uncorrectable word counted");
+  $display("counters: control upsets %0d, configuration upsets %0d, corrected %0d",
+           bd_counter(CNT_CONTROL_UPSETS), bd_counter(CNT_CONFIG_UPSETS),
+           bd_counter(CNT_ECC_CORRECTED));
+  foreach (upset_count[name]) $display("upsets: %0d in %s", upset_count[name], name);
+endtask

@@ -76,6 +76,7 @@ the specification. `dv/mapper/gen_cases.py` writes the committed cases in
 | One tile, standard cells | about 0.105 mm2 (share of the target) | 0.175 mm2: compute 0.101, memory controller 0.062, switch 0.008, control 0.003 | `make synth-tile` |
 | One tile, worst setup slack at 10.4 ns after global route | 0 or more | +0.001 ns slow corner, +4.29 ns fast; hold +0.34 and +0.19 ns | `make pnr-tile ORFS_TARGET=grt` |
 | TMR copies kept through synthesis | three per register | 239 registers, three copies each | `make synth` |
+| Upset campaign, one upset every 500 cycles in control, configuration or SRAM bits | no frame corrupted | 399 upsets in 200,000 cycles, 6,250 frames bit-exact, none flagged | `make test` (`top_upset_campaign`) |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
 
 `make synth` and `make synth-tile` use Yosys and ABC without buffering or sizing, so their
@@ -95,8 +96,11 @@ taken to global route for one tile only.
   path (+0.001 ns from the decode register into the requant multiplier). Detailed routing
   and the whole encoder have not been through the OpenROAD flow.
 - Not built: the trigger variant (scorer, raw-frame pipeline and derandomizer), the
-  golden-frame self-test, soft reset and the upset campaign. The rules the trigger variant
-  must follow are already in the specification.
+  golden-frame self-test and soft reset. The rules the trigger variant must follow are
+  already in the specification.
+- The upset campaign covers single upsets of triplicated registers (one copy), of tile sync
+  copies and of SRAM bits. Upsets of datapath flops and double SRAM errors are not yet part
+  of it; double errors are covered by `top_ecc_double`.
 - Not yet in place: the `coverage`, `formal` and full `pnr` targets. There is no SymbiYosys
   proof yet; the invariants are checked by concurrent assertions in simulation only.
 - The top-level tests load configuration registers and memories by backdoor; register
