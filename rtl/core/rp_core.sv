@@ -181,6 +181,15 @@ module rp_core
   );
 
   // UPSET MONITOR
+  logic control_upset;
+  logic ecc_corrected;
+  logic ecc_uncorrected;
+
+  assign control_upset = fe_tmr_mismatch | seq_tmr_mismatch | array_tmr_mismatch |
+      i2c_tmr_mismatch | regs_tmr_mismatch;
+  assign ecc_corrected = array_exec_ce | array_scrub_ce | gain_ce | mem_ce;
+  assign ecc_uncorrected = array_alarm | array_scrub_ue | gain_ue | mem_ue;
+
   // The monitor counts its own copy disagreements, so its mismatch output is not used here.
   /* verilator lint_off PINCONNECTEMPTY */
   rp_upset_mon u_upset_mon (
@@ -190,11 +199,10 @@ module rp_core
       .i_dropped(dropped),
       .i_tag_error(accept & tag_gap),
       .i_lockstep_err(array_lockstep_err),
-      .i_control_upset  (fe_tmr_mismatch | seq_tmr_mismatch | array_tmr_mismatch |
-                         i2c_tmr_mismatch | regs_tmr_mismatch),
+      .i_control_upset(control_upset),
       .i_config_upset(cfg_tmr_mismatch),
-      .i_ecc_corrected(array_exec_ce | array_scrub_ce | gain_ce | mem_ce),
-      .i_ecc_uncorrected(array_alarm | array_scrub_ue | gain_ue | mem_ue),
+      .i_ecc_corrected(ecc_corrected),
+      .i_ecc_uncorrected(ecc_uncorrected),
       .i_alarm_set(array_alarm | array_lockstep_err),
       .i_alarm_clr(alarm_clr),
       .i_refused_set(cfg_refused),
