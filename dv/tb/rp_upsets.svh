@@ -37,10 +37,6 @@ int upset_count[string];
     default: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_compute.u_rq_valid) \
   endcase
 
-`define RP_UP_TILE_SRAM(row, col) \
-  if (weight) `RP_BD_MEM(row, col).u_wgt_ram.mem_r[addr][bit_sel] = ~`RP_BD_MEM(row, col).u_wgt_ram.mem_r[addr][bit_sel]; \
-  else `RP_BD_MEM(row, col).u_sched_ram.mem_r[addr][bit_sel] = ~`RP_BD_MEM(row, col).u_sched_ram.mem_r[addr][bit_sel];
-
 `define RP_UP_TILE_SYNC(row, col) \
   `RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_ctrl.period_copy_r[copy_sel] = \
       ~`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_ctrl.period_copy_r[copy_sel];
@@ -63,27 +59,6 @@ task automatic upset_tile_register(int tile, int which);
     13: `RP_UP_TILE_REG(3, 1)
     14: `RP_UP_TILE_REG(3, 2)
     default: `RP_UP_TILE_REG(3, 3)
-  endcase
-endtask
-
-task automatic upset_tile_sram(int tile, bit weight, int addr, int bit_sel);
-  case (tile)
-    0: `RP_UP_TILE_SRAM(0, 0)
-    1: `RP_UP_TILE_SRAM(0, 1)
-    2: `RP_UP_TILE_SRAM(0, 2)
-    3: `RP_UP_TILE_SRAM(0, 3)
-    4: `RP_UP_TILE_SRAM(1, 0)
-    5: `RP_UP_TILE_SRAM(1, 1)
-    6: `RP_UP_TILE_SRAM(1, 2)
-    7: `RP_UP_TILE_SRAM(1, 3)
-    8: `RP_UP_TILE_SRAM(2, 0)
-    9: `RP_UP_TILE_SRAM(2, 1)
-    10: `RP_UP_TILE_SRAM(2, 2)
-    11: `RP_UP_TILE_SRAM(2, 3)
-    12: `RP_UP_TILE_SRAM(3, 0)
-    13: `RP_UP_TILE_SRAM(3, 1)
-    14: `RP_UP_TILE_SRAM(3, 2)
-    default: `RP_UP_TILE_SRAM(3, 3)
   endcase
 endtask
 
@@ -145,6 +120,8 @@ task automatic inject_upset(ref longint sram_hit[string]);
       bit weight;
       int addr;
       int width;
+      int bit_sel;
+      logic [MEM_W-1:0] word;
       string key;
       do begin
         weight = 1'($urandom_range(0, 1));
@@ -153,7 +130,10 @@ task automatic inject_upset(ref longint sram_hit[string]);
       end while (sram_hit.exists(key) && cycle - sram_hit[key] < SRAM_REHIT_GAP);
       sram_hit[key] = cycle;
       width = weight ? WGT_DATA_W + WGT_ECC_W : SCHED_DATA_W + SCHED_ECC_W;
-      upset_tile_sram(tile, weight, addr, $urandom_range(0, width - 1));
+      word = bd_read_mem(tile, weight, addr);
+      bit_sel = $urandom_range(0, width - 1);
+      word[bit_sel] = ~word[bit_sel];
+      bd_write_mem(tile, weight, addr, word);
       upset_count["SRAM bit"]++;
     end
     default: begin

@@ -207,7 +207,7 @@ module tb_encoder;
 
   task automatic check_counter(int index, int expected, string name);
     int value = bd_counter(index);
-    if (value < 0) sb.check(0, $sformatf("counter %s cannot be read: RP_BD_COUNTER is not defined", name));
+    if (value < 0) sb.check(0, $sformatf("counter %s has no index %0d", name, index));
     else sb.check(value == expected, $sformatf("counter %s is %0d, expected %0d", name, value, expected));
   endtask
 
