@@ -172,7 +172,7 @@ Flags
 * invalid: the frame was in flight when a configure request stopped the array, or an
   in-frame strobe cut into its input words;
 * ECC alarm: an uncorrectable error was read for execution anywhere in the array
-  (schedule word of any step, or weight word of a step with a MAC enabled) while the frame
+  (schedule or weight word of any step) while the frame
   was in flight, up to and including its last egress step;
 * tag gap: see `Frame alignment`_;
 * self-test: the slot carried the golden frame (self-test is not built yet; the bit is 0).
@@ -219,9 +219,9 @@ zeros.
      - 7
      - ``{check[6:0], data[56:0]}``
    * - weight
-     - 48
+     - 53
      - 7
-     - ``{9'b0, check[6:0], data[47:0]}``
+     - ``{4'b0, check[6:0], data[52:0]}``
 
 Check bits
 ^^^^^^^^^^
@@ -252,41 +252,39 @@ An all-zero schedule word is an idle step. Field positions are bits of the 57-bi
    * - ``route_n``, ``route_e``, ``route_s``, ``route_w``, ``route_c``
      - ``[56:54]``, ``[53:51]``, ``[50:48]``, ``[47:45]``, ``[44:42]``
      - Source of each crossbar output: 0 none, 1 N input register, 2 E, 3 S, 4 W, 5
-       compute output register, 6 and 7 none.
+       output buffer word ``ob_sel``, 6 and 7 none.
+   * - ``ob_sel``
+     - ``[41:40]``
+     - Output buffer word presented as crossbar source 5 in this step.
    * - ``mac_en``
-     - ``[41]``
-     - The eight lanes multiply in this step.
-   * - ``mac_bank``
-     - ``[40]``
-     - Accumulator bank, 0 A, 1 B.
-   * - ``mac_clear``
      - ``[39]``
-     - The product replaces the bank value instead of adding to it.
+     - The eight lanes multiply in this step.
+   * - ``mac_group``
+     - ``[38]``
+     - 0: each lane accumulates into its own lane accumulator. 1: each group of four lanes
+       accumulates the sum of its four products into its capture register.
+   * - ``mac_clear``
+     - ``[37]``
+     - The product (or group sum) replaces the accumulator instead of adding to it.
    * - ``mac_mode``
-     - ``[38:37]``
+     - ``[36:35]``
      - 0 broadcast, 1 quad, 2 octet, 3 zero operands.
    * - ``mac_sel``
-     - ``[36:33]``
+     - ``[34:31]``
      - Broadcast: operand byte. Quad: register pair.
-   * - ``red_op``
-     - ``[32:30]``
-     - Reducer: 0 none, 1 load, 2 add, 3 partner low, 4 partner add to capture 0, 5
-       partner add to capture 1, 6 and 7 none.
-   * - ``red_bank``
-     - ``[29]``
-     - Bank read by load and add.
-   * - ``red_lane``
-     - ``[28:27]``
-     - Lane within each group read by load and add.
+   * - ``partner_op``
+     - ``[30:29]``
+     - 0 none, 1 partner low, 2 partner add to capture 0, 3 partner add to capture 1.
    * - ``rq_en``
-     - ``[26]``
+     - ``[28]``
      - Requantize one channel in this step.
-   * - ``rq_bank``
-     - ``[25]``
-     - Bank of a lane source.
    * - ``rq_src``
-     - ``[24:21]``
-     - 0 to 7 lane of ``rq_bank``, 8 capture 0, 9 capture 1, others read 0.
+     - ``[27:24]``
+     - 0 to 7 lane accumulator, 8 capture 0, 9 capture 1, others read 0.
+   * - ``rq_dst``
+     - ``[23:21]``
+     - Output buffer byte that takes the result: word ``rq_dst[2:1]``, high byte when
+       ``rq_dst[0]`` is set.
    * - ``rq_mult``
      - ``[20:9]``
      - Unsigned multiplier.
@@ -296,13 +294,39 @@ An all-zero schedule word is an idle step. Field positions are bits of the 57-bi
    * - ``rq_relu``
      - ``[3]``
      - 1: unsigned result with ReLU. 0: signed result.
-   * - ``fwd_op``
+   * - spare
      - ``[2:0]``
-     - Forward: 0 none, 1 requant result to the low byte, 2 to the high byte, 3 none, 4
-       capture 0 low word, 5 capture 0 high word, 6 capture 1 low word, 7 capture 1 high word.
+     - Written 0, ignored.
 
-Weight word: lane ``i`` (0 to 7) uses the 6-bit two's complement weight in data bits
-``[6i+5:6i]``.
+Weight word
+^^^^^^^^^^^
+
+The weight word has 53 data bits. Lane ``i`` (0 to 7) uses the 6-bit two's complement
+weight in bits ``[6i+5:6i]``. The upper five bits control the capture send, because the
+schedule word has no room for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``cap_send``
+     - ``[48]``
+     - Copy a capture register into an output buffer word in this step.
+   * - ``cap_group``
+     - ``[49]``
+     - Capture register sent.
+   * - ``cap_high``
+     - ``[50]``
+     - 0: bits ``[15:0]``. 1: bits ``[23:16]`` sign-extended to 16 bits.
+   * - ``cap_dst``
+     - ``[52:51]``
+     - Output buffer word written.
+
+Both words of a step are control. An uncorrectable error in either word read for
+execution makes the whole step idle (no route, MAC, partner, requant or send, weights 0) and
+raises the array ECC alarm, whatever the step would have done.
 
 Step semantics
 ^^^^^^^^^^^^^^
@@ -310,11 +334,13 @@ Step semantics
 All fields of a step act in its execution cycle ``E``.
 
 Links and crossbar. Each tile has four 16-bit input registers (N, E, S, W), a compute
-input register and a compute output register. A crossbar output with a source drives the
-neighbouring tile's input register on that side (N output to the S input of the tile above,
-E to the W input of the tile to the right, and so on), or, for ``route_c``, the tile's own
-compute input register. A driven register loads at the end of ``E``; an undriven one holds.
-One source may drive several outputs. A word therefore moves one hop per step.
+input register and an output buffer of four 16-bit words. A crossbar output with a source
+drives the neighbouring tile's input register on that side (N output to the S input of the
+tile above, E to the W input of the tile to the right, and so on), or, for ``route_c``, the
+tile's own compute input register. Source 5 is output buffer word ``ob_sel`` as held during
+``E``; every output that selects source 5 in a step sees the same word. A driven register
+loads at the end of ``E``; an undriven one holds. One source may drive several outputs. A
+word therefore moves one hop per step.
 
 Operands. The ten operand bytes are ``V[2k]`` = low byte and ``V[2k+1]`` = high byte of
 register ``k``, with ``k`` = 0 N, 1 E, 2 S, 3 W, 4 compute input, as held during ``E``.
@@ -326,32 +352,39 @@ register ``k``, with ``k`` = 0 N, 1 E, 2 S, 3 W, 4 compute input, as held during
 * octet: lane ``i`` takes ``V[i]``;
 * zero: every lane takes 0.
 
-MAC. Each lane multiplies its unsigned operand by its signed weight in ``E`` and adds the
-14-bit product to the selected bank in ``E+1``, or loads it there when ``mac_clear`` is set.
-Banks are 24-bit two's complement and wrap on overflow. A bank value written by the
-accumulate of a step executed in ``E`` is visible to reads from ``E+2`` on.
+MAC. Each lane multiplies its unsigned operand by its signed weight in ``E``, giving a
+14-bit product. In ``E+1`` the products are accumulated:
 
-Reducer. Capture registers 0 and 1 (24 bits) serve lanes 0 to 3 and 4 to 7. In ``E``:
+* ``mac_group`` 0: lane ``i`` adds its product to lane accumulator ``i``, or loads it there
+  when ``mac_clear`` is set;
+* ``mac_group`` 1: capture register ``g`` adds the sum of the products of lanes ``4g`` to
+  ``4g+3``, or loads that sum when ``mac_clear`` is set. Both groups act.
 
-* load: capture ``g`` takes lane ``4g + red_lane`` of ``red_bank``, for both groups;
-* add: capture ``g`` adds lane ``4g + red_lane`` of ``red_bank``, for both groups;
-* partner low: the 16-bit partner register takes the compute input register;
-* partner add ``g``: capture ``g`` adds the sign-extended 24-bit value
-  ``{compute input[7:0], partner register}``.
+Accumulators and capture registers are 24-bit two's complement and wrap on overflow. A value
+written by the accumulate of a step executed in ``E`` is visible to reads from ``E+2`` on.
 
-A capture register written in ``E`` is visible from ``E+1``.
+Partner. ``partner_op`` 1 loads the 16-bit partner register from the compute input register
+in ``E``. ``partner_op`` 2 or 3 adds the sign-extended 24-bit value
+``{compute input[7:0], partner register}`` to capture 0 or 1 in ``E``. A partner write is
+visible from ``E+1``. A schedule must not put a partner add to capture ``g`` in the cycle in
+which a group accumulate writes capture ``g`` (``E+1`` of a ``mac_group`` step). If it does,
+the capture takes the group accumulate and the partner add is lost.
 
 Requantization. The source value ``x`` (24-bit signed, read in ``E``) is multiplied by
 ``rq_mult`` and divided by ``2^rq_shift`` with rounding half to even:
 ``y = round_half_even(x * rq_mult / 2^rq_shift)``. With ``rq_relu`` set the result is
 ``min(255, max(0, y))``; otherwise it is ``min(127, max(-128, y))`` as a two's complement
-byte. The result is available to forward operations from ``E+2`` on (``RQ_LAT = 2``) and
-holds until the next requant result replaces it.
+byte. The result is written into output buffer byte ``rq_dst`` at the end of ``E+1`` and is
+visible from ``E+2`` (``RQ_LAT = 2``). The other byte of that word holds.
 
-Forward. In ``E`` the compute output register takes, for ``fwd_op``: 1 the requant result
-into its low byte (high byte kept), 2 into its high byte (low byte kept), 4 or 6 capture
-``g`` bits ``[15:0]``, 5 or 7 capture ``g`` bits ``[23:16]`` sign-extended to 16 bits. The new
-value can be routed from ``E+1`` on.
+Capture send. With ``cap_send`` set, output buffer word ``cap_dst`` takes capture
+``cap_group`` (bits ``[15:0]``, or bits ``[23:16]`` sign-extended when ``cap_high`` is set)
+as held during ``E``, at the end of ``E``, visible from ``E+1``. When a requant result and a
+capture send write the same output buffer word at the end of one cycle, the requant byte is
+written and the other byte takes the capture send.
+
+After reset the lane accumulators, capture registers, partner register and output buffer
+hold unknown values. Every schedule clears an accumulator before it reads it.
 
 Reserved step and maintenance
 -----------------------------
@@ -533,7 +566,7 @@ block computes the check bits itself, so the host writes data only.
      - 0
      - Staging bytes. Byte ``k`` holds data bits ``[8k+7:8k]``.
 
-A schedule word takes data bits 56:0 and a weight word bits 47:0. Staging bits above the
+A schedule word takes data bits 56:0 and a weight word bits 52:0. Staging bits above the
 data width are ignored on a write. A read loads the corrected data into the staging bytes,
 zero-extended to all 18 bytes, and reports a corrected or uncorrectable error in
 ``MEM_STATUS``. A gain table write takes all 144 bits as one table word.

@@ -7,11 +7,41 @@
 #define RP_ADDR_CTRL            0x0002u
 #define RP_ADDR_STATUS          0x0003u
 #define RP_ADDR_STATUS_CLR      0x0004u
+#define RP_ADDR_CMD             0x0005u
 
 /* Datapath configuration */
 #define RP_ADDR_II              0x0008u
 #define RP_ADDR_EGRESS_PERIODS  0x0009u
 #define RP_ADDR_EGRESS_STEP     0x000Au
+
+/* Self-test */
+#define RP_ADDR_SIGNATURE_LO        0x000Cu
+#define RP_ADDR_SIGNATURE_HI        0x000Du
+#define RP_ADDR_SELFTEST_STATUS     0x000Eu
+#define RP_ADDR_SIGNATURE_SEEN_LO   0x0024u
+#define RP_ADDR_SIGNATURE_SEEN_HI   0x0025u
+#define RP_ADDR_CNT_SELFTEST_PASS   0x0050u
+#define RP_ADDR_CNT_SELFTEST_FAIL   0x0052u
+#define RP_ADDR_CNT_DISPLACED       0x0054u
+#define RP_SIGNATURE_CRC_POLY       0x1021u
+#define RP_SIGNATURE_CRC_INIT       0xFFFFu
+
+/* Input link delays, W links of rows 0 to 3, then N links of columns 0 to 3 */
+#define RP_ADDR_LINK_DELAY_FIRST    0x0060u
+#define RP_ADDR_LINK_DELAY_LAST     0x0067u
+
+/* Trigger variant */
+#define RP_ADDR_SCORE_MEAN_FIRST    0x0100u
+#define RP_ADDR_SCORE_WEIGHT_FIRST  0x0110u
+#define RP_ADDR_SCORE_SHIFT         0x0120u
+#define RP_ADDR_THRESHOLD           0x0121u
+#define RP_ADDR_PRESCALE            0x0122u
+#define RP_ADDR_RAW_STATUS          0x0123u
+#define RP_ADDR_CNT_TRIGGERS        0x0130u
+#define RP_ADDR_CNT_PASSED          0x0132u
+#define RP_ADDR_CNT_OVERFLOW        0x0134u
+#define RP_ADDR_CNT_RAW_CORRECTED   0x0136u
+#define RP_ADDR_CNT_RAW_UNCORRECTED 0x0138u
 
 /* Counters, 16 bits, low byte first */
 #define RP_ADDR_CNT_FIRST                0x0010u
@@ -32,8 +62,8 @@
 #define RP_ADDR_MEM_CMD         0x0022u
 #define RP_ADDR_MEM_STATUS      0x0023u
 #define RP_ADDR_MEM_DATA_FIRST  0x0030u
-#define RP_ADDR_MEM_DATA_LAST   0x0041u
-#define RP_MEM_DATA_BYTES       18u
+#define RP_ADDR_MEM_DATA_LAST   0x0043u
+#define RP_MEM_DATA_BYTES       20u
 
 /* CTRL */
 #define RP_CTRL_RUN             (1u << 0)
@@ -45,6 +75,17 @@
 #define RP_STATUS_ALARM         (1u << 4)
 #define RP_STATUS_REFUSED       (1u << 5)
 #define RP_STATUS_STUCK         (1u << 6)
+#define RP_STATUS_SELFTEST_REFUSED (1u << 7)
+
+/* CMD, self-clearing */
+#define RP_CMD_SOFT_RESET       (1u << 0)
+#define RP_CMD_SELFTEST         (1u << 1)
+
+/* SELFTEST_STATUS */
+#define RP_SELFTEST_BUSY        (1u << 0)
+#define RP_SELFTEST_DONE        (1u << 1)
+#define RP_SELFTEST_PASS        (1u << 2)
+#define RP_SELFTEST_FAIL        (1u << 3)
 
 /* Sequencer state codes */
 #define RP_STATE_INIT           0u
@@ -61,6 +102,7 @@
 #define RP_MEM_KIND_SCHED        0u
 #define RP_MEM_KIND_WGT          1u
 #define RP_MEM_KIND_GAIN         2u
+#define RP_MEM_KIND_GOLDEN       3u
 
 /* MEM_ADDR */
 #define RP_MEM_ADDR_MASK        0x3Fu

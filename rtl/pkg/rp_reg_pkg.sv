@@ -16,11 +16,19 @@ package rp_reg_pkg;
   localparam reg_addr_t ADDR_CTRL = 16'h0002;
   localparam reg_addr_t ADDR_STATUS = 16'h0003;
   localparam reg_addr_t ADDR_STATUS_CLR = 16'h0004;
+  localparam reg_addr_t ADDR_CMD = 16'h0005;
 
   // DATAPATH CONFIGURATION
   localparam reg_addr_t ADDR_II = 16'h0008;
   localparam reg_addr_t ADDR_EGRESS_PERIODS = 16'h0009;
   localparam reg_addr_t ADDR_EGRESS_STEP = 16'h000A;
+
+  // SELF-TEST
+  localparam reg_addr_t ADDR_SIGNATURE_LO = 16'h000C;
+  localparam reg_addr_t ADDR_SIGNATURE_HI = 16'h000D;
+  localparam reg_addr_t ADDR_SELFTEST_STATUS = 16'h000E;
+  localparam reg_addr_t ADDR_SIGNATURE_SEEN_LO = 16'h0024;
+  localparam reg_addr_t ADDR_SIGNATURE_SEEN_HI = 16'h0025;
 
   // COUNTERS
   localparam reg_addr_t ADDR_CNT_FIRST = 16'h0010;
@@ -51,10 +59,34 @@ package rp_reg_pkg;
   localparam reg_addr_t ADDR_MEM_CMD = 16'h0022;
   localparam reg_addr_t ADDR_MEM_STATUS = 16'h0023;
   localparam reg_addr_t ADDR_MEM_DATA_FIRST = 16'h0030;
-  localparam reg_addr_t ADDR_MEM_DATA_LAST = 16'h0041;
+  localparam reg_addr_t ADDR_MEM_DATA_LAST = 16'h0043;
 
-  localparam int MEM_DATA_BYTES = 18;
+  localparam int MEM_DATA_BYTES = 20;
   localparam int MEM_DATA_W = MEM_DATA_BYTES * REG_DATA_W;
+
+  // FRAME PATH AND SELF-TEST COUNTERS
+  localparam reg_addr_t ADDR_CNT_SELFTEST_PASS = 16'h0050;
+  localparam reg_addr_t ADDR_CNT_SELFTEST_FAIL = 16'h0052;
+  localparam reg_addr_t ADDR_CNT_DISPLACED = 16'h0054;
+
+  // INPUT LINK DELAYS (one per edge link, W links of rows 0 to 3, then N links of columns)
+  localparam reg_addr_t ADDR_LINK_DELAY_FIRST = 16'h0060;
+  localparam reg_addr_t ADDR_LINK_DELAY_LAST = 16'h0067;
+
+  // TRIGGER VARIANT (internal register bus)
+  localparam reg_addr_t ADDR_VAR_FIRST = 16'h0100;
+  localparam reg_addr_t ADDR_VAR_LAST = 16'h01FF;
+  localparam reg_addr_t ADDR_SCORE_MEAN_FIRST = 16'h0100;  // 16 bytes, latent order
+  localparam reg_addr_t ADDR_SCORE_WEIGHT_FIRST = 16'h0110;  // 16 bytes, latent order
+  localparam reg_addr_t ADDR_SCORE_SHIFT = 16'h0120;
+  localparam reg_addr_t ADDR_THRESHOLD = 16'h0121;
+  localparam reg_addr_t ADDR_PRESCALE = 16'h0122;
+  localparam reg_addr_t ADDR_RAW_STATUS = 16'h0123;
+  localparam reg_addr_t ADDR_CNT_TRIGGERS = 16'h0130;
+  localparam reg_addr_t ADDR_CNT_PASSED = 16'h0132;
+  localparam reg_addr_t ADDR_CNT_OVERFLOW = 16'h0134;
+  localparam reg_addr_t ADDR_CNT_RAW_CORRECTED = 16'h0136;
+  localparam reg_addr_t ADDR_CNT_RAW_UNCORRECTED = 16'h0138;
 
   // FIELDS
   localparam int CTRL_RUN = 0;
@@ -67,6 +99,15 @@ package rp_reg_pkg;
   localparam int STATUS_ALARM = 4;
   localparam int STATUS_REFUSED = 5;
   localparam int STATUS_STUCK = 6;
+  localparam int STATUS_SELFTEST_REFUSED = 7;
+
+  localparam int CMD_SOFT_RESET = 0;
+  localparam int CMD_SELFTEST = 1;
+
+  localparam int SELFTEST_STATUS_BUSY = 0;
+  localparam int SELFTEST_STATUS_DONE = 1;
+  localparam int SELFTEST_STATUS_PASS = 2;
+  localparam int SELFTEST_STATUS_FAIL = 3;
 
   localparam int MEM_TARGET_TILE_LSB = 0;
   localparam int MEM_TARGET_TILE_W = 4;
@@ -76,6 +117,7 @@ package rp_reg_pkg;
   localparam logic [MEM_TARGET_KIND_W-1:0] MEM_KIND_SCHED = 2'd0;
   localparam logic [MEM_TARGET_KIND_W-1:0] MEM_KIND_WGT = 2'd1;
   localparam logic [MEM_TARGET_KIND_W-1:0] MEM_KIND_GAIN = 2'd2;
+  localparam logic [MEM_TARGET_KIND_W-1:0] MEM_KIND_GOLDEN = 2'd3;
 
   localparam int MEM_ADDR_FIELD_W = 6;
 
@@ -95,6 +137,8 @@ package rp_reg_pkg;
   localparam reg_data_t EGRESS_PERIODS_RESET = 8'd0;
   localparam reg_data_t EGRESS_STEP_RESET = 8'd0;
   localparam int EGRESS_STEP_MARGIN = 3;  // EGRESS_STEP at most II-3
+  localparam logic [15:0] SIGNATURE_CRC_POLY = 16'h1021;
+  localparam logic [15:0] SIGNATURE_CRC_INIT = 16'hFFFF;
 
   // I2C
   localparam logic [3:0] I2C_ADDR_HIGH = 4'b1010;
