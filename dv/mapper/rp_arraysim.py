@@ -10,21 +10,25 @@ ROWS = 4
 COLS = 4
 TILES = ROWS * COLS
 LANES = 8
+LINKS = ROWS + COLS
 FRAME_WORDS = 4
+STEPS = 64
 ACC_MASK = (1 << 24) - 1
 SCHED_DATA_W = 57
-WGT_DATA_W = 48
+WGT_DATA_W = 53
 GAIN_DATA_W = 144
 
 SCHED_FIELDS = {
     "route_n": (54, 3), "route_e": (51, 3), "route_s": (48, 3), "route_w": (45, 3),
-    "route_c": (42, 3), "mac_en": (41, 1), "mac_bank": (40, 1), "mac_clear": (39, 1),
-    "mac_mode": (37, 2), "mac_sel": (33, 4), "red_op": (30, 3), "red_bank": (29, 1),
-    "red_lane": (27, 2), "rq_en": (26, 1), "rq_bank": (25, 1), "rq_src": (21, 4),
-    "rq_mult": (9, 12), "rq_shift": (4, 5), "rq_relu": (3, 1), "fwd_op": (0, 3),
+    "route_c": (42, 3), "ob_sel": (40, 2), "mac_en": (39, 1), "mac_group": (38, 1),
+    "mac_clear": (37, 1), "mac_mode": (35, 2), "mac_sel": (31, 4), "partner_op": (29, 2),
+    "rq_en": (28, 1), "rq_src": (24, 4), "rq_dst": (21, 3), "rq_mult": (9, 12),
+    "rq_shift": (4, 5), "rq_relu": (3, 1),
 }
+WGT_FIELDS = {"cap_send": (48, 1), "cap_group": (49, 1), "cap_high": (50, 1), "cap_dst": (51, 2)}
 N, E, S, W = range(4)
 QUAD = [(0, 1), (0, 2), (0, 3), (0, 4), (1, 2), (1, 3), (1, 4), (2, 3), (2, 4), (3, 4)]
+ROUTES = (("route_n", -1, 0, S), ("route_e", 0, 1, W), ("route_s", 1, 0, N), ("route_w", 0, -1, E))
 
 
 class ConfigError(Exception):
@@ -36,9 +40,14 @@ class Config:
         self.ii = 32
         self.egress_periods = 0
         self.egress_step = 0
-        self.gain = [0] * 4
-        self.sched = [[0] * 64 for _ in range(TILES)]
-        self.wgt = [[0] * 64 for _ in range(TILES)]
+        self.link_delay = [0] * LINKS
+        self.gain = [0] * FRAME_WORDS
+        self.sched = [[0] * STEPS for _ in range(TILES)]
+        self.wgt = [[0] * STEPS for _ in range(TILES)]
+
+    @property
+    def egress_time(self):
+        return self.egress_periods * self.ii + self.egress_step
 
 
 def signed(value, bits):
@@ -54,9 +63,12 @@ def load_config(path):
             if not fields or fields[0].startswith("#"):
                 continue
             try:
-                if fields[0] == "reg":
-                    setattr(config, {"ii": "ii", "egress_periods": "egress_periods",
-                                     "egress_step": "egress_step"}[fields[1]], int(fields[2]))
+                if fields[0] == "reg" and fields[1] == "link_delay":
+                    config.link_delay[int(fields[2])] = int(fields[3])
+                elif fields[0] == "reg":
+                    name = {"ii": "ii", "egress_periods": "egress_periods",
+                            "egress_step": "egress_step"}[fields[1]]
+                    setattr(config, name, int(fields[2]))
                 elif fields[0] == "gain":
                     config.gain[int(fields[1])] = check_word(int(fields[2], 16), GAIN_DATA_W)
                 elif fields[0] in ("sched", "wgt"):
@@ -77,29 +89,34 @@ def check_word(codeword, width):
     return data
 
 
-def decode(data):
-    return {name: (data >> lsb) & ((1 << size) - 1) for name, (lsb, size) in SCHED_FIELDS.items()}
+def decode(data, layout):
+    return {name: (data >> lsb) & ((1 << size) - 1) for name, (lsb, size) in layout.items()}
 
 
 class Tile:
-    def __init__(self):
-        self.inputs = [0] * 4
-        self.cin = 0
-        self.cout = 0
-        self.banks = [[0] * LANES, [0] * LANES]
-        self.captures = [0, 0]
-        self.partner = 0
-        self.rq_result = 0
+    """Architectural state of one tile; the reset value of every register is unknown."""
+
+    def __init__(self, rng):
+        self.inputs = [rng.getrandbits(16) for _ in range(4)]
+        self.cin = rng.getrandbits(16)
+        self.acc = [rng.getrandbits(24) for _ in range(LANES)]
+        self.captures = [rng.getrandbits(24) for _ in range(2)]
+        self.partner = rng.getrandbits(16)
+        self.buffer = [rng.getrandbits(16) for _ in range(4)]
         self.mac_pending = None
         self.rq_pending = None
 
 
 class ArraySim:
-    def __init__(self, config):
+    def __init__(self, config, seed=0):
         self.config = config
-        self.tiles = [Tile() for _ in range(TILES)]
-        self.words = [[[decode(config.sched[t][s]) for s in range(64)] for t in range(TILES)]]
-        self.idle = decode(0)
+        self.tiles = [Tile(random.Random(seed * TILES + t)) for t in range(TILES)]
+        self.words = [[decode(config.sched[t][s], SCHED_FIELDS) for s in range(STEPS)]
+                      for t in range(TILES)]
+        self.controls = [[decode(config.wgt[t][s], WGT_FIELDS) for s in range(STEPS)]
+                         for t in range(TILES)]
+        self.idle = decode(0, SCHED_FIELDS)
+        self.idle_control = decode(0, WGT_FIELDS)
 
     def activations(self, cells):
         result = []
@@ -112,76 +129,85 @@ class ArraySim:
         return result
 
     def run(self, frames):
-        """Latent bytes of every frame, one frame started every II steps."""
+        """Latent bytes of every frame, one frame accepted every II cycles."""
         ii = self.config.ii
-        periods = len(frames) + self.config.egress_periods + 1
-        acts = [self.activations(cells) for cells in frames]
-        captured = {}
-        for step_count in range(periods * ii):
-            period, step = divmod(step_count, ii)
-            if step < FRAME_WORDS and period < len(frames):
-                a = acts[period]
-                for link in range(ROWS + COLS):
-                    word = a[16 * step + 2 * link] | (a[16 * step + 2 * link + 1] << 8)
+        egress = self.config.egress_time
+
+        # edge register loads, by the cycle at whose end they happen
+        loads = {}
+        for period, cells in enumerate(frames):
+            acts = self.activations(cells)
+            for link in range(LINKS):
+                for k in range(FRAME_WORDS):
+                    word = acts[16 * k + 2 * link] | (acts[16 * k + 2 * link + 1] << 8)
                     tile, register = (link * COLS, W) if link < ROWS else (link - ROWS, N)
-                    self.tiles[tile].inputs[register] = word
-            outputs = self.step(step)
-            frame = period - self.config.egress_periods
+                    time = period * ii + k - 1 + self.config.link_delay[link]
+                    loads.setdefault(time, []).append((tile, register, word))
+
+        captured = {}
+        end = (len(frames) - 1) * ii + egress + 2
+        for time in range(-1, end):
+            outputs = self.step(time % ii) if time >= 0 else [None] * ROWS
+            for tile, register, word in loads.get(time, []):
+                self.tiles[tile].inputs[register] = word
             for capture in (0, 1):
-                if step == self.config.egress_step + capture and 0 <= frame < len(frames):
+                frame, offset = divmod(time - egress - capture, ii)
+                if offset == 0 and 0 <= frame < len(frames):
                     for row in range(ROWS):
-                        captured.setdefault(frame, {})[(row, capture)] = outputs[row]
+                        captured[(frame, row, capture)] = outputs[row]
+
         latents = []
         for frame in range(len(frames)):
-            words = captured.get(frame, {})
             result = []
             for row in range(ROWS):
                 for capture in (0, 1):
-                    value = words.get((row, capture))
+                    value = captured.get((frame, row, capture))
                     result.extend([None, None] if value is None else [value & 0xFF, value >> 8])
             latents.append(result)
         return latents
 
     def step(self, step):
-        ii = self.config.ii
-        words = [self.idle if step == ii - 1 else self.words[0][t][step] for t in range(TILES)]
-        weights = [0 if step == ii - 1 else self.config.wgt[t][step] for t in range(TILES)]
+        reserved = step == self.config.ii - 1
         drives = []
         egress = [None] * ROWS
         updates = []
 
-        # crossbar and compute, all from the register state at the start of the step
-        for tile_index, (tile, word) in enumerate(zip(self.tiles, words)):
-            row, col = divmod(tile_index, COLS)
-            sources = tile.inputs + [tile.cout]
+        # Every read below sees the state at the start of the cycle.
+        for index, tile in enumerate(self.tiles):
+            row, col = divmod(index, COLS)
+            word = self.idle if reserved else self.words[index][step]
+            control = self.idle_control if reserved else self.controls[index][step]
+            weights = 0 if reserved else self.config.wgt[index][step]
+            buffer_word = tile.buffer[word["ob_sel"]]
 
             def source(code):
-                return sources[code - 1] if 1 <= code <= 5 else None
+                if 1 <= code <= 4:
+                    return tile.inputs[code - 1]
+                return buffer_word if code == 5 else None
 
-            for name, d_row, d_col, register in (("route_n", -1, 0, S), ("route_e", 0, 1, W),
-                                                 ("route_s", 1, 0, N), ("route_w", 0, -1, E)):
+            for name, d_row, d_col, register in ROUTES:
                 value = source(word[name])
                 if value is None:
                     continue
                 other_row, other_col = row + d_row, col + d_col
                 if 0 <= other_row < ROWS and 0 <= other_col < COLS:
                     drives.append((other_row * COLS + other_col, register, value))
-                elif name == "route_e" and col == COLS - 1:
+                elif name == "route_e":
                     egress[row] = value
-            cin_value = source(word["route_c"])
-            updates.append(self.compute(tile, word, weights[tile_index], cin_value))
+            updates.append(self.compute(tile, word, control, weights, source(word["route_c"])))
 
-        # end of the step
         for apply in updates:
             apply()
-        for tile_index, register, value in drives:
-            self.tiles[tile_index].inputs[register] = value
+        for index, register, value in drives:
+            self.tiles[index].inputs[register] = value
         return egress
 
-    def compute(self, tile, word, weight_word, cin_value):
+    def compute(self, tile, word, control, weights, cin_value):
         operands = []
         for value in tile.inputs + [tile.cin]:
             operands.extend([value & 0xFF, value >> 8])
+
+        # products of this cycle, accumulated in the next
         mac = None
         if word["mac_en"]:
             mode, sel = word["mac_mode"], word["mac_sel"]
@@ -198,61 +224,67 @@ class ArraySim:
                 lane_ops = operands[:LANES]
             else:
                 lane_ops = [0] * LANES
-            products = [lane_ops[i] * signed(weight_word >> (6 * i), 6) for i in range(LANES)]
-            mac = (word["mac_bank"], word["mac_clear"], products)
+            products = [lane_ops[i] * signed(weights >> (6 * i), 6) for i in range(LANES)]
+            mac = (word["mac_group"], word["mac_clear"], products)
 
-        captures = list(tile.captures)
         partner = tile.partner
-        red_op = word["red_op"]
-        bank = tile.banks[word["red_bank"]]
-        if red_op == 1:
-            captures = [bank[word["red_lane"]], bank[4 + word["red_lane"]]]
-        elif red_op == 2:
-            captures = [(tile.captures[g] + bank[4 * g + word["red_lane"]]) & ACC_MASK for g in (0, 1)]
-        elif red_op == 3:
+        partner_add = None
+        if word["partner_op"] == 1:
             partner = tile.cin
-        elif red_op in (4, 5):
-            g = red_op - 4
-            addend = signed(((tile.cin & 0xFF) << 16) | tile.partner, 24)
-            captures[g] = (captures[g] + addend) & ACC_MASK
+        elif word["partner_op"] in (2, 3):
+            partner_add = (word["partner_op"] - 2, signed(((tile.cin & 0xFF) << 16) | tile.partner, 24))
 
         rq = None
         if word["rq_en"]:
             src = word["rq_src"]
-            if src < 8:
-                x = tile.banks[word["rq_bank"]][src]
+            if src < LANES:
+                x = tile.acc[src]
             elif src in (8, 9):
                 x = tile.captures[src - 8]
             else:
                 x = 0
-            rq = rp_net.requantize(signed(x, 24), word["rq_mult"], word["rq_shift"], word["rq_relu"]) & 0xFF
+            y = rp_net.requantize(signed(x, 24), word["rq_mult"], word["rq_shift"], word["rq_relu"])
+            rq = (word["rq_dst"], y & 0xFF)
 
-        cout = tile.cout
-        fwd = word["fwd_op"]
-        if fwd == 1:
-            cout = (cout & 0xFF00) | tile.rq_result
-        elif fwd == 2:
-            cout = (cout & 0x00FF) | (tile.rq_result << 8)
-        elif fwd in (4, 6):
-            cout = tile.captures[(fwd - 4) // 2] & 0xFFFF
-        elif fwd in (5, 7):
-            high = (tile.captures[(fwd - 4) // 2] >> 16) & 0xFF
-            cout = high | (0xFF00 if high & 0x80 else 0)
+        send = None
+        if control["cap_send"]:
+            value = tile.captures[control["cap_group"]]
+            if control["cap_high"]:
+                high = (value >> 16) & 0xFF
+                value = high | (0xFF00 if high & 0x80 else 0)
+            send = (control["cap_dst"], value & 0xFFFF)
 
         def apply():
+            captures = list(tile.captures)
+            if partner_add is not None:
+                group, addend = partner_add
+                captures[group] = (captures[group] + addend) & ACC_MASK
             if tile.mac_pending is not None:
-                bank_index, clear, products = tile.mac_pending
-                target = tile.banks[bank_index]
-                for lane in range(LANES):
-                    base = 0 if clear else target[lane]
-                    target[lane] = (base + products[lane]) & ACC_MASK
-            tile.mac_pending = mac
-            if tile.rq_pending is not None:
-                tile.rq_result = tile.rq_pending
-            tile.rq_pending = rq
+                group_mode, clear, products = tile.mac_pending
+                if group_mode:
+                    # The group accumulate overrides a partner add to the same capture.
+                    for g in (0, 1):
+                        base = 0 if clear else tile.captures[g]
+                        captures[g] = (base + sum(products[4 * g:4 * g + 4])) & ACC_MASK
+                else:
+                    for lane in range(LANES):
+                        base = 0 if clear else tile.acc[lane]
+                        tile.acc[lane] = (base + products[lane]) & ACC_MASK
             tile.captures = captures
+            tile.mac_pending = mac
+
+            if send is not None:
+                tile.buffer[send[0]] = send[1]
+            if tile.rq_pending is not None:
+                dst, byte = tile.rq_pending
+                index, high = dst >> 1, dst & 1
+                if high:
+                    tile.buffer[index] = (tile.buffer[index] & 0x00FF) | (byte << 8)
+                else:
+                    tile.buffer[index] = (tile.buffer[index] & 0xFF00) | byte
+            tile.rq_pending = rq
+
             tile.partner = partner
-            tile.cout = cout
             if cin_value is not None:
                 tile.cin = cin_value
 
@@ -268,7 +300,7 @@ def main(argv=None):
     args = parser.parse_args(argv)
     rng = random.Random(args.seed)
     frames = [rp_net.random_cells(rng) for _ in range(args.frames)]
-    latents = ArraySim(load_config(args.cfg)).run(frames)
+    latents = ArraySim(load_config(args.cfg), args.seed).run(frames)
     network = rp_net.read(args.net) if args.net else None
     mismatches = 0
     for number, (cells, got) in enumerate(zip(frames, latents)):

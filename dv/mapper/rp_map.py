@@ -11,6 +11,7 @@ ROWS = 4
 COLS = 4
 TILES = ROWS * COLS
 LANES = 8
+LINKS = ROWS + COLS
 START_LAT = 5
 ALARM_LAT = 2
 II_MIN = 16
@@ -18,24 +19,28 @@ II_MAX = 64
 EGRESS_PERIODS_MAX = 6
 FRAME_WORDS = 4
 SCHED_DATA_W = 57
-WGT_DATA_W = 48
+WGT_VALUES_W = 48
+WGT_DATA_W = 53
 GAIN_DATA_W = 144
+OB_WORDS = 4
+RQ_LAT = 2
+MAC_LAT = 2
 
 # FIELD LAYOUT
 SCHED_FIELDS = {
     "route_n": (54, 3), "route_e": (51, 3), "route_s": (48, 3), "route_w": (45, 3),
-    "route_c": (42, 3), "mac_en": (41, 1), "mac_bank": (40, 1), "mac_clear": (39, 1),
-    "mac_mode": (37, 2), "mac_sel": (33, 4), "red_op": (30, 3), "red_bank": (29, 1),
-    "red_lane": (27, 2), "rq_en": (26, 1), "rq_bank": (25, 1), "rq_src": (21, 4),
-    "rq_mult": (9, 12), "rq_shift": (4, 5), "rq_relu": (3, 1), "fwd_op": (0, 3),
+    "route_c": (42, 3), "ob_sel": (40, 2), "mac_en": (39, 1), "mac_group": (38, 1),
+    "mac_clear": (37, 1), "mac_mode": (35, 2), "mac_sel": (31, 4), "partner_op": (29, 2),
+    "rq_en": (28, 1), "rq_src": (24, 4), "rq_dst": (21, 3), "rq_mult": (9, 12),
+    "rq_shift": (4, 5), "rq_relu": (3, 1),
 }
+WGT_FIELDS = {"cap_send": (48, 1), "cap_group": (49, 1), "cap_high": (50, 1), "cap_dst": (51, 2)}
 
 SRC_NONE, SRC_N, SRC_E, SRC_S, SRC_W, SRC_C = range(6)
-SOURCE_OF_REG = {"N": SRC_N, "E": SRC_E, "S": SRC_S, "W": SRC_W, "out": SRC_C}
+SOURCE_OF_REG = {"N": SRC_N, "E": SRC_E, "S": SRC_S, "W": SRC_W}
+REG_OF_SOURCE = {code: name for name, code in SOURCE_OF_REG.items()}
 MODE_BCAST, MODE_QUAD, MODE_OCTET, MODE_ZERO = range(4)
-RED_NONE, RED_LOAD, RED_ADD, RED_PLO, RED_PADD0, RED_PADD1 = range(6)
-FWD_NONE, FWD_RQ_LO, FWD_RQ_HI = 0, 1, 2
-FWD_CAP = {(0, "lo"): 4, (0, "hi"): 5, (1, "lo"): 6, (1, "hi"): 7}
+PARTNER_NONE, PARTNER_LOW, PARTNER_ADD0, PARTNER_ADD1 = range(4)
 RQ_SRC_CAP0, RQ_SRC_CAP1 = 8, 9
 OPERAND_REGS = ("N", "E", "S", "W", "C")
 QUAD_PAIRS = [(a, b) for i, a in enumerate(OPERAND_REGS) for b in OPERAND_REGS[i + 1:]]
@@ -43,6 +48,13 @@ QUAD_PAIRS = [(a, b) for i, a in enumerate(OPERAND_REGS) for b in OPERAND_REGS[i
 # Crossbar output, neighbour offset and the input register it drives there
 DIRECTIONS = {"n": (-1, 0, "S"), "e": (0, 1, "W"), "s": (1, 0, "N"), "w": (0, -1, "E")}
 ROUTE_KINDS = ("route_n", "route_e", "route_s", "route_w", "route_c")
+OP_FIELDS = {kind: (kind, "ob_sel") for kind in ROUTE_KINDS}
+OP_FIELDS.update({
+    "mac": ("mac_en", "mac_group", "mac_clear", "mac_mode", "mac_sel"),
+    "partner": ("partner_op",),
+    "rq": ("rq_en", "rq_src", "rq_dst", "rq_mult", "rq_shift", "rq_relu"),
+    "send": ("cap_send", "cap_group", "cap_high", "cap_dst"),
+})
 
 
 def tile_id(row, col):
@@ -72,14 +84,31 @@ def link_cells(link, word):
     return 16 * word + 2 * link, 16 * word + 2 * link + 1
 
 
-def pack_fields(fields):
+def ob_element(word):
+    return f"ob{word}"
+
+
+def route(direction, source, ob_sel=None):
+    """Fields of a route op; source 5 takes the output buffer word ob_sel."""
+    kind = f"route_{direction}"
+    fields = {kind: source}
+    if source == SRC_C:
+        fields["ob_sel"] = ob_sel
+    return kind, fields
+
+
+def pack(fields, layout):
     data = 0
     for name, value in fields.items():
-        lsb, width = SCHED_FIELDS[name]
-        if not 0 <= value < (1 << width):
+        lsb, width = layout[name]
+        if value is None or not 0 <= value < (1 << width):
             raise ValueError(f"{name} = {value} does not fit")
         data |= value << lsb
     return data
+
+
+def pack_fields(fields):
+    return pack(fields, SCHED_FIELDS)
 
 
 def unpack_fields(data):
@@ -93,6 +122,18 @@ def pack_weights(weights):
             raise ValueError(f"weight {weight} out of range")
         data |= (weight & 0x3F) << (6 * lane)
     return data
+
+
+def network_macs(network):
+    """MACs of a network, padding taps of a convolution included."""
+    total = 0
+    for layer in network.layers:
+        if layer.kind == "dense":
+            total += layer.dims[0] * layer.dims[1]
+        else:
+            in_ch, _, _, out_ch = layer.dims
+            total += layer.outputs * in_ch * 9
+    return total
 
 
 # PROGRAM
@@ -133,6 +174,9 @@ class Program:
         self.egress_step = egress_step
         self.ops = []
         self.values = []
+        self.link_delay = [0] * LINKS
+        self.useful_macs = None
+        self.egress_rows = tuple(range(ROWS))
 
     def add(self, tile, time, kind, fields, weights=None, useful=0):
         op = Op(tile, time, kind, fields, weights, useful)
@@ -152,56 +196,181 @@ class Program:
         header = START_LAT + self.egress_time + 1 + ALARM_LAT + 1
         return header + 4 - (FRAME_WORDS - 1)
 
-    def useful_lanes(self):
+    def executed_products(self):
         return sum(op.useful for op in self.ops if op.kind == "mac")
 
     def utilization(self):
-        return self.useful_lanes() / (LANES * TILES * self.ii)
+        macs = self.useful_macs if self.useful_macs is not None else self.executed_products()
+        return macs / (LANES * TILES * self.ii)
+
+    def summary(self):
+        return (f"II {self.ii}, EGRESS_PERIODS {self.egress_periods}, "
+                f"EGRESS_STEP {self.egress_step}, latency {self.latency()} cycles, "
+                f"MAC utilization {100 * self.utilization():.1f} % "
+                f"({self.executed_products()} non-padding products executed, "
+                f"{100 * self.executed_products() / (LANES * TILES * self.ii):.1f} %)")
 
 
 # BOOKING CHECKER
 
-# Delay from a write to the first read that sees it
-DELAY = {"N": 1, "E": 1, "S": 1, "W": 1, "C": 1, "out": 1, "bank0": 2, "bank1": 2,
-         "cap0": 1, "cap1": 1, "partner": 1, "rq": 2}
+class Write:
+    def __init__(self, storage, time, visible, label, clears=False):
+        self.storage = storage
+        self.time = time
+        self.visible = visible
+        self.label = label
+        self.clears = clears
 
 
 def op_writes(op):
-    """Storage elements an op writes, as (tile, element)."""
+    """Writes an op makes, with the time each becomes visible."""
     kind, fields, tile = op.kind, op.fields, op.tile
+    label = f"{kind} of tile {tile} at {op.time}"
     if kind in ROUTE_KINDS:
-        source = fields[kind]
-        if source not in (SRC_N, SRC_E, SRC_S, SRC_W, SRC_C):
+        if fields.get(kind, SRC_NONE) not in range(SRC_N, SRC_C + 1):
             return []
         if kind == "route_c":
-            return [(tile, "C")]
+            return [Write((tile, "C"), op.time, op.time + 1, label)]
         other, register = neighbour(tile, kind[-1])
-        return [] if other is None else [(other, register)]
+        return [] if other is None else [Write((other, register), op.time, op.time + 1, label)]
     if kind == "mac":
-        return [(tile, f"bank{fields['mac_bank']}")] if fields.get("mac_en") else []
-    if kind == "red":
-        red_op = fields["red_op"]
-        if red_op in (RED_LOAD, RED_ADD):
-            return [(tile, "cap0"), (tile, "cap1")]
-        if red_op == RED_PLO:
-            return [(tile, "partner")]
-        if red_op in (RED_PADD0, RED_PADD1):
-            return [(tile, f"cap{red_op - RED_PADD0}")]
+        if not fields.get("mac_en"):
+            return []
+        visible = op.time + MAC_LAT
+        clears = bool(fields.get("mac_clear"))
+        if fields.get("mac_group"):
+            return [Write((tile, f"cap{g}"), op.time, visible, f"group {label}", clears) for g in (0, 1)]
+        return [Write((tile, "acc"), op.time, visible, label, clears)]
+    if kind == "partner":
+        code = fields.get("partner_op", PARTNER_NONE)
+        if code == PARTNER_LOW:
+            return [Write((tile, "partner"), op.time, op.time + 1, f"partner low of tile {tile} at {op.time}")]
+        if code in (PARTNER_ADD0, PARTNER_ADD1):
+            return [Write((tile, f"cap{code - PARTNER_ADD0}"), op.time, op.time + 1,
+                          f"partner add of tile {tile} at {op.time}")]
         return []
     if kind == "rq":
-        return [(tile, "rq")] if fields.get("rq_en") else []
-    if kind == "fwd":
-        return [(tile, "out")] if fields["fwd_op"] not in (FWD_NONE, 3) else []
+        if not fields.get("rq_en"):
+            return []
+        return [Write((tile, ob_element(fields["rq_dst"] >> 1)), op.time, op.time + RQ_LAT, label)]
+    if kind == "send":
+        if not fields.get("cap_send"):
+            return []
+        return [Write((tile, ob_element(fields["cap_dst"])), op.time, op.time + 1, label)]
     raise ValueError(f"unknown op kind {kind}")
 
 
-def edge_writes(ii):
+def mac_lane_registers(fields):
+    """Operand register read by each lane of a MAC, None for a constant 0."""
+    mode, sel = fields.get("mac_mode", MODE_BCAST), fields.get("mac_sel", 0)
+    if mode == MODE_BCAST:
+        return [OPERAND_REGS[sel // 2] if sel <= 9 else None] * LANES
+    if mode == MODE_QUAD:
+        if sel > 9:
+            return [None] * LANES
+        a, b = QUAD_PAIRS[sel]
+        return [a, a, b, b] * 2
+    if mode == MODE_OCTET:
+        return [OPERAND_REGS[lane // 2] for lane in range(LANES)]
+    return [None] * LANES
+
+
+def op_reads(op):
+    """Storage elements an op reads in its execution cycle."""
+    kind, fields, tile = op.kind, op.fields, op.tile
+    if kind in ROUTE_KINDS:
+        source = fields.get(kind, SRC_NONE)
+        if source in REG_OF_SOURCE:
+            return [(tile, REG_OF_SOURCE[source])]
+        if source == SRC_C and fields.get("ob_sel") is not None:
+            return [(tile, ob_element(fields["ob_sel"]))]
+        return []
+    if kind == "mac":
+        if not fields.get("mac_en"):
+            return []
+        # A register whose lanes all have weight 0 does not change the result.
+        weights = op.weights or [0] * LANES
+        registers = {register for register, weight in zip(mac_lane_registers(fields), weights)
+                     if register is not None and weight}
+        return [(tile, register) for register in sorted(registers)]
+    if kind == "partner":
+        code = fields.get("partner_op", PARTNER_NONE)
+        if code == PARTNER_LOW:
+            return [(tile, "C")]
+        if code in (PARTNER_ADD0, PARTNER_ADD1):
+            return [(tile, "C"), (tile, "partner")]
+        return []
+    if kind == "rq":
+        if not fields.get("rq_en"):
+            return []
+        source = fields["rq_src"]
+        if source < LANES:
+            return [(tile, "acc")]
+        if source in (RQ_SRC_CAP0, RQ_SRC_CAP1):
+            return [(tile, f"cap{source - RQ_SRC_CAP0}")]
+        return []
+    if kind == "send":
+        return [(tile, f"cap{fields['cap_group']}")] if fields.get("cap_send") else []
+    return []
+
+
+def edge_writes(program):
     writes = []
-    for link in range(ROWS + COLS):
+    for link in range(LINKS):
         storage = edge_register(link)
+        delay = program.link_delay[link]
         for word in range(FRAME_WORDS):
-            writes.append((storage, word - 1))
+            time = word - 1 + delay
+            writes.append(Write(storage, time, time + 1, f"input word {word} of link {link}"))
     return writes
+
+
+def check_ops(program, errors):
+    ii = program.ii
+    slots = {}
+    ob_selects = {}
+    for op in program.ops:
+        if op.kind not in OP_FIELDS:
+            errors.append(f"{op} has an unknown kind")
+            continue
+        stray = set(op.fields) - set(OP_FIELDS[op.kind])
+        if stray:
+            errors.append(f"{op} carries fields {sorted(stray)} of another kind")
+        if op.time < 0:
+            errors.append(f"{op} before step 0 of its frame")
+            continue
+        step = op.time % ii
+        if step == ii - 1:
+            errors.append(f"{op} on the reserved step")
+        key = (op.tile, step, op.kind)
+        if key in slots:
+            errors.append(f"{op} booked twice with {slots[key]}")
+        else:
+            slots[key] = op
+        if op.kind in ROUTE_KINDS:
+            uses_buffer = op.fields.get(op.kind) == SRC_C
+            if uses_buffer and op.fields.get("ob_sel") is None:
+                errors.append(f"{op} selects the output buffer without ob_sel")
+            elif not uses_buffer and "ob_sel" in op.fields:
+                errors.append(f"{op} carries ob_sel without selecting the output buffer")
+            elif uses_buffer:
+                other = ob_selects.setdefault((op.tile, step), op)
+                if other.fields["ob_sel"] != op.fields["ob_sel"]:
+                    errors.append(f"{op} and {other} disagree on ob_sel")
+        if op.kind == "mac" and op.fields.get("mac_en"):
+            if op.weights is None or len(op.weights) != LANES:
+                errors.append(f"{op} needs {LANES} weights")
+
+
+def check_egress(program, errors):
+    routes = {(op.tile, op.time) for op in program.ops
+              if op.kind == "route_e" and op.fields.get("route_e", SRC_NONE) in range(SRC_N, SRC_C + 1)}
+    for row in program.egress_rows:
+        tile = tile_id(row, COLS - 1)
+        for capture in (0, 1):
+            time = program.egress_time + capture
+            if (tile, time) not in routes:
+                errors.append(f"tile {tile} drives no egress word at {time}")
 
 
 def check(program):
@@ -214,55 +383,65 @@ def check(program):
         errors.append(f"EGRESS_PERIODS {program.egress_periods} out of range")
     if not 0 <= program.egress_step <= ii - 3:
         errors.append(f"EGRESS_STEP {program.egress_step} above II-3")
-
-    # field groups, one owner per tile and step
-    slots = {}
-    for op in program.ops:
-        if op.time < 0:
-            errors.append(f"{op} before step 0 of its frame")
-            continue
-        step = op.time % ii
-        if step == ii - 1:
-            errors.append(f"{op} on the reserved step")
-        key = (op.tile, step, op.kind)
-        if key in slots:
-            errors.append(f"{op} booked twice with {slots[key]}")
-        else:
-            slots[key] = op
+    if len(program.link_delay) != LINKS or any(d < 0 for d in program.link_delay):
+        errors.append(f"link delays {program.link_delay} are not {LINKS} non-negative counts")
+        return errors
+    check_ops(program, errors)
+    check_egress(program, errors)
 
     # writes seen by every storage element
-    writes = defaultdict(set)
+    writes = defaultdict(list)
     for op in program.ops:
-        for storage in op_writes(op):
-            writes[storage].add(op.time)
-    for storage, time in edge_writes(ii):
-        writes[storage].add(time)
+        for write in op_writes(op):
+            writes[write.storage].append(write)
+    for write in edge_writes(program):
+        writes[write.storage].append(write)
+
+    # Two writes landing in one cycle: a partner add is lost under a group accumulate,
+    # and a requant byte displaces half of a capture send.
+    for storage, items in writes.items():
+        landing = {}
+        for write in items:
+            other = landing.setdefault(write.visible % ii, write)
+            if other is not write:
+                errors.append(f"{write.label} lands in the same cycle as {other.label} in {storage}")
 
     # value lifetimes
     intervals = defaultdict(list)
     claimed = defaultdict(set)
+    declared_reads = defaultdict(set)
     for value in program.values:
-        element = value.storage[1]
-        delay = DELAY[element]
         if not value.writes:
             errors.append(f"value {value.name} has no write")
             continue
+        made = {}
+        for write in writes.get(value.storage, []):
+            made.setdefault(write.time, write)
+        own = []
         for time in value.writes:
-            if time not in writes[value.storage]:
+            if time not in made:
                 errors.append(f"value {value.name} claims a write at {time} that no op makes")
+                continue
+            own.append(made[time])
             claimed[value.storage].add(time)
-        last_write = value.writes[-1]
+        if not own:
+            continue
+        visible = max(write.visible for write in own)
+        first = min(own, key=lambda write: write.visible)
+        if value.storage[1] in ("acc", "cap0", "cap1") and not first.clears:
+            errors.append(f"value {value.name} starts without a clear")
         for time in value.reads:
-            if time < last_write + delay:
-                errors.append(f"value {value.name} read at {time} before it is visible")
-        start = value.writes[0]
-        end = max([last_write] + [time - delay for time in value.reads])
-        if end - start + 1 > ii:
-            errors.append(f"value {value.name} lives {end - start + 1} steps, longer than II")
-        intervals[value.storage].append((start, end, value.name))
-    for storage, times in writes.items():
-        for time in times - claimed[storage]:
-            intervals[storage].append((time, time, f"write at {time} to {storage}"))
+            declared_reads[value.storage].add(time)
+            if time < visible:
+                errors.append(f"value {value.name} read at {time} before it is visible at {visible}")
+        end = max([visible] + value.reads)
+        if end - first.visible + 1 > ii:
+            errors.append(f"value {value.name} lives {end - first.visible + 1} steps, longer than II")
+        intervals[value.storage].append((first.visible, end, value.name))
+    for storage, items in writes.items():
+        for write in items:
+            if write.time not in claimed[storage]:
+                intervals[storage].append((write.visible, write.visible, write.label))
     for storage, spans in intervals.items():
         owner = {}
         for start, end, name in spans:
@@ -272,6 +451,12 @@ def check(program):
                     errors.append(f"{name} overwrites {owner[step]} in {storage} at step {step}")
                     break
                 owner[step] = name
+
+    # every read an op makes belongs to a booked value
+    for op in program.ops:
+        for storage in op_reads(op):
+            if op.time not in declared_reads[storage]:
+                errors.append(f"{op} reads {storage} with no value booked there")
     return errors
 
 
@@ -281,10 +466,11 @@ def assemble(program):
     """Schedule and weight data words, [tile][step], from the ops of a program."""
     ii = program.ii
     fields = [[{} for _ in range(ii)] for _ in range(TILES)]
+    controls = [[{} for _ in range(ii)] for _ in range(TILES)]
     weights = [[None] * ii for _ in range(TILES)]
     for op in program.ops:
         step = op.time % ii
-        word = fields[op.tile][step]
+        word = (controls if op.kind == "send" else fields)[op.tile][step]
         for name, value in op.fields.items():
             if name in word and word[name] != value:
                 raise ValueError(f"field {name} of tile {op.tile} step {step} set twice")
@@ -294,7 +480,15 @@ def assemble(program):
                 raise ValueError(f"weights of tile {op.tile} step {step} set twice")
             weights[op.tile][step] = op.weights
     sched = [[pack_fields(word) for word in row] for row in fields]
-    wgt = [[pack_weights(w) if w is not None else 0 for w in row] for row in weights]
+    wgt = []
+    for tile in range(TILES):
+        row = []
+        for step in range(ii):
+            data = pack(controls[tile][step], WGT_FIELDS)
+            if weights[tile][step] is not None:
+                data |= pack_weights(weights[tile][step])
+            row.append(data)
+        wgt.append(row)
     return sched, wgt
 
 
@@ -315,6 +509,9 @@ def format_config(program, network, source):
              f"reg ii {program.ii}",
              f"reg egress_periods {program.egress_periods}",
              f"reg egress_step {program.egress_step}"]
+    for link, delay in enumerate(program.link_delay):
+        if delay:
+            lines.append(f"reg link_delay {link} {delay}")
     for k, data in enumerate(gain_words(network)):
         lines.append(f"gain {k} {rp_secded.encode(data, GAIN_DATA_W):039x}")
     for tile in range(TILES):
@@ -328,17 +525,27 @@ def format_config(program, network, source):
     return "\n".join(lines) + "\n"
 
 
-# DENSE 64 -> 16 MAPPING
+# MAPPING
 
 class MappingError(Exception):
     pass
 
 
+def map_refnet(network, ii):
+    try:
+        import rp_sched
+    except ImportError as error:
+        raise MappingError(f"the reference network needs the scheduler rp_sched ({error})") from error
+    if not hasattr(rp_sched, "map_refnet"):
+        raise MappingError("the scheduler rp_sched has no map_refnet")
+    return rp_sched.map_refnet(network, ii)
+
+
 def map_network(network, ii, egress_time=None):
-    """Map a network with the structured pattern that fits it, then check it."""
+    """Map a network onto the array, then check every booking."""
     import rp_structured
     if rp_structured.is_refnet(network):
-        program = rp_structured.map_refnet(network, ii)
+        program = map_refnet(network, ii)
     elif rp_structured.is_local64(network):
         if egress_time is None:
             program = rp_structured.map_local64(network, ii)
@@ -346,6 +553,8 @@ def map_network(network, ii, egress_time=None):
             program = rp_structured.map_local64(network, ii, egress_time)
     else:
         program = rp_structured.map_dense64_ring(network, ii)
+    if program.useful_macs is None:
+        program.useful_macs = network_macs(network)
     errors = check(program)
     if errors:
         raise MappingError("; ".join(errors[:3]))
@@ -375,9 +584,7 @@ def main(argv=None):
             handle.write(text)
     else:
         sys.stdout.write(text)
-    print(f"II {program.ii}, EGRESS_PERIODS {program.egress_periods}, "
-          f"EGRESS_STEP {program.egress_step}, latency {program.latency()} cycles, "
-          f"MAC utilization {100 * program.utilization():.1f} %", file=sys.stderr)
+    print(program.summary(), file=sys.stderr)
     return 0
 
 

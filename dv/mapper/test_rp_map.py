@@ -7,6 +7,7 @@ import traceback
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import gen_cases
 import rp_arraysim
 import rp_structured
 import rp_map
@@ -24,38 +25,34 @@ def case(function):
 
 # SINGLE-TILE PROGRAM
 
-def single_tile_program(network, ii=32):
+def single_tile_program(network, ii=32, delay=0):
     """Latents 0 and 1 from cells 8, 9, 0 and 1 in tile (0,0), out of row 0."""
     layer = network.layers[0]
-    program = Program(ii, 0, 13)
+    d = delay
+    program = Program(ii, 0, d + 8)
+    program.egress_rows = (0,)
+    program.link_delay = [delay] * rp_map.LINKS
     weights = [layer.weight(o, c) for o in (0, 1) for c in (8, 9, 0, 1)]
-    program.add(0, 0, "mac", {"mac_en": 1, "mac_bank": 0, "mac_clear": 1,
+    program.add(0, d, "mac", {"mac_en": 1, "mac_group": 1, "mac_clear": 1,
                               "mac_mode": rp_map.MODE_QUAD,
                               "mac_sel": rp_map.QUAD_PAIRS.index(("N", "W"))}, weights, useful=8)
-    for lane, time in enumerate(range(2, 6)):
-        program.add(0, time, "red", {"red_op": rp_map.RED_LOAD if lane == 0 else rp_map.RED_ADD,
-                                     "red_bank": 0, "red_lane": lane})
-    for output, time, source in ((0, 6, rp_map.RQ_SRC_CAP0), (1, 7, rp_map.RQ_SRC_CAP1)):
-        program.add(0, time, "rq", {"rq_en": 1, "rq_src": source, "rq_mult": layer.mult[output],
+    for output, time in ((0, d + 2), (1, d + 3)):
+        program.add(0, time, "rq", {"rq_en": 1, "rq_src": rp_map.RQ_SRC_CAP0 + output,
+                                    "rq_dst": output, "rq_mult": layer.mult[output],
                                     "rq_shift": layer.shift[output], "rq_relu": layer.relu[output]})
-    program.add(0, 8, "fwd", {"fwd_op": rp_map.FWD_RQ_LO})
-    program.add(0, 9, "fwd", {"fwd_op": rp_map.FWD_RQ_HI})
-    program.add(0, 10, "route_e", {"route_e": rp_map.SRC_C})
-    program.add(1, 11, "route_e", {"route_e": rp_map.SRC_W})
-    program.add(2, 12, "route_e", {"route_e": rp_map.SRC_W})
-    program.add(3, 13, "route_e", {"route_e": rp_map.SRC_W})
-    program.add(3, 14, "route_e", {"route_e": rp_map.SRC_W})
-    program.add_value("cells 0, 1", (0, "W"), [-1], [0])
-    program.add_value("cells 8, 9", (0, "N"), [-1], [0])
-    program.add_value("bank A", (0, "bank0"), [0], [2, 3, 4, 5])
-    program.add_value("capture 0", (0, "cap0"), [2, 3, 4, 5], [6])
-    program.add_value("capture 1", (0, "cap1"), [2, 3, 4, 5], [7])
-    program.add_value("latent 0", (0, "rq"), [6], [8])
-    program.add_value("latent 1", (0, "rq"), [7], [9])
-    program.add_value("latent pair", (0, "out"), [8, 9], [10])
-    program.add_value("pair in tile 1", (1, "W"), [10], [11])
-    program.add_value("pair in tile 2", (2, "W"), [11], [12])
-    program.add_value("pair in tile 3", (3, "W"), [12], [13, 14])
+    program.add(0, d + 5, *rp_map.route("e", rp_map.SRC_C, 0))
+    program.add(1, d + 6, *rp_map.route("e", rp_map.SRC_W))
+    program.add(2, d + 7, *rp_map.route("e", rp_map.SRC_W))
+    program.add(3, d + 8, *rp_map.route("e", rp_map.SRC_W))
+    program.add(3, d + 9, *rp_map.route("e", rp_map.SRC_W))
+    program.add_value("cells 0, 1", (0, "W"), [d - 1], [d])
+    program.add_value("cells 8, 9", (0, "N"), [d - 1], [d])
+    program.add_value("capture 0", (0, "cap0"), [d], [d + 2])
+    program.add_value("capture 1", (0, "cap1"), [d], [d + 3])
+    program.add_value("latent pair", (0, "ob0"), [d + 2, d + 3], [d + 5])
+    program.add_value("pair in tile 1", (1, "W"), [d + 5], [d + 6])
+    program.add_value("pair in tile 2", (2, "W"), [d + 6], [d + 7])
+    program.add_value("pair in tile 3", (3, "W"), [d + 7], [d + 8, d + 9])
     return program
 
 
@@ -67,17 +64,25 @@ def write_config(program, network, name):
     return path
 
 
-def simulate(program, network, frames):
+def simulate(program, network, frames, seed=0):
     path = write_config(program, network, "case.cfg")
-    return rp_arraysim.ArraySim(rp_arraysim.load_config(path)).run(frames)
+    return rp_arraysim.ArraySim(rp_arraysim.load_config(path), seed).run(frames)
 
 
-# TESTS
+def errors_with(errors, *words):
+    return [e for e in errors if all(word in e for word in words)]
+
+
+def value_named(program, name):
+    return next(value for value in program.values if value.name == name)
+
+
+# ENCODING
 
 @case
 def secded_round_trip():
     rng = random.Random(3)
-    for width in (57, 48, 144):
+    for width in (57, 53, 144):
         assert rp_secded.encode(0, width) == 0
         for _ in range(40):
             data = rng.getrandbits(width)
@@ -96,6 +101,65 @@ def secded_single_bit_words():
     assert rp_secded.check_bits(1, 57) == 0b0000011 | (1 << 6)
     # data bit 1 is at position 5 (binary 101)
     assert rp_secded.check_bits(2, 57) == 0b0000101 | (1 << 6)
+    assert rp_secded.check_width(53) == 7
+
+
+@case
+def field_layout():
+    # Every schedule bit from 3 to 56 belongs to exactly one field, and the simulator
+    # decodes the same positions as the mapper packs.
+    owner = {}
+    for name, (lsb, width) in rp_map.SCHED_FIELDS.items():
+        for bit in range(lsb, lsb + width):
+            assert bit not in owner, (name, owner.get(bit))
+            owner[bit] = name
+    assert sorted(owner) == list(range(3, rp_map.SCHED_DATA_W))
+    assert rp_map.SCHED_FIELDS["ob_sel"] == (40, 2) and rp_map.SCHED_FIELDS["rq_dst"] == (21, 3)
+    assert sorted(bit for lsb, width in rp_map.WGT_FIELDS.values()
+                  for bit in range(lsb, lsb + width)) == list(range(48, rp_map.WGT_DATA_W))
+    assert rp_arraysim.SCHED_FIELDS == rp_map.SCHED_FIELDS
+    assert rp_arraysim.WGT_FIELDS == rp_map.WGT_FIELDS
+
+
+@case
+def assemble_merges_send_into_weight_word():
+    program = Program(32, 0, 0)
+    program.add(5, 3, "mac", {"mac_en": 1, "mac_group": 0, "mac_clear": 1, "mac_mode": 0,
+                              "mac_sel": 0}, [1, -1, 0, 0, 0, 0, 0, -32], useful=8)
+    program.add(5, 3, "send", {"cap_send": 1, "cap_group": 1, "cap_high": 1, "cap_dst": 2})
+    program.add(6, 4, "send", {"cap_send": 1, "cap_group": 0, "cap_high": 0, "cap_dst": 3})
+    sched, wgt = rp_map.assemble(program)
+    weights = 1 | (0x3F << 6) | (0x20 << 42)
+    assert wgt[5][3] == weights | (1 << 48) | (1 << 49) | (1 << 50) | (2 << 51), hex(wgt[5][3])
+    assert wgt[6][4] == (1 << 48) | (3 << 51)
+    assert sched[6][4] == 0
+    assert sched[5][3] == (1 << 39) | (1 << 37)
+
+
+@case
+def assemble_refuses_field_set_twice():
+    program = Program(32, 0, 0)
+    program.add(0, 4, *rp_map.route("e", rp_map.SRC_C, 1))
+    program.add(0, 4, *rp_map.route("s", rp_map.SRC_C, 2))
+    try:
+        rp_map.assemble(program)
+    except ValueError as error:
+        assert "ob_sel" in str(error)
+        return
+    raise AssertionError("two ob_sel values in one word were assembled")
+
+
+@case
+def link_delay_lines():
+    network = rp_net.generate_dense64(2)
+    program = single_tile_program(network, delay=2)
+    program.link_delay = [0, 0, 2, 0, 0, 0, 0, 5]
+    text = rp_map.format_config(program, network, "test")
+    assert "reg link_delay 2 2\n" in text and "reg link_delay 7 5\n" in text
+    assert "reg link_delay 0" not in text
+    path = write_config(program, network, "delay.cfg")
+    assert rp_arraysim.load_config(path).link_delay == program.link_delay
+    assert "link_delay" not in rp_map.format_config(single_tile_program(network), network, "test")
 
 
 @case
@@ -120,6 +184,14 @@ def net_arithmetic():
 
 
 @case
+def network_macs():
+    assert rp_map.network_macs(rp_net.generate_refnet(1)) == 1152 + 2048
+    assert rp_map.network_macs(rp_net.generate_dense64(1)) == 1024
+
+
+# BOOKING CHECKER
+
+@case
 def checker_accepts_single_tile():
     program = single_tile_program(rp_net.generate_dense64(2))
     errors = rp_map.check(program)
@@ -127,86 +199,316 @@ def checker_accepts_single_tile():
 
 
 @case
-def simulator_single_tile_overlapping_frames():
-    network = rp_net.generate_dense64(2)
-    network.layers[0].mult[:2] = [rp_net.MULT_MAX, rp_net.MULT_MAX]
-    network.layers[0].shift[:2] = [12, 12]
-    program = single_tile_program(network)
-    rng = random.Random(11)
-    frames = [rp_net.random_cells(rng) for _ in range(12)]
-    latents = simulate(program, network, frames)
-    layer = network.layers[0]
-    for cells, got in zip(frames, latents):
-        acts = rp_net.activations(network, cells)
-        expected = []
-        for output in (0, 1):
-            acc = sum(acts[c] * layer.weight(output, c) for c in (8, 9, 0, 1))
-            expected.append(rp_net.requantize(acc, layer.mult[output], layer.shift[output], 1))
-        assert got[0:4] == expected + expected, (got[0:4], expected)
-        assert all(v is None for v in got[4:])
+def checker_accepts_link_delay():
+    program = single_tile_program(rp_net.generate_dense64(2), delay=5)
+    errors = rp_map.check(program)
+    assert not errors, errors
+    program.link_delay = [0] * rp_map.LINKS
+    errors = rp_map.check(program)
+    assert errors_with(errors, "cells 0, 1", "claims a write"), errors
 
 
 @case
 def checker_refuses_double_crossbar_output():
     program = single_tile_program(rp_net.generate_dense64(2))
-    program.add(0, 10 + program.ii, "route_e", {"route_e": rp_map.SRC_N})
-    assert any("booked twice" in e for e in rp_map.check(program))
+    program.add(0, 5 + program.ii, *rp_map.route("e", rp_map.SRC_N))
+    assert errors_with(rp_map.check(program), "booked twice")
 
 
 @case
 def checker_refuses_reserved_step():
     program = single_tile_program(rp_net.generate_dense64(2))
-    program.add(5, program.ii - 1, "route_s", {"route_s": rp_map.SRC_W})
-    assert any("reserved" in e for e in rp_map.check(program))
+    program.add(5, program.ii - 1, *rp_map.route("s", rp_map.SRC_W))
+    assert errors_with(rp_map.check(program), "reserved")
 
 
 @case
-def checker_refuses_bank_cleared_before_read():
+def checker_refuses_capture_cleared_before_read():
     program = single_tile_program(rp_net.generate_dense64(2))
     late = program.ii
     for op in program.ops:
-        if op.tile == 0 and op.time >= 2:
+        if op.tile == 0 and op.kind == "rq" and op.time == 3:
             op.time += late
-    for value in program.values:
-        if value.storage[0] == 0 and value.storage[1] not in ("W", "N"):
-            value.writes = [t + late if t >= 2 else t for t in value.writes]
-            value.reads = [t + late for t in value.reads]
+    value_named(program, "capture 1").reads = [3 + late]
+    value_named(program, "latent pair").writes = [2, 3 + late]
     errors = rp_map.check(program)
-    assert any("bank A" in e and "longer than II" in e for e in errors), errors
+    assert errors_with(errors, "capture 1", "longer than II"), errors
 
 
 @case
 def checker_refuses_capture_overwritten_before_partner_send():
     program = single_tile_program(rp_net.generate_dense64(2))
-    program.add(0, 11, "fwd", {"fwd_op": rp_map.FWD_CAP[(0, "lo")]})
-    for value in program.values:
-        if value.name == "capture 0":
-            value.add_read(11)
-    program.add(0, 9, "red", {"red_op": rp_map.RED_LOAD, "red_bank": 1, "red_lane": 0})
+    program.add(0, 6, "send", {"cap_send": 1, "cap_group": 0, "cap_high": 0, "cap_dst": 1})
+    value_named(program, "capture 0").add_read(6)
+    program.add_value("partial", (0, "ob1"), [6], [])
+    program.add(0, 3, "mac", {"mac_en": 1, "mac_group": 1, "mac_clear": 1,
+                              "mac_mode": rp_map.MODE_ZERO, "mac_sel": 0}, [0] * 8)
+    program.add_value("second sums", (0, "cap0"), [3], [])
     errors = rp_map.check(program)
-    assert any("capture 0" in e and "overwrites" in e for e in errors), errors
+    assert errors_with(errors, "capture 0", "overwrites", "cap0"), errors
+
+
+@case
+def checker_refuses_overlapping_capture_lifetimes():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    program.add(0, 1, "mac", {"mac_en": 1, "mac_group": 1, "mac_clear": 1,
+                              "mac_mode": rp_map.MODE_ZERO, "mac_sel": 0}, [0] * 8)
+    program.add_value("zero sums", (0, "cap1"), [1], [])
+    errors = rp_map.check(program)
+    assert errors_with(errors, "overwrites", "cap1"), errors
+
+
+@case
+def checker_refuses_buffer_word_booked_twice():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    program.add(0, 7, *rp_map.route("s", rp_map.SRC_C, 0))
+    value_named(program, "latent pair").add_read(7)
+    program.add(0, 4, "rq", {"rq_en": 1, "rq_src": rp_map.RQ_SRC_CAP0, "rq_dst": 1,
+                             "rq_mult": 1, "rq_shift": 0, "rq_relu": 1})
+    value_named(program, "capture 0").add_read(4)
+    program.add_value("another latent", (0, "ob0"), [4], [8])
+    errors = rp_map.check(program)
+    assert errors_with(errors, "overwrites", "ob0"), errors
+
+
+@case
+def checker_refuses_partner_add_on_group_accumulate():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    program.add(0, 1, "partner", {"partner_op": rp_map.PARTNER_ADD0})
+    value_named(program, "capture 0").writes = [0, 1]
+    errors = rp_map.check(program)
+    assert errors_with(errors, "partner add", "same cycle", "cap0"), errors
+
+
+@case
+def checker_refuses_send_and_requant_landing_together():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    program.add(0, 4, "send", {"cap_send": 1, "cap_group": 1, "cap_high": 0, "cap_dst": 0})
+    value_named(program, "capture 1").add_read(4)
+    errors = rp_map.check(program)
+    assert errors_with(errors, "send", "same cycle", "ob0"), errors
+
+
+@case
+def checker_refuses_two_buffer_words_in_one_step():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    program.add(0, 5, *rp_map.route("s", rp_map.SRC_C, 1))
+    errors = rp_map.check(program)
+    assert errors_with(errors, "disagree on ob_sel"), errors
+
+
+@case
+def checker_refuses_buffer_route_without_ob_sel():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    program.add(0, 6, "route_s", {"route_s": rp_map.SRC_C})
+    program.add(0, 7, "route_w", {"route_w": rp_map.SRC_N, "ob_sel": 2})
+    errors = rp_map.check(program)
+    assert errors_with(errors, "without ob_sel"), errors
+    assert errors_with(errors, "carries ob_sel"), errors
 
 
 @case
 def checker_refuses_register_overwritten():
     program = single_tile_program(rp_net.generate_dense64(2))
-    program.add(0, 11, "route_e", {"route_e": rp_map.SRC_S})
-    held = next(value for value in program.values if value.name == "pair in tile 1")
-    held.reads = [13]
+    program.add(0, 6, *rp_map.route("e", rp_map.SRC_S))
+    value_named(program, "pair in tile 1").reads = [8]
     errors = rp_map.check(program)
-    assert any("overwrites" in e for e in errors), errors
+    assert errors_with(errors, "overwrites", "(1, 'W')"), errors
+
+
+@case
+def checker_refuses_unbooked_read():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    program.add(0, 6, "rq", {"rq_en": 1, "rq_src": 3, "rq_dst": 4,
+                             "rq_mult": 1, "rq_shift": 0, "rq_relu": 1})
+    errors = rp_map.check(program)
+    assert errors_with(errors, "reads (0, 'acc')", "no value booked"), errors
+
+
+@case
+def checker_refuses_accumulate_without_clear():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    next(op for op in program.ops if op.kind == "mac").fields["mac_clear"] = 0
+    errors = rp_map.check(program)
+    assert errors_with(errors, "capture 0", "without a clear"), errors
+
+
+@case
+def checker_refuses_read_before_visible():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    rq = next(op for op in program.ops if op.kind == "rq" and op.time == 2)
+    rq.time = 1
+    value_named(program, "capture 0").reads = [1]
+    value_named(program, "latent pair").writes = [1, 3]
+    errors = rp_map.check(program)
+    assert errors_with(errors, "capture 0", "before it is visible"), errors
+
+
+@case
+def checker_refuses_missing_egress():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    program.egress_rows = (0, 1)
+    errors = rp_map.check(program)
+    assert errors_with(errors, "tile 7", "no egress"), errors
+
+
+# ARRAY SIMULATOR
+
+def single_tile_expected(network, cells):
+    layer = network.layers[0]
+    acts = rp_net.activations(network, cells)
+    expected = []
+    for output in (0, 1):
+        acc = sum(acts[c] * layer.weight(output, c) for c in (8, 9, 0, 1))
+        expected.append(rp_net.requantize(acc, layer.mult[output], layer.shift[output], 1))
+    return expected
+
+
+@case
+def simulator_single_tile_overlapping_frames():
+    network = rp_net.generate_dense64(2)
+    network.layers[0].mult[:2] = [rp_net.MULT_MAX, rp_net.MULT_MAX]
+    network.layers[0].shift[:2] = [12, 12]
+    for delay, ii in ((0, 32), (3, 16)):
+        program = single_tile_program(network, ii, delay)
+        assert not rp_map.check(program)
+        rng = random.Random(11)
+        frames = [rp_net.random_cells(rng) for _ in range(12)]
+        latents = simulate(program, network, frames, seed=delay)
+        for cells, got in zip(frames, latents):
+            expected = single_tile_expected(network, cells)
+            assert got[0:4] == expected + expected, (delay, got[0:4], expected)
+            assert all(v is None for v in got[4:])
+
+
+def partner_program(weights, lost=False):
+    """Tile 0 sends a capture in two halves to tile 1, which adds it to its own sum.
+
+    Tile 0: capture 0 = cells 0, 1, 8, 9 times weights[0:4]. Tile 1: capture 0 = cells
+    10, 11 times weights[4:6]. Latent 0 leaves on row 0. With lost set, a second group
+    accumulate of tile 1 lands with the partner add, which the checker refuses."""
+    program = Program(32, 0, 11)
+    program.egress_rows = (0,)
+    quad = {"mac_en": 1, "mac_group": 1, "mac_clear": 1, "mac_mode": rp_map.MODE_QUAD}
+    program.add(0, 0, "mac", dict(quad, mac_sel=rp_map.QUAD_PAIRS.index(("N", "W"))),
+                weights[0:4] + [0] * 4, useful=4)
+    program.add(1, 0, "mac", dict(quad, mac_sel=rp_map.QUAD_PAIRS.index(("N", "W"))),
+                weights[4:6] + [0] * 6, useful=2)
+    program.add(0, 2, "send", {"cap_send": 1, "cap_group": 0, "cap_high": 0, "cap_dst": 1})
+    program.add(0, 3, "send", {"cap_send": 1, "cap_group": 0, "cap_high": 1, "cap_dst": 2})
+    program.add(0, 3, *rp_map.route("e", rp_map.SRC_C, 1))
+    program.add(0, 4, *rp_map.route("e", rp_map.SRC_C, 2))
+    program.add(1, 4, *rp_map.route("c", rp_map.SRC_W))
+    program.add(1, 5, *rp_map.route("c", rp_map.SRC_W))
+    program.add(1, 5, "partner", {"partner_op": rp_map.PARTNER_LOW})
+    program.add(1, 6, "partner", {"partner_op": rp_map.PARTNER_ADD0})
+    if lost:
+        program.add(1, 5, "mac", dict(quad, mac_clear=0, mac_mode=rp_map.MODE_ZERO, mac_sel=0), [0] * 8)
+    program.add(1, 7, "rq", {"rq_en": 1, "rq_src": rp_map.RQ_SRC_CAP0, "rq_dst": 0,
+                             "rq_mult": 1, "rq_shift": 4, "rq_relu": 0})
+    program.add(1, 9, *rp_map.route("e", rp_map.SRC_C, 0))
+    program.add(2, 10, *rp_map.route("e", rp_map.SRC_W))
+    program.add(3, 11, *rp_map.route("e", rp_map.SRC_W))
+    program.add(3, 12, *rp_map.route("e", rp_map.SRC_W))
+    program.add_value("cells 0, 1", (0, "W"), [-1], [0])
+    program.add_value("cells 8, 9", (0, "N"), [-1], [0])
+    program.add_value("cells 10, 11", (1, "N"), [-1], [0])
+    program.add_value("partial", (0, "cap0"), [0], [2, 3])
+    program.add_value("partial low", (0, "ob1"), [2], [3])
+    program.add_value("partial high", (0, "ob2"), [3], [4])
+    program.add_value("partial low in W", (1, "W"), [3], [4])
+    program.add_value("partial high in W", (1, "W"), [4], [5])
+    program.add_value("partial low in C", (1, "C"), [4], [5])
+    program.add_value("partial high in C", (1, "C"), [5], [6])
+    program.add_value("partner", (1, "partner"), [5], [6])
+    program.add_value("sum", (1, "cap0"), [0, 5, 6] if lost else [0, 6], [7])
+    program.add_value("zero sums", (1, "cap1"), [0, 5] if lost else [0], [])
+    program.add_value("latent", (1, "ob0"), [7], [9])
+    program.add_value("latent in tile 2", (2, "W"), [9], [10])
+    program.add_value("latent in tile 3", (3, "W"), [10], [11, 12])
+    return program
+
+
+@case
+def simulator_partner_add_and_capture_send():
+    network = rp_net.generate_dense64(2)
+    rng = random.Random(21)
+    for trial in range(6):
+        weights = [rng.choice((-32, -17, 31)) for _ in range(6)]
+        program = partner_program(weights)
+        errors = rp_map.check(program)
+        assert not errors, errors
+        frames = [rp_net.random_cells(rng) for _ in range(4)]
+        for cells, got in zip(frames, simulate(program, network, frames, seed=trial)):
+            acts = rp_net.activations(network, cells)
+            total = sum(a * w for a, w in zip([acts[8], acts[9], acts[0], acts[1], acts[10], acts[11]],
+                                              weights))
+            latent = rp_net.requantize(total, 1, 4, 0) & 0xFF
+            assert got[0] == latent, (got[0:2], latent, total)
+
+
+@case
+def simulator_partner_add_lost_under_group_accumulate():
+    network = rp_net.generate_dense64(2)
+    weights = [-32, -32, -32, -32, 31, 31]
+    program = partner_program(weights, lost=True)
+    assert errors_with(rp_map.check(program), "partner add", "same cycle")
+    rng = random.Random(22)
+    frames = [rp_net.random_cells(rng) for _ in range(3)]
+    for cells, got in zip(frames, simulate(program, network, frames)):
+        acts = rp_net.activations(network, cells)
+        own = 31 * (acts[10] + acts[11])
+        assert got[0] == rp_net.requantize(own, 1, 4, 0) & 0xFF, (got[0], own)
+
+
+@case
+def simulator_requant_and_send_share_a_word():
+    # A send and a requant byte landing on one word together: the requant byte wins its
+    # half and the send fills the other.
+    network = rp_net.generate_dense64(2)
+    program = partner_program([31, 31, 31, 31, 31, 31])
+    program.ops = [op for op in program.ops if not (op.tile == 1 and op.kind == "rq")]
+    program.add(1, 7, "rq", {"rq_en": 1, "rq_src": rp_map.RQ_SRC_CAP0, "rq_dst": 1,
+                             "rq_mult": 1, "rq_shift": 8, "rq_relu": 1})
+    program.add(1, 8, "send", {"cap_send": 1, "cap_group": 0, "cap_high": 0, "cap_dst": 0})
+    rng = random.Random(23)
+    frames = [rp_net.random_cells(rng) for _ in range(3)]
+    for cells, got in zip(frames, simulate(program, network, frames)):
+        acts = rp_net.activations(network, cells)
+        total = 31 * sum(acts[c] for c in (0, 1, 8, 9, 10, 11))
+        assert got[0] == total & 0xFF and got[1] == rp_net.requantize(total, 1, 8, 1), (got[0:2], total)
+
+
+@case
+def simulator_reset_state_unknown():
+    # A program that reads a capture it never cleared gives different latents from
+    # different reset states.
+    network = rp_net.generate_dense64(2)
+    layer = network.layers[0]
+    layer.mult[:2], layer.shift[:2], layer.relu[:2] = [1, 1], [16, 16], [0, 0]
+    program = single_tile_program(network)
+    next(op for op in program.ops if op.kind == "mac").fields["mac_clear"] = 0
+    frames = [rp_net.random_cells(random.Random(24))]
+    assert simulate(program, network, frames, seed=1) != simulate(program, network, frames, seed=2)
+
+
+# STRUCTURED MAPPINGS
+
+def check_mapping(network, program, frames, seed):
+    errors = rp_map.check(program)
+    assert not errors, errors[:5]
+    rng = random.Random(seed)
+    cells = [rp_net.random_cells(rng) for _ in range(frames)]
+    latents = simulate(program, network, cells, seed)
+    for frame, got in zip(cells, latents):
+        expected = rp_net.latent_bytes(network, frame)
+        assert got == expected, (got, expected)
+    print(f"  {program.summary()}")
 
 
 def check_dense64(ii, seed):
     network = rp_net.generate_dense64(seed)
-    program = rp_map.map_network(network, ii)
-    errors = rp_map.check(program)
-    assert not errors, errors[:5]
-    rng = random.Random(seed + 100)
-    frames = [rp_net.random_cells(rng) for _ in range(10)]
-    latents = simulate(program, network, frames)
-    for cells, got in zip(frames, latents):
-        assert got == rp_net.latent_bytes(network, cells), (got, rp_net.latent_bytes(network, cells))
+    check_mapping(network, rp_map.map_network(network, ii), 10, seed + 100)
 
 
 @case
@@ -225,6 +527,21 @@ def dense64_ii64_seed3():
 
 
 @case
+def dense64_ii_too_short():
+    network = rp_net.generate_dense64(4)
+    try:
+        rp_map.map_network(network, rp_structured.DENSE_EGRESS + 2)
+    except rp_map.MappingError:
+        return
+    raise AssertionError("dense64 mapped with its egress step above II-3")
+
+
+def check_local64(ii, seed, egress_time=None):
+    network = rp_structured.generate_local64(seed)
+    check_mapping(network, rp_map.map_network(network, ii, egress_time), 16, seed + 200)
+
+
+@case
 def local64_ii32():
     check_local64(32, 1)
 
@@ -235,13 +552,18 @@ def local64_ii64():
 
 
 @case
-def local64_ii_too_short():
+def local64_ii16():
+    check_local64(16, 6)
+
+
+@case
+def local64_egress_too_early():
     network = rp_structured.generate_local64(2)
     try:
-        rp_map.map_network(network, 16)
+        rp_map.map_network(network, 32, rp_structured.EGRESS_STEP - 1)
     except rp_map.MappingError:
         return
-    raise AssertionError("II 16 mapped although the egress needs step 18")
+    raise AssertionError("local64 mapped with its egress before the latents are ready")
 
 
 @case
@@ -249,17 +571,26 @@ def local64_late_egress():
     check_local64(20, 5, egress_time=20)
 
 
-def check_local64(ii, seed, egress_time=rp_structured.EGRESS_STEP):
-    network = rp_structured.generate_local64(seed)
-    program = rp_structured.map_local64(network, ii, egress_time)
-    errors = rp_map.check(program)
-    assert not errors, errors[:5]
-    rng = random.Random(seed + 200)
-    frames = [rp_net.random_cells(rng) for _ in range(16)]
-    latents = simulate(program, network, frames)
-    for cells, got in zip(frames, latents):
-        assert got == rp_net.latent_bytes(network, cells), (got, rp_net.latent_bytes(network, cells))
+# COMMITTED CASES
 
+def check_cases(names):
+    for entry in gen_cases.CASE_LIST:
+        if entry[0] not in names:
+            continue
+        net_text, cfg_text, program = gen_cases.case_texts(*entry)
+        for path, text in ((f"{entry[1]}.net", net_text), (f"{entry[0]}.cfg", cfg_text)):
+            with open(os.path.join(gen_cases.CASES, path)) as handle:
+                assert handle.read() == text, f"{path} differs from what gen_cases.py writes"
+        print(f"  {entry[0]}: {program.summary()}")
+
+
+@case
+def cases_match_generator():
+    check_cases(("local64", "local64_late", "dense64"))
+
+
+# REFERENCE NETWORK
+# These map through the scheduler in rp_sched.
 
 REFNET_LATENCY_MAX = 80
 REFNET_UTILIZATION_MIN = 0.75
@@ -268,15 +599,7 @@ REFNET_UTILIZATION_MIN = 0.75
 def check_refnet(ii, seed, frames=16):
     network = rp_net.generate_refnet(seed)
     program = rp_map.map_network(network, ii)
-    errors = rp_map.check(program)
-    assert not errors, errors[:5]
-    rng = random.Random(seed + 300)
-    cells = [rp_net.random_cells(rng) for _ in range(frames)]
-    latents = simulate(program, network, cells)
-    for frame, got in zip(cells, latents):
-        assert got == rp_net.latent_bytes(network, frame), (got, rp_net.latent_bytes(network, frame))
-    print(f"  refnet II {ii}: latency {program.latency()} cycles, "
-          f"MAC utilization {100 * program.utilization():.1f} %")
+    check_mapping(network, program, frames, seed + 300)
     return program
 
 
@@ -291,6 +614,12 @@ def refnet_ii64_seed2():
 
 
 @case
+def refnet_ii64_latency():
+    program = check_refnet(64, 1, frames=4)
+    assert program.latency() <= REFNET_LATENCY_MAX, program.latency()
+
+
+@case
 def refnet_ii32_targets():
     program = check_refnet(32, 1)
     assert program.latency() <= REFNET_LATENCY_MAX, program.latency()
@@ -298,13 +627,24 @@ def refnet_ii32_targets():
 
 
 @case
+def refnet_ii32_seed2():
+    check_refnet(32, 2)
+
+
+@case
 def refnet_lifetime_refused():
     network = rp_net.generate_refnet(1)
     program = rp_map.map_network(network, 64)
-    bank = next(value for value in program.values if value.name.startswith("dense bank"))
-    bank.reads = [time + program.ii for time in bank.reads]
+    value = next(value for value in program.values
+                 if value.storage[1] in ("acc", "cap0", "cap1") and value.reads)
+    value.reads = [time + program.ii for time in value.reads]
     errors = rp_map.check(program)
-    assert any("dense bank" in e for e in errors), errors[:5]
+    assert errors_with(errors, value.name), errors[:5]
+
+
+@case
+def refnet_cases_match_generator():
+    check_cases(("refnet", "refnet_ii64"))
 
 
 def selected(name, patterns):
