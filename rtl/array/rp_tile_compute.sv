@@ -1,4 +1,4 @@
-// Compute datapath of one tile, from the operand bytes to the compute output register.
+// Compute datapath of one tile, from the operand bytes to the output buffer.
 module rp_tile_compute
   import rp_pkg::*;
   import rp_sched_pkg::*;
@@ -14,23 +14,19 @@ module rp_tile_compute
     output logic                   o_tmr_mismatch
 );
 
-  localparam int BANKS = 2;
-  localparam int BANK_W = $clog2(BANKS);
-  localparam int RED_LANE_W = $clog2(GROUP_LANES);
   localparam int TMR_COPIES = 3;
   localparam int OPERAND_REGS = DIRS + 1;  // N, E, S, W, compute input
   localparam int REG_C = DIRS;
   localparam int QUAD_PAIRS = 10;
   localparam int QUAD_BYTES = 4;
+  localparam int GROUP_SUM_W = PROD_W + $clog2(GROUP_LANES);  // exact sum of four products
   localparam int PARTNER_HI_W = ACC_W - LINK_W;
   localparam int CLAMP_W = 10;  // floor quotient before rounding
   localparam int ROUND_W = CLAMP_W + 1;
   localparam logic signed [ROUND_W-1:0] RELU_MAX = 255;
   localparam logic signed [ROUND_W-1:0] BYTE_MAX = 127;
   localparam logic signed [ROUND_W-1:0] BYTE_MIN = -128;
-  localparam int FWD_CAP_BIT = 2;  // set for the capture codes 4 to 7
-  localparam int FWD_GROUP_BIT = 1;
-  localparam int FWD_HIGH_BIT = 0;
+  localparam int WORD_BYTES = LINK_W / ACT_W;
 
   // quad operand pairs (A, B) by mac_sel
   // verilog_format: off
@@ -42,13 +38,19 @@ module rp_tile_compute
   };
   // verilog_format: on
 
+  typedef logic signed [GROUP_SUM_W-1:0] group_sum_t;
   typedef logic signed [RQ_PROD_W-1:0] rq_prod_t;
 
   typedef struct packed {
     logic en;
-    logic bank;
+    logic group;
     logic clear;
   } acc_ctrl_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [OB_BYTE_SEL_W-1:0] dst;
+  } rq_ctrl_t;
 
   // OPERANDS
   link_t [OPERAND_REGS-1:0] operand_word;
@@ -107,17 +109,16 @@ module rp_tile_compute
     prod_r <= prod_nxt;
   end
 
-  // ACCUMULATE
+  // ACCUMULATE CONTROL
   acc_ctrl_t acc_ctrl_nxt;
   acc_ctrl_t acc_ctrl_q;
   logic acc_mismatch;
   acc_ctrl_t [TMR_COPIES-1:0] unused_acc_copy;
-  acc_t [LANES-1:0][BANKS-1:0] bank_value;
-  logic [LANES-1:0][BANKS-1:0] bank_en;
-  acc_t [LANES-1:0] acc_nxt;
+  logic lane_write;
+  logic group_write;
 
   assign acc_ctrl_nxt.en = i_ctrl.mac_en;
-  assign acc_ctrl_nxt.bank = i_ctrl.mac_bank;
+  assign acc_ctrl_nxt.group = i_ctrl.mac_group;
   assign acc_ctrl_nxt.clear = i_ctrl.mac_clear;
 
   rp_tmr_reg #(
@@ -132,102 +133,84 @@ module rp_tile_compute
       .o_mismatch(acc_mismatch)
   );
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    acc_t acc_addend;
+  assign lane_write  = acc_ctrl_q.en & ~acc_ctrl_q.group;
+  assign group_write = acc_ctrl_q.en & acc_ctrl_q.group;
 
-    assign acc_addend = acc_ctrl_q.clear ? '0 : bank_value[l][acc_ctrl_q.bank];
-    assign acc_nxt[l] = acc_addend + ACC_W'($signed(prod_r[l]));
+  // LANE ACCUMULATORS
+  logic lane_clk;
+  acc_t [LANES-1:0] lane_nxt;
+  acc_t [LANES-1:0] lane_r;
 
-    for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      logic bank_clk;
-      acc_t bank_r;
-
-      assign bank_en[l][b] = acc_ctrl_q.en && (acc_ctrl_q.bank == BANK_W'(b));
-
-      rp_clk_gate u_gate (
-          .i_clk    (i_clk),
-          .i_en     (bank_en[l][b]),
-          .i_test_en(1'b0),
-          .o_gclk   (bank_clk)
-      );
-
-      always_ff @(posedge bank_clk) begin
-        bank_r <= acc_nxt[l];
-      end
-
-      assign bank_value[l][b] = bank_r;
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_nxt[l] = (acc_ctrl_q.clear ? '0 : lane_r[l]) + ACC_W'($signed(prod_r[l]));
     end
   end
 
-  // REDUCER
-  logic red_load;
-  logic red_add;
-  logic red_partner_lo;
-  logic [GROUPS-1:0] red_partner_add;
-  logic [GROUP_LANES-1:0][BANKS-1:0] red_read_sel;
-  acc_t [GROUPS-1:0] red_read;
-  logic [GROUPS-1:0] cap_en;
-  acc_t [GROUPS-1:0] cap_value;
+  rp_clk_gate u_lane_gate (
+      .i_clk    (i_clk),
+      .i_en     (lane_write),
+      .i_test_en(1'b0),
+      .o_gclk   (lane_clk)
+  );
+
+  always_ff @(posedge lane_clk) begin
+    lane_r <= lane_nxt;
+  end
+
+  // CAPTURES AND PARTNER
+  group_sum_t [GROUPS-1:0] group_sum;
+  logic partner_low;
+  logic [GROUPS-1:0] partner_add;
   logic partner_clk;
   link_t partner_r;
   acc_t partner_value;
-
-  assign red_load = (i_ctrl.red_op == RED_LOAD);
-  assign red_add = (i_ctrl.red_op == RED_ADD);
-  assign red_partner_lo = (i_ctrl.red_op == RED_PLO);
-  assign red_partner_add[0] = (i_ctrl.red_op == RED_PADD0);
-  assign red_partner_add[1] = (i_ctrl.red_op == RED_PADD1);
+  acc_t [GROUPS-1:0] cap_value;
 
   always_comb begin
-    for (int j = 0; j < GROUP_LANES; j++) begin
-      for (int b = 0; b < BANKS; b++) begin
-        red_read_sel[j][b] = (i_ctrl.red_lane == RED_LANE_W'(j)) && (i_ctrl.red_bank == BANK_W'(b));
-      end
-    end
-  end
-
-  // bank read for the captures
-  always_comb begin
-    red_read = '0;
     for (int g = 0; g < GROUPS; g++) begin
+      group_sum[g] = '0;
       for (int j = 0; j < GROUP_LANES; j++) begin
-        for (int b = 0; b < BANKS; b++) begin
-          red_read[g] |= {ACC_W{red_read_sel[j][b]}} & bank_value[g*GROUP_LANES+j][b];
-        end
+        group_sum[g] += GROUP_SUM_W'($signed(prod_r[g*GROUP_LANES+j]));
       end
     end
   end
 
+  assign partner_low = (i_ctrl.partner_op == PARTNER_LOW);
+  assign partner_add[0] = (i_ctrl.partner_op == PARTNER_ADD0);
+  assign partner_add[1] = (i_ctrl.partner_op == PARTNER_ADD1);
   assign partner_value = {i_cin[PARTNER_HI_W-1:0], partner_r};
 
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    logic cap_clk;
+  // A partner add shares the capture adder. When a group accumulate lands in the same cycle
+  // it takes the adder and the partner add is lost, so schedules must keep them apart.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_capture
+    logic cap_en;
+    acc_t cap_base;
     acc_t cap_addend;
-    acc_t cap_nxt;
+    logic cap_clk;
     acc_t cap_r;
 
-    assign cap_en[g] = red_load || red_add || red_partner_add[g];
-    assign cap_addend = red_partner_add[g] ? partner_value : red_read[g];
-    assign cap_nxt = (red_load ? '0 : cap_r) + cap_addend;
+    assign cap_en = group_write | partner_add[g];
+    assign cap_base = (group_write && acc_ctrl_q.clear) ? '0 : cap_r;
+    assign cap_addend = group_write ? ACC_W'(group_sum[g]) : partner_value;
 
     rp_clk_gate u_gate (
         .i_clk    (i_clk),
-        .i_en     (cap_en[g]),
+        .i_en     (cap_en),
         .i_test_en(1'b0),
         .o_gclk   (cap_clk)
     );
 
     always_ff @(posedge cap_clk) begin
-      cap_r <= cap_nxt;
+      cap_r <= cap_base + cap_addend;
     end
 
     assign cap_value[g] = cap_r;
   end
 
-  // partner low word
   rp_clk_gate u_partner_gate (
       .i_clk    (i_clk),
-      .i_en     (red_partner_lo),
+      .i_en     (partner_low),
       .i_test_en(1'b0),
       .o_gclk   (partner_clk)
   );
@@ -237,22 +220,21 @@ module rp_tile_compute
   end
 
   // REQUANT SOURCE AND MULTIPLY
-  logic [LANES-1:0][BANKS-1:0] rq_bank_sel;
+  logic [LANES-1:0] rq_lane_sel;
   logic [GROUPS-1:0] rq_cap_sel;
   acc_t rq_source;
   rq_prod_t rq_prod_nxt;
   rq_prod_t rq_prod_r;
   logic [RQ_SHIFT_W-1:0] rq_shift_r;
   logic rq_relu_r;
-  logic rq_valid_q;
-  logic rq_valid_mismatch;
-  logic [TMR_COPIES-1:0] unused_rq_valid_copy;
+  rq_ctrl_t rq_ctrl_nxt;
+  rq_ctrl_t rq_ctrl_q;
+  logic rq_mismatch;
+  rq_ctrl_t [TMR_COPIES-1:0] unused_rq_copy;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      for (int b = 0; b < BANKS; b++) begin
-        rq_bank_sel[l][b] = (i_ctrl.rq_src == RQ_SRC_W'(l)) && (i_ctrl.rq_bank == BANK_W'(b));
-      end
+      rq_lane_sel[l] = (i_ctrl.rq_src == RQ_SRC_W'(l));
     end
     rq_cap_sel[0] = (i_ctrl.rq_src == RQ_SRC_CAP0);
     rq_cap_sel[1] = (i_ctrl.rq_src == RQ_SRC_CAP1);
@@ -261,9 +243,7 @@ module rp_tile_compute
   always_comb begin
     rq_source = '0;
     for (int l = 0; l < LANES; l++) begin
-      for (int b = 0; b < BANKS; b++) begin
-        rq_source |= {ACC_W{rq_bank_sel[l][b]}} & bank_value[l][b];
-      end
+      rq_source |= {ACC_W{rq_lane_sel[l]}} & lane_r[l];
     end
     for (int g = 0; g < GROUPS; g++) begin
       rq_source |= {ACC_W{rq_cap_sel[g]}} & cap_value[g];
@@ -278,16 +258,19 @@ module rp_tile_compute
     rq_relu_r  <= i_coef.relu;
   end
 
+  assign rq_ctrl_nxt.valid = i_ctrl.rq_en;
+  assign rq_ctrl_nxt.dst   = i_ctrl.rq_dst;
+
   rp_tmr_reg #(
-      .WIDTH(1)
-  ) u_rq_valid (
+      .WIDTH($bits(rq_ctrl_t))
+  ) u_rq_ctrl (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_en      (1'b1),
-      .i_d       (i_ctrl.rq_en),
-      .o_q       (rq_valid_q),
-      .o_copy    (unused_rq_valid_copy),
-      .o_mismatch(rq_valid_mismatch)
+      .i_d       (rq_ctrl_nxt),
+      .o_q       (rq_ctrl_q),
+      .o_copy    (unused_rq_copy),
+      .o_mismatch(rq_mismatch)
   );
 
   // REQUANT SHIFT, ROUND AND SATURATE
@@ -298,12 +281,11 @@ module rp_tile_compute
   logic [RQ_SHIFT_W:0] sticky_level;
   rq_prod_t rq_floor;
   logic rq_round_up;
+  logic rq_sign;
   logic rq_fits;
   logic signed [CLAMP_W-1:0] rq_clamped;
   logic signed [ROUND_W-1:0] rq_rounded;
-  act_t rq_result_nxt;
-  logic rq_result_clk;
-  act_t rq_result_r;
+  act_t rq_result;
 
   assign shift_level[0]  = rq_prod_r;
   assign guard_level[0]  = 1'b0;
@@ -331,94 +313,80 @@ module rp_tile_compute
 
   // Clamp the floor before rounding to keep the adder narrow. A value outside the clamp
   // range saturates whether or not it is rounded.
+  assign rq_sign = rq_floor[RQ_PROD_W-1];
   assign rq_fits = (&rq_floor[RQ_PROD_W-1:CLAMP_W-1]) | ~(|rq_floor[RQ_PROD_W-1:CLAMP_W-1]);
-  assign rq_clamped = rq_fits ? rq_floor[CLAMP_W-1:0]
-                              : {rq_floor[RQ_PROD_W-1], {(CLAMP_W - 1) {~rq_floor[RQ_PROD_W-1]}}};
+  assign rq_clamped = rq_fits ? rq_floor[CLAMP_W-1:0] : {rq_sign, {(CLAMP_W - 1) {~rq_sign}}};
   assign rq_rounded = ROUND_W'(rq_clamped) + ROUND_W'({1'b0, rq_round_up});
 
   always_comb begin
     if (rq_relu_r) begin
       if (rq_rounded < 0) begin
-        rq_result_nxt = '0;
+        rq_result = '0;
       end else if (rq_rounded > RELU_MAX) begin
-        rq_result_nxt = ACT_W'(RELU_MAX);
+        rq_result = ACT_W'(RELU_MAX);
       end else begin
-        rq_result_nxt = rq_rounded[ACT_W-1:0];
+        rq_result = rq_rounded[ACT_W-1:0];
       end
     end else begin
       if (rq_rounded < BYTE_MIN) begin
-        rq_result_nxt = ACT_W'(BYTE_MIN);
+        rq_result = ACT_W'(BYTE_MIN);
       end else if (rq_rounded > BYTE_MAX) begin
-        rq_result_nxt = ACT_W'(BYTE_MAX);
+        rq_result = ACT_W'(BYTE_MAX);
       end else begin
-        rq_result_nxt = rq_rounded[ACT_W-1:0];
+        rq_result = rq_rounded[ACT_W-1:0];
       end
     end
   end
 
-  rp_clk_gate u_rq_result_gate (
-      .i_clk    (i_clk),
-      .i_en     (rq_valid_q),
-      .i_test_en(1'b0),
-      .o_gclk   (rq_result_clk)
-  );
+  // OUTPUT BUFFER
+  acc_t send_capture;
+  act_t send_top_byte;
+  link_t send_word;
+  logic [OB_WORDS-1:0] send_hit;
+  logic [OB_WORDS-1:0][WORD_BYTES-1:0] rq_hit;
+  link_t [OB_WORDS-1:0] buffer_word;
 
-  always_ff @(posedge rq_result_clk) begin
-    rq_result_r <= rq_result_nxt;
+  assign send_capture = cap_value[i_ctrl.cap_group];
+  assign send_top_byte = send_capture[ACC_W-1:LINK_W];
+  assign send_word = i_ctrl.cap_high ? LINK_W'($signed(send_top_byte)) : send_capture[LINK_W-1:0];
+
+  always_comb begin
+    for (int w = 0; w < OB_WORDS; w++) begin
+      send_hit[w] = i_ctrl.cap_send && (i_ctrl.cap_dst == OB_SEL_W'(w));
+      for (int b = 0; b < WORD_BYTES; b++) begin
+        rq_hit[w][b] = rq_ctrl_q.valid && (rq_ctrl_q.dst == OB_BYTE_SEL_W'(w * WORD_BYTES + b));
+      end
+    end
   end
 
-  // FORWARD
-  logic  fwd_cap;
-  acc_t  fwd_cap_value;
-  act_t  fwd_cap_top_byte;
-  link_t fwd_cap_top_word;
-  link_t fwd_cap_word;
-  logic  cout_lo_en;
-  logic  cout_hi_en;
-  act_t  cout_lo_nxt;
-  act_t  cout_hi_nxt;
-  logic  cout_lo_clk;
-  logic  cout_hi_clk;
-  act_t  cout_lo_r;
-  act_t  cout_hi_r;
+  // The requant byte wins a shared word, and the other byte still takes the send.
+  for (genvar w = 0; w < OB_WORDS; w++) begin : g_word
+    for (genvar b = 0; b < WORD_BYTES; b++) begin : g_byte
+      logic byte_en;
+      act_t byte_nxt;
+      logic byte_clk;
+      act_t byte_r;
 
-  // capture forward
-  assign fwd_cap = i_ctrl.fwd_op[FWD_CAP_BIT];
-  assign fwd_cap_value = cap_value[i_ctrl.fwd_op[FWD_GROUP_BIT]];
-  assign fwd_cap_top_byte = fwd_cap_value[ACC_W-1:LINK_W];
-  assign fwd_cap_top_word = LINK_W'($signed(fwd_cap_top_byte));
-  assign fwd_cap_word = i_ctrl.fwd_op[FWD_HIGH_BIT] ? fwd_cap_top_word : fwd_cap_value[LINK_W-1:0];
+      assign byte_en  = rq_hit[w][b] | send_hit[w];
+      assign byte_nxt = rq_hit[w][b] ? rq_result : send_word[b*ACT_W+:ACT_W];
 
-  // output halves
-  assign cout_lo_en = fwd_cap || (i_ctrl.fwd_op == FWD_RQ_LO);
-  assign cout_hi_en = fwd_cap || (i_ctrl.fwd_op == FWD_RQ_HI);
-  assign cout_lo_nxt = fwd_cap ? fwd_cap_word[ACT_W-1:0] : rq_result_r;
-  assign cout_hi_nxt = fwd_cap ? fwd_cap_word[LINK_W-1:ACT_W] : rq_result_r;
+      rp_clk_gate u_gate (
+          .i_clk    (i_clk),
+          .i_en     (byte_en),
+          .i_test_en(1'b0),
+          .o_gclk   (byte_clk)
+      );
 
-  rp_clk_gate u_cout_lo_gate (
-      .i_clk    (i_clk),
-      .i_en     (cout_lo_en),
-      .i_test_en(1'b0),
-      .o_gclk   (cout_lo_clk)
-  );
+      always_ff @(posedge byte_clk) begin
+        byte_r <= byte_nxt;
+      end
 
-  rp_clk_gate u_cout_hi_gate (
-      .i_clk    (i_clk),
-      .i_en     (cout_hi_en),
-      .i_test_en(1'b0),
-      .o_gclk   (cout_hi_clk)
-  );
-
-  always_ff @(posedge cout_lo_clk) begin
-    cout_lo_r <= cout_lo_nxt;
+      assign buffer_word[w][b*ACT_W+:ACT_W] = byte_r;
+    end
   end
 
-  always_ff @(posedge cout_hi_clk) begin
-    cout_hi_r <= cout_hi_nxt;
-  end
-
-  assign o_cout = {cout_hi_r, cout_lo_r};
-  assign o_tmr_mismatch = acc_mismatch | rq_valid_mismatch;
+  assign o_cout = buffer_word[i_ctrl.ob_sel];
+  assign o_tmr_mismatch = acc_mismatch | rq_mismatch;
 
   // UNUSED
   logic unused_route;
@@ -427,7 +395,16 @@ module rp_tile_compute
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Cleared by a testbench that drives the forbidden partner add on purpose
+  bit check_partner_collision = 1'b1;
   logic past_valid;
+  logic [OB_WORDS-1:0] rq_word_hit;
+
+  always_comb begin
+    for (int w = 0; w < OB_WORDS; w++) begin
+      rq_word_hit[w] = |rq_hit[w];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     past_valid <= i_rst_n;
@@ -441,28 +418,38 @@ module rp_tile_compute
   a_acc_ctrl_follows_step :
   assert property (past_valid |-> acc_ctrl_q == $past(acc_ctrl_nxt));
 
-  a_rq_valid_follows_step :
-  assert property (past_valid |-> rq_valid_q == $past(i_ctrl.rq_en));
+  a_rq_ctrl_follows_step :
+  assert property (past_valid |-> rq_ctrl_q == $past(rq_ctrl_nxt));
+
+  a_control_cleared_by_reset :
+  assert property (disable iff (1'b0) !i_rst_n |=> acc_ctrl_q == '0 && rq_ctrl_q == '0);
+
+  a_step_control_known :
+  assert property (!$isunknown(i_ctrl));
 
   a_pipeline_control_known :
-  assert property (!$isunknown({acc_ctrl_q, rq_valid_q}));
+  assert property (!$isunknown({acc_ctrl_q, rq_ctrl_q}));
 
   a_mac_sel_onehot0 :
   assert property ($onehot0(mac_sel_dec));
 
-  a_red_read_sel_onehot :
-  assert property ($onehot(red_read_sel));
+  a_rq_source_onehot0 :
+  assert property ($onehot0({rq_cap_sel, rq_lane_sel}));
 
-  a_rq_source_sel_onehot0 :
-  assert property ($onehot0({rq_bank_sel, rq_cap_sel}));
+  a_send_word_onehot0 :
+  assert property ($onehot0(send_hit));
 
-  a_cap_partner_exclusive :
-  assert property (!(red_partner_lo && (|cap_en)));
+  a_rq_byte_onehot0 :
+  assert property ($onehot0(rq_hit));
 
-  for (genvar l = 0; l < LANES; l++) begin : g_bank_en_check
-    a_bank_en_onehot0 :
-    assert property ($onehot0(bank_en[l]));
-  end
+  a_no_partner_add_during_group_write :
+  assert property (check_partner_collision |-> !(group_write && (|partner_add)));
+
+  c_partner_add_during_group_write :
+  cover property (group_write && (|partner_add));
+
+  c_send_meets_requant :
+  cover property (|(send_hit & rq_word_hit));
 `endif
 
 endmodule
