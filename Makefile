@@ -20,6 +20,8 @@ lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/encoder.f --top-module rp_encoder_top
 	$(SLANG) -q --top rp_array $(PKG_FILES) $$(cat rtl/array.f)
 	$(SLANG) -q --top rp_encoder_top $(PKG_FILES) $$(cat rtl/encoder.f)
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/trigger.f --top-module rp_trigger_top
+	$(SLANG) -q --top rp_trigger_top $(PKG_FILES) $$(cat rtl/trigger.f)
 	@echo "lint: clean"
 
 # TESTS

@@ -5,7 +5,7 @@ out=${1:-build/elab}
 mkdir -p "$out"
 pkgs="rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv"
 status=0
-for build in array:rp_array encoder:rp_encoder_top; do
+for build in array:rp_array encoder:rp_encoder_top trigger:rp_trigger_top; do
   list=${build%%:*}
   top=${build##*:}
   files="$pkgs $(tr '\n' ' ' <rtl/$list.f)"

@@ -47,15 +47,21 @@ build() {
 }
 
 need_top=0
+need_trig=0
 for i in "${!names[@]}"; do
   case "${kinds[$i]}" in
     unit) throttle; build "${names[$i]}" "dv/unit/${names[$i]}/files.f" "tb_${names[$i]}" "" & ;;
     top) need_top=1 ;;
+    trig) need_trig=1 ;;
   esac
 done
 if [ "$need_top" -eq 1 ]; then
   throttle
   build top_encoder dv/tb/files.f tb_encoder "$top_flags" &
+fi
+if [ "$need_trig" -eq 1 ]; then
+  throttle
+  build top_trigger dv/tb/files_trigger.f tb_trigger "$top_flags" &
 fi
 wait
 
@@ -65,15 +71,13 @@ run() {
   local name=${names[$i]} kind=${kinds[$i]} rest=${args[$i]}
   local log="$out/$name.log" status=fail
   case "$kind" in
-    unit | top)
+    unit | top | trig)
       local dir exe
-      if [ "$kind" = unit ]; then
-        dir="$out/build_$name"
-        exe="$dir/tb_$name"
-      else
-        dir="$out/build_top_encoder"
-        exe="$dir/tb_encoder"
-      fi
+      case "$kind" in
+        unit) dir="$out/build_$name" exe="$dir/tb_$name" ;;
+        top) dir="$out/build_top_encoder" exe="$dir/tb_encoder" ;;
+        trig) dir="$out/build_top_trigger" exe="$dir/tb_trigger" ;;
+      esac
       if [ ! -f "$dir/ok" ]; then
         cp "$dir/build.log" "$log"
       elif timeout 900 "$exe" $rest >"$log" 2>&1 && grep -q PASS "$log" && ! grep -q FAIL "$log"; then

@@ -326,3 +326,386 @@ int rp_model_activation(int layer, int index) {
   ly = layer_at(layer - 1);
   return ly && index >= 0 && index < ly->outputs ? ly->out[index] & 0xff : 0;
 }
+
+/* SELF-TEST SIGNATURE */
+static int crc16(const unsigned char *bytes, int count) {
+  unsigned crc = 0xFFFF;
+
+  for (int n = 0; n < count; n++) {
+    crc ^= (unsigned)bytes[n] << 8;
+    for (int b = 0; b < 8; b++) crc = crc & 0x8000 ? (crc << 1) ^ 0x1021 : crc << 1;
+    crc &= 0xFFFF;
+  }
+  return (int)crc;
+}
+
+int rp_model_signature(const int *latents) {
+  unsigned char bytes[RP_MODEL_LATENTS];
+
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) bytes[n] = (unsigned char)latents[n];
+  return crc16(bytes, RP_MODEL_LATENTS);
+}
+
+/* TRIGGER SCORER */
+typedef struct {
+  int mean[RP_MODEL_LATENTS];
+  int weight[RP_MODEL_LATENTS];
+  int shift;
+  int threshold;
+  int prescale;
+  int latent_signed;
+  int count; /* prescale counter */
+} scorer_t;
+
+static scorer_t scorer;
+
+static int latent_value(int byte) {
+  byte &= 0xFF;
+  return scorer.latent_signed && byte > 127 ? byte - 256 : byte;
+}
+
+void rp_model_trig_config(const int *means, const int *weights, int shift, int threshold, int prescale,
+                          int latent_signed) {
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) {
+    scorer.mean[n] = means[n] & 0xFF;
+    scorer.weight[n] = weights[n] & 0xFF;
+  }
+  scorer.shift = shift & 31;
+  scorer.threshold = threshold & 0xFF;
+  scorer.prescale = prescale & 0xFF;
+  scorer.latent_signed = latent_signed != 0;
+}
+
+long long rp_model_score_sum(const int *latents) {
+  long long sum = 0;
+
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) {
+    long long d = latent_value(latents[n]) - latent_value(scorer.mean[n]);
+    sum += scorer.weight[n] * d * d;
+  }
+  return sum;
+}
+
+int rp_model_score(const int *latents) {
+  long long score = rp_model_score_sum(latents) >> scorer.shift;
+  return score > 255 ? 255 : (int)score;
+}
+
+int rp_model_trig_decide(const int *latents, int flags, int *score, int *pass, int *phase) {
+  int keep;
+
+  *score = rp_model_score(latents);
+  *pass = *score > scorer.threshold;
+  *phase = scorer.count;
+  if (flags & RP_MODEL_FLAG_SELFTEST) return 0;
+
+  keep = *pass && scorer.count == 0 && !(flags & RP_MODEL_FLAG_INVALID);
+  scorer.count = scorer.prescale <= 1 || scorer.count + 1 >= scorer.prescale ? 0 : scorer.count + 1;
+  return keep;
+}
+
+int rp_model_trig_phase(void) { return scorer.count; }
+
+/* RAW STORE AND DERANDOMIZER */
+#define NEVER (1LL << 62)
+
+typedef struct {
+  int tag;
+  long long arrive;
+  long long decide;
+  int flags;
+  int trig;
+  int stored;
+  int queued;
+  int queue_index; /* packet number among queued records */
+  int words[RP_MODEL_RAW_WORDS];
+} record_t;
+
+typedef struct {
+  record_t *record;
+  int records;
+  int capacity;
+  int decided; /* records before this one have their decision */
+  int queued;
+  int packets; /* packets handed out by rp_model_raw_packet */
+  long long *header;
+  int headers;
+  int header_capacity;
+  long long *trailer;
+  int trailers;
+  int trailer_capacity;
+} raw_t;
+
+static raw_t raw;
+
+static int grow(void **array, int *capacity, int needed, size_t size) {
+  void *bigger;
+  int target = *capacity ? *capacity : 64;
+
+  if (needed <= *capacity) return 0;
+  while (target < needed) target *= 2;
+  bigger = realloc(*array, (size_t)target * size);
+  if (!bigger) return -1;
+  *array = bigger;
+  *capacity = target;
+  return 0;
+}
+
+void rp_model_trig_reset(void) {
+  free(raw.record);
+  free(raw.header);
+  free(raw.trailer);
+  memset(&raw, 0, sizeof raw);
+  scorer.count = 0;
+}
+
+void rp_model_raw_arrive(int tag, long long strobe_cycle, const int *cells) {
+  record_t *r;
+
+  if (grow((void **)&raw.record, &raw.capacity, raw.records + 1, sizeof(record_t))) {
+    fprintf(stderr, "rp_model: out of memory\n");
+    abort();
+  }
+  r = &raw.record[raw.records++];
+  memset(r, 0, sizeof *r);
+  r->tag = tag & 0xFF;
+  r->arrive = strobe_cycle;
+  r->decide = NEVER;
+  r->queue_index = -1;
+
+  /* Cell j is bits [10j+9:10j] of the frame and word n is bits [16n+15:16n] */
+  for (int j = 0; j < RP_MODEL_CELLS; j++)
+    for (int b = 0; b < 10; b++)
+      if ((cells[j] >> b) & 1) {
+        int bit = 10 * j + b;
+        r->words[bit / 16] |= 1 << (bit % 16);
+      }
+}
+
+void rp_model_raw_header(long long cycle) {
+  if (grow((void **)&raw.header, &raw.header_capacity, raw.headers + 1, sizeof(long long))) abort();
+  raw.header[raw.headers++] = cycle;
+}
+
+void rp_model_raw_trailer(long long cycle) {
+  if (grow((void **)&raw.trailer, &raw.trailer_capacity, raw.trailers + 1, sizeof(long long))) abort();
+  raw.trailer[raw.trailers++] = cycle;
+}
+
+static long long header_of(const record_t *r) {
+  return r->queue_index >= 0 && r->queue_index < raw.headers ? raw.header[r->queue_index] : NEVER;
+}
+
+static long long trailer_of(const record_t *r) {
+  return r->queue_index >= 0 && r->queue_index < raw.trailers ? raw.trailer[r->queue_index] : NEVER;
+}
+
+/* Earliest and latest cycle at which record R gives its slot back */
+static void release_window(const record_t *r, long long *early, long long *late) {
+  if (r->queued) {
+    long long h = header_of(r);
+    long long t = trailer_of(r);
+    *early = h == NEVER ? NEVER : h - RP_MODEL_RAW_SLACK;
+    *late = t == NEVER ? NEVER : t + RP_MODEL_RAW_SLACK;
+  } else {
+    *early = r->decide - RP_MODEL_RAW_SLACK;
+    *late = r->decide;
+  }
+}
+
+static int three_state(int low, int high, int limit) {
+  if (low >= limit) return 1;
+  if (high < limit) return 0;
+  return -1;
+}
+
+int rp_model_raw_overflow(long long decision_cycle, int trigger_bit) {
+  const record_t *g;
+  int held_min = 0, held_max = 0;
+  int depth_min = 0, depth_max = 0;
+  int no_slot, full;
+
+  if (raw.decided >= raw.records) return -2;
+  g = &raw.record[raw.decided];
+
+  /* Store occupancy when the frame arrives */
+  for (int i = 0; i < raw.decided; i++) {
+    const record_t *f = &raw.record[i];
+    long long early, late;
+
+    if (!f->stored) continue;
+    release_window(f, &early, &late);
+    if (early > g->arrive + RP_MODEL_RAW_SLACK) held_min++;
+    if (late >= g->arrive) held_max++;
+  }
+  no_slot = three_state(held_min, held_max, RP_MODEL_RAW_SLOTS);
+  if (!trigger_bit) return no_slot;
+
+  /* Derandomizer occupancy at the decision, left by a packet when its readout starts */
+  for (int i = 0; i < raw.decided; i++) {
+    const record_t *f = &raw.record[i];
+    long long h;
+
+    if (!f->queued) continue;
+    h = header_of(f);
+    if (h == NEVER || h - RP_MODEL_RAW_SLACK > decision_cycle) depth_min++;
+    if (h == NEVER || h >= decision_cycle - RP_MODEL_RAW_SLACK) depth_max++;
+  }
+  full = three_state(depth_min, depth_max, RP_MODEL_RAW_DEPTH);
+
+  if (no_slot == 1 || full == 1) return 1;
+  if (no_slot == 0 && full == 0) return 0;
+  return -1;
+}
+
+void rp_model_raw_apply(long long decision_cycle, int flags, int trigger_bit) {
+  record_t *r;
+  int overflow = (flags & RP_MODEL_FLAG_OVERFLOW) != 0;
+
+  if (raw.decided >= raw.records) return;
+  r = &raw.record[raw.decided++];
+  r->decide = decision_cycle;
+  r->flags = flags & 0x1F;
+  r->trig = trigger_bit != 0;
+  /* A passing frame with the overflow flag may have held a slot until its decision */
+  r->stored = !overflow || r->trig;
+  r->queued = r->trig && !overflow;
+  if (r->queued) r->queue_index = raw.queued++;
+}
+
+int rp_model_raw_packet(int *words) {
+  for (int i = 0; i < raw.decided; i++) {
+    const record_t *r = &raw.record[i];
+
+    if (r->queue_index != raw.packets) continue;
+    words[0] = (r->tag << 8) | r->flags;
+    for (int n = 0; n < RP_MODEL_RAW_WORDS; n++) words[1 + n] = r->words[n];
+    raw.packets++;
+    return 1;
+  }
+  return 0;
+}
+
+int rp_model_raw_records(void) { return raw.records - raw.decided; }
+
+int rp_model_raw_queued(void) { return raw.queued - raw.packets; }
+
+/* KNOWN ANSWERS */
+static int expect(int ok, const char *what) {
+  if (!ok) fprintf(stderr, "rp_model: self-check failed: %s\n", what);
+  return ok ? 0 : 1;
+}
+
+int rp_model_self_check(void) {
+  static const unsigned char text[] = "123456789";
+  int latents[RP_MODEL_LATENTS];
+  int means[RP_MODEL_LATENTS];
+  int weights[RP_MODEL_LATENTS];
+  int cells[RP_MODEL_CELLS];
+  int words[1 + RP_MODEL_RAW_WORDS];
+  int score, pass, phase;
+  int trig[8];
+  int failures = 0;
+  scorer_t saved = scorer;
+
+  /* Signature */
+  failures += expect(crc16(text, 9) == 0x29B1, "CRC-16 check value of 123456789");
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) latents[n] = 0;
+  failures += expect(rp_model_signature(latents) == 0x6A0A, "signature of zero latents");
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) latents[n] = n;
+  failures += expect(rp_model_signature(latents) == 0x3B37, "signature of latents 0 to 15");
+
+  /* Largest sum, unsigned and signed */
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) {
+    latents[n] = 255;
+    means[n] = 0;
+    weights[n] = 255;
+  }
+  rp_model_trig_config(means, weights, 0, 254, 0, 0);
+  failures += expect(rp_model_score_sum(latents) == 265302000LL, "largest unsigned sum");
+  failures += expect(rp_model_score(latents) == 255, "saturated score");
+  rp_model_trig_config(means, weights, 20, 254, 0, 0);
+  failures += expect(rp_model_score(latents) == 253, "sum shifted by 20 truncates");
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) {
+    latents[n] = 0x80;
+    means[n] = 0x7F;
+  }
+  rp_model_trig_config(means, weights, 20, 254, 0, 1);
+  failures += expect(rp_model_score_sum(latents) == 265302000LL, "largest signed sum");
+  rp_model_trig_config(means, weights, 0, 254, 0, 0);
+  failures += expect(rp_model_score_sum(latents) == 16 * 255, "unsigned difference of one");
+
+  /* Threshold is exclusive */
+  rp_model_trig_config(means, weights, 4, 254, 0, 0);
+  failures += expect(rp_model_score(latents) == 255, "score 255 before the threshold test");
+  failures += expect(rp_model_trig_decide(latents, 0, &score, &pass, &phase) == 1, "255 passes 254");
+  rp_model_trig_config(means, weights, 4, 255, 0, 0);
+  failures += expect(rp_model_trig_decide(latents, 0, &score, &pass, &phase) == 0, "255 does not pass 255");
+
+  /* Prescale 3 with a self-test slot and invalid frames */
+  rp_model_trig_reset();
+  rp_model_trig_config(means, weights, 4, 0, 3, 0);
+  trig[0] = rp_model_trig_decide(latents, 0, &score, &pass, &phase);
+  trig[1] = rp_model_trig_decide(latents, RP_MODEL_FLAG_SELFTEST, &score, &pass, &phase);
+  trig[2] = rp_model_trig_decide(latents, 0, &score, &pass, &phase);
+  trig[3] = rp_model_trig_decide(latents, RP_MODEL_FLAG_INVALID, &score, &pass, &phase);
+  trig[4] = rp_model_trig_decide(latents, RP_MODEL_FLAG_INVALID, &score, &pass, &phase);
+  trig[5] = rp_model_trig_decide(latents, RP_MODEL_FLAG_ECC, &score, &pass, &phase);
+  trig[6] = rp_model_trig_decide(latents, 0, &score, &pass, &phase);
+  trig[7] = rp_model_trig_decide(latents, RP_MODEL_FLAG_ECC, &score, &pass, &phase);
+  failures += expect(trig[0] && !trig[1] && !trig[2] && !trig[3] && !trig[4] && !trig[5] && !trig[6] && trig[7],
+                     "prescale 3 sequence");
+  rp_model_trig_reset();
+  rp_model_trig_config(means, weights, 4, 0, 1, 0);
+  failures += expect(rp_model_trig_decide(latents, 0, &score, &pass, &phase) &&
+                         rp_model_trig_decide(latents, 0, &score, &pass, &phase),
+                     "prescale 1 keeps every passing frame");
+
+  /* Derandomizer with the readout idle */
+  rp_model_trig_reset();
+  for (int j = 0; j < RP_MODEL_CELLS; j++) cells[j] = j == 1 ? 0x3FF : 0;
+  for (int f = 0; f < 18; f++) {
+    long long decision = 100 + 32 * f;
+    int expected = f >= 16;
+    int flags;
+
+    rp_model_raw_arrive(f, 32 * f, cells);
+    flags = rp_model_raw_overflow(decision, 1) == 1 ? RP_MODEL_FLAG_OVERFLOW : 0;
+    failures += expect((flags != 0) == expected, "overflow with the readout idle");
+    rp_model_raw_apply(decision, flags, 1);
+  }
+  failures += expect(rp_model_raw_packet(words) && words[0] == 0 && words[1] == 0xFC00 && words[2] == 0x000F,
+                     "packet of the first frame");
+
+  /* Derandomizer with the first packet in readout */
+  rp_model_trig_reset();
+  for (int f = 0; f < 18; f++) {
+    long long decision = 100 + 32 * f;
+    int flags;
+    int answer;
+
+    rp_model_raw_arrive(f, 32 * f, cells);
+    answer = rp_model_raw_overflow(decision, 1);
+    failures += expect(answer == (f >= 17), "overflow with one packet in readout");
+    flags = answer == 1 ? RP_MODEL_FLAG_OVERFLOW : 0;
+    rp_model_raw_apply(decision, flags, 1);
+    if (f == 0) rp_model_raw_header(decision + 3);
+  }
+  failures += expect(rp_model_raw_overflow(0, 1) == -2, "no record left");
+
+  /* A header inside the slack leaves the answer open */
+  rp_model_trig_reset();
+  for (int f = 0; f < 17; f++) {
+    rp_model_raw_arrive(f, 32 * f, cells);
+    if (f == 16) {
+      rp_model_raw_header(100 + 32 * f - 2);
+      failures += expect(rp_model_raw_overflow(100 + 32 * f, 1) == -1, "header near the decision");
+    }
+    rp_model_raw_apply(100 + 32 * f, 0, 1);
+  }
+
+  rp_model_trig_reset();
+  scorer = saved;
+  scorer.count = 0;
+  return failures;
+}

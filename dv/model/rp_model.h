@@ -36,6 +36,53 @@ int rp_model_relu(int layer, int channel);
 long long rp_model_round_half_even(long long product, int shift);
 int rp_model_wrap24(long long value);
 
+/* SELF-TEST SIGNATURE */
+/* CRC-16 with polynomial 0x1021 and initial value 0xFFFF, no final XOR, over latent bytes 0 to 15, MSB first */
+int rp_model_signature(const int *latents);
+
+/* TRIGGER SCORER */
+#define RP_MODEL_FLAG_INVALID 0x01
+#define RP_MODEL_FLAG_ECC 0x02
+#define RP_MODEL_FLAG_TAG_GAP 0x04
+#define RP_MODEL_FLAG_SELFTEST 0x08
+#define RP_MODEL_FLAG_OVERFLOW 0x10
+
+void rp_model_trig_config(const int *means, const int *weights, int shift, int threshold, int prescale,
+                          int latent_signed);
+long long rp_model_score_sum(const int *latents);
+int rp_model_score(const int *latents);
+
+/* Decides the next frame in frame order and advances the prescale count for front-end frames.
+   Returns the trigger bit and gives the score, the pass bit and the count used. */
+int rp_model_trig_decide(const int *latents, int flags, int *score, int *pass, int *phase);
+int rp_model_trig_phase(void);
+
+/* RAW STORE AND DERANDOMIZER */
+/* Events carry the cycle in which they are seen at the pins. The internal cycle of each is
+   taken to lie within RP_MODEL_RAW_SLACK cycles of it, so a decision next to a readout
+   boundary can be answered as open (-1). */
+#define RP_MODEL_RAW_SLOTS 32
+#define RP_MODEL_RAW_DEPTH 16
+#define RP_MODEL_RAW_WORDS 40
+#define RP_MODEL_RAW_SLACK 8
+
+/* Hard or soft reset clears the prescale count, the records and the readout */
+void rp_model_trig_reset(void);
+void rp_model_raw_arrive(int tag, long long strobe_cycle, const int *cells);
+void rp_model_raw_header(long long cycle);
+void rp_model_raw_trailer(long long cycle);
+/* Expected overflow flag of the oldest undecided record, or -1 when either is allowed */
+int rp_model_raw_overflow(long long decision_cycle, int trigger_bit);
+/* Commits the decision of the oldest record with the outcome seen at the pins */
+void rp_model_raw_apply(long long decision_cycle, int flags, int trigger_bit);
+/* Next expected packet: header and 40 raw words; returns 0 when none is queued */
+int rp_model_raw_packet(int *words);
+int rp_model_raw_records(void);
+int rp_model_raw_queued(void);
+
+/* Known-answer checks of the additions; returns the number of failures */
+int rp_model_self_check(void);
+
 #ifdef __cplusplus
 }
 #endif

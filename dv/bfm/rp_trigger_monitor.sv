@@ -1,0 +1,368 @@
+package rp_trigger_pkg;
+
+  import rp_pkg::*;
+  import rp_scoreboard_pkg::*;
+
+  localparam int RAW_WORDS = 40;
+  localparam int PACKET_WORDS = RAW_WORDS + 2;
+  localparam int TRIG_FLAGS_W = 5;
+  localparam int FLAG_OVERFLOW = 4;
+  localparam int LATENCY_LIMIT = 96;  // last input word to o_trig_valid
+  localparam int RAW_SLACK = 8;  // same as RP_MODEL_RAW_SLACK
+  localparam int DERAND_DEPTH = 16;
+
+  // Trailer outcomes of a planted store fault
+  localparam int ECC_NONE = 0;
+  localparam int ECC_SINGLE_MAYBE = 1;
+  localparam int ECC_DOUBLE_MAYBE = 2;
+
+  import "DPI-C" function int rp_model_self_check();
+  import "DPI-C" function void rp_model_trig_config(input int means[LATENTS], input int weights[LATENTS],
+                                                    input int shift, input int threshold, input int prescale,
+                                                    input int latent_signed);
+  import "DPI-C" function longint rp_model_score_sum(input int latents[LATENTS]);
+  import "DPI-C" function int rp_model_trig_decide(input int latents[LATENTS], input int flags, output int score,
+                                                   output int pass, output int phase);
+  import "DPI-C" function void rp_model_trig_reset();
+  import "DPI-C" function void rp_model_raw_arrive(input int tag, input longint strobe_cycle, input int cells[CELLS]);
+  import "DPI-C" function void rp_model_raw_header(input longint cycle);
+  import "DPI-C" function void rp_model_raw_trailer(input longint cycle);
+  import "DPI-C" function int rp_model_raw_overflow(input longint decision_cycle, input int trigger_bit);
+  import "DPI-C" function void rp_model_raw_apply(input longint decision_cycle, input int flags, input int trigger_bit);
+  import "DPI-C" function int rp_model_raw_packet(output int words[1+RAW_WORDS]);
+  import "DPI-C" function int rp_model_raw_queued();
+  import "DPI-C" function int rp_model_trig_phase();
+
+  class rp_trig_out;
+    longint cycle;
+    logic bit_out;
+    logic [TAG_W-1:0] tag;
+    logic [7:0] score;
+    logic [TRIG_FLAGS_W-1:0] flags;
+  endclass
+
+  class rp_packet;
+    longint cycle;  // trailer transfer
+    logic [15:0] word[PACKET_WORDS];
+  endclass
+
+  class rp_trigger_scoreboard;
+
+    // SCORER CONFIGURATION
+    int mean[LATENTS];
+    int weight[LATENTS];
+    int shift;
+    int threshold;
+    int prescale;
+    bit latent_signed;
+
+    // STATE
+    rp_trig_out outputs[$];
+    rp_packet packets[$];
+    longint last_output;
+    int latency;
+    int latency_min;
+    int latency_max;
+    logic [TAG_W-1:0] queued_tags[$];  // frames queued for readout, oldest first
+    int ecc_expect[int];  // tag -> ECC_* outcome of a planted store fault, for its next packet
+
+    // TALLIES SINCE THE LAST RESET
+    int outputs_seen;
+    int triggers;
+    int passed_frames;
+    int overflows;
+    int overflow_open;  // decisions next to a readout boundary, taken as the design gave them
+    int packets_seen;
+    int packets_corrected;
+    int packets_uncorrected;
+    int flag_count[TRIG_FLAGS_W];
+
+    // COVERAGE
+    int phase_seen[$];
+    int pass_seen[$];
+    int kept_seen[$];
+
+    function new();
+      latency = -1;
+      latency_min = -1;
+      latency_max = -1;
+      last_output = -1;
+    endfunction
+
+    function void configure(int means[LATENTS], int weights[LATENTS], int score_shift, int score_threshold,
+                            int prescale_value, bit is_signed);
+      mean = means;
+      weight = weights;
+      shift = score_shift;
+      threshold = score_threshold;
+      prescale = prescale_value;
+      latent_signed = is_signed;
+      rp_model_trig_config(mean, weight, shift, threshold, prescale, int'(latent_signed));
+    endfunction
+
+    // Hard reset: frames in flight and the readout are lost
+    function void flush();
+      outputs.delete();
+      packets.delete();
+      ecc_expect.delete();
+      queued_tags.delete();
+      rp_model_trig_reset();
+      last_output = -1;
+      outputs_seen = 0;
+      triggers = 0;
+      passed_frames = 0;
+      overflows = 0;
+      packets_seen = 0;
+      packets_corrected = 0;
+      packets_uncorrected = 0;
+      foreach (flag_count[b]) flag_count[b] = 0;
+    endfunction
+
+    // Soft reset: the records, prescale count and readout restart, the counters keep counting
+    function void soft_reset();
+      packets.delete();
+      queued_tags.delete();
+      ecc_expect.delete();
+      rp_model_trig_reset();
+    endfunction
+
+    // EVENTS FROM THE MONITORS
+    function void arrive(logic [TAG_W-1:0] tag, longint strobe, int cells[CELLS]);
+      rp_model_raw_arrive(int'(tag), strobe, cells);
+    endfunction
+
+    function void output_seen(rp_trig_out o);
+      if (last_output >= 0)
+        sb.check(o.cycle - last_output >= II_MIN_DEFAULT, $sformatf("trigger outputs at cycles %0d and %0d",
+                                                                    last_output, o.cycle));
+      last_output = o.cycle;
+      outputs.push_back(o);
+    endfunction
+
+    function void header_seen(longint cycle);
+      rp_model_raw_header(cycle);
+    endfunction
+
+    function void packet_seen(rp_packet p);
+      rp_model_raw_trailer(p.cycle);
+      packets.push_back(p);
+    endfunction
+
+    // DECISIONS
+    function void decide(rp_trig_out o);
+      rp_frame f;
+      int index = -1;
+      int latents[LATENTS];
+      int score;
+      int pass;
+      int phase;
+      int keep;
+      int ecc;
+      int overflow;
+      int seen_latency;
+      logic [TRIG_FLAGS_W-1:0] expect_flags;
+      logic [TRIG_FLAGS_W-1:0] care;
+      string where;
+
+      outputs_seen++;
+      where = $sformatf("tag %0d at cycle %0d", o.tag, o.cycle);
+      foreach (sb.pending[i])
+        if (sb.pending[i].tag == o.tag) begin
+          index = i;
+          break;
+        end
+      if (index < 0) begin
+        sb.check(0, $sformatf("trigger output %s, flags %b, without an accepted frame", where, o.flags));
+        rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
+        return;
+      end
+      sb.check(index == 0, $sformatf("trigger output %s overtakes %0d older frame(s)", where, index));
+      while (index > 0) begin
+        miss(sb.pending.pop_front(), o.cycle);
+        index--;
+      end
+      f = sb.pending.pop_front();
+
+      // Flags
+      care = '1;
+      expect_flags = '0;
+      expect_flags[FLAG_INVALID] = f.flags[FLAG_INVALID];
+      expect_flags[FLAG_TAG_GAP] = f.flags[FLAG_TAG_GAP];
+      ecc = sb.ecc_expected(f);
+      if (ecc < 0) care[FLAG_ECC] = 0;
+      else expect_flags[FLAG_ECC] = ecc[0];
+
+      // Score and decision
+      foreach (latents[n]) latents[n] = int'(f.latent[n]);
+      keep = rp_model_trig_decide(latents, int'(expect_flags), score, pass, phase);
+      phase_seen.push_back(phase);
+      if (!f.flags[FLAG_INVALID] && !o.flags[FLAG_ECC]) begin
+        pass_seen.push_back(pass);
+        sb.check(o.score == 8'(score), $sformatf("%s: score %0d, expected %0d (sum %0d)", where, o.score, score,
+                                                 rp_model_score_sum(latents)));
+        sb.check(o.bit_out == keep[0], $sformatf("%s: trigger bit %0d, expected %0d (score %0d, prescale count %0d)",
+                                                 where, o.bit_out, keep, score, phase));
+      end else begin
+        pass_seen.push_back(-1);
+        if (f.flags[FLAG_INVALID]) sb.check(o.bit_out == 0, $sformatf("%s: trigger bit 1 on an invalid frame", where));
+        else if (phase != 0) sb.check(o.bit_out == 0, $sformatf("%s: trigger bit 1 at prescale count %0d", where, phase));
+      end
+      kept_seen.push_back(int'(o.bit_out));
+
+      // Overflow against the store and derandomizer occupancy seen at the readout port
+      overflow = rp_model_raw_overflow(o.cycle, int'(o.bit_out));
+      if (overflow < 0) begin
+        care[FLAG_OVERFLOW] = 0;
+        overflow_open++;
+      end else expect_flags[FLAG_OVERFLOW] = overflow[0];
+      sb.check((o.flags & care) == (expect_flags & care), $sformatf("%s: flags %b, expected %b (mask %b)", where,
+                                                                    o.flags, expect_flags, care));
+      if (o.bit_out && !o.flags[FLAG_OVERFLOW]) queued_tags.push_back(o.tag);
+      rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
+
+      // Latency from the last input word
+      seen_latency = int'(o.cycle - (f.strobe + FE_WORDS - 1));
+      if (latency < 0) begin
+        latency = seen_latency;
+        latency_min = seen_latency;
+        latency_max = seen_latency;
+        sb.check(latency <= LATENCY_LIMIT, $sformatf("trigger latency %0d cycles, limit %0d", latency,
+                                                     LATENCY_LIMIT));
+      end else begin
+        if (seen_latency < latency_min) latency_min = seen_latency;
+        if (seen_latency > latency_max) latency_max = seen_latency;
+        sb.check(seen_latency == latency, $sformatf("%s: trigger latency %0d cycles, earlier frames %0d", where,
+                                                    seen_latency, latency));
+      end
+
+      if (o.bit_out) triggers++;
+      if (o.score > 8'(threshold)) passed_frames++;
+      if (o.flags[FLAG_OVERFLOW]) overflows++;
+      foreach (flag_count[b]) if (o.flags[b]) flag_count[b]++;
+    endfunction
+
+    // An accepted frame without a trigger output still takes its decision slot in the model
+    function void miss(rp_frame f, longint cycle);
+      int latents[LATENTS];
+      int score;
+      int pass;
+      int phase;
+
+      sb.check(0, $sformatf("no trigger output for tag %0d (strobe cycle %0d)", f.tag, f.strobe));
+      foreach (latents[n]) latents[n] = int'(f.latent[n]);
+      void'(rp_model_trig_decide(latents, int'(f.flags), score, pass, phase));
+      rp_model_raw_apply(cycle, 0, 0);
+    endfunction
+
+    // READOUT PACKETS
+    function void check_packet(rp_packet p, int expected[1+RAW_WORDS]);
+      logic [TAG_W-1:0] tag = p.word[0][15:8];
+      logic [1:0] trailer = p.word[PACKET_WORDS-1][1:0];
+      string where = $sformatf("packet tag %0d ending at cycle %0d", tag, p.cycle);
+      int outcome = ECC_NONE;
+      int wrong = 0;
+      string text = "";
+
+      if (queued_tags.size() > 0) void'(queued_tags.pop_front());
+      if (ecc_expect.exists(int'(tag))) begin
+        outcome = ecc_expect[int'(tag)];
+        ecc_expect.delete(int'(tag));
+      end
+      packets_seen++;
+      if (trailer[0]) packets_corrected++;
+      if (trailer[1]) packets_uncorrected++;
+
+      sb.check(p.word[0] == 16'(expected[0]), $sformatf("%s: header %h, expected %h", where, p.word[0],
+                                                        16'(expected[0])));
+      sb.check(p.word[PACKET_WORDS-1][15:2] == '0, $sformatf("%s: trailer %h", where, p.word[PACKET_WORDS-1]));
+      for (int n = 0; n < RAW_WORDS; n++)
+        if (p.word[1+n] !== 16'(expected[1+n])) begin
+          wrong++;
+          if (wrong <= 4) text = {text, $sformatf(" word %0d %h/%h", n, p.word[1+n], 16'(expected[1+n]))};
+        end
+
+      case (outcome)
+        ECC_SINGLE_MAYBE: sb.check(!trailer[1], $sformatf("%s: trailer %b, expected 0x", where, trailer));
+        ECC_DOUBLE_MAYBE: ;
+        default: sb.check(trailer == 2'b00, $sformatf("%s: trailer %b, expected 00", where, trailer));
+      endcase
+
+      // Data behind an uncorrectable word is not defined
+      if (!trailer[1] || outcome != ECC_DOUBLE_MAYBE)
+        sb.check(wrong == 0, $sformatf("%s: %0d raw words differ, seen/expected%s", where, wrong, text));
+      else if (wrong > 0) $display("%s: %0d raw words differ after an uncorrectable error", where, wrong);
+    endfunction
+
+    // A decision is taken once every header near it has been seen
+    function void tick(longint cycle, int missing_after);
+      int expected[1+RAW_WORDS];
+
+      while (outputs.size() > 0 && cycle > outputs[0].cycle + RAW_SLACK + 1) decide(outputs.pop_front());
+      while (outputs.size() == 0 && sb.pending.size() > 0 &&
+             cycle > sb.pending[0].strobe + FE_WORDS - 1 + missing_after)
+        miss(sb.pending.pop_front(), cycle);
+
+      while (packets.size() > 0) begin
+        if (rp_model_raw_packet(expected) != 0) check_packet(packets.pop_front(), expected);
+        else if (outputs.size() == 0) begin
+          sb.check(0, $sformatf("packet tag %0d ending at cycle %0d with no queued frame", packets[0].word[0][15:8],
+                                packets[0].cycle));
+          void'(packets.pop_front());
+        end else break;
+      end
+    endfunction
+
+    function bit idle();
+      return outputs.size() == 0 && packets.size() == 0 && sb.pending.size() == 0 && rp_model_raw_queued() == 0;
+    endfunction
+
+    function void report(string test);
+      $display("%s: %0d trigger outputs, %0d with trigger bit 1, %0d passed, %0d overflows (%0d taken as given)", test,
+               outputs_seen, triggers, passed_frames, overflows, overflow_open);
+      $display("%s: %0d packets, %0d corrected, %0d uncorrectable; trigger latency %0d cycles (min %0d, max %0d)", test,
+               packets_seen, packets_corrected, packets_uncorrected, latency, latency_min, latency_max);
+    endfunction
+
+  endclass
+
+  rp_trigger_scoreboard tsb;
+
+endpackage
+
+module rp_trigger_monitor
+  import rp_pkg::*;
+  import rp_trigger_pkg::*;
+(
+  input logic                    i_clk,
+  input longint                  i_cycle,
+  input logic                    i_trig_valid,
+  input logic                    i_trig_bit,
+  input logic [TAG_W-1:0]        i_trig_tag,
+  input logic [7:0]              i_trig_score,
+  input logic [TRIG_FLAGS_W-1:0] i_trig_flags
+);
+
+  bit quiet;
+  int quiet_violations;
+
+  // Outputs come from registers, so they are sampled in the middle of the cycle
+  always @(negedge i_clk) begin
+    if (i_trig_valid === 1'b1) begin
+      if (quiet) begin
+        quiet_violations++;
+        rp_scoreboard_pkg::sb.check(0, $sformatf("trigger output tag %0d at cycle %0d while quiet", i_trig_tag,
+                                                 i_cycle));
+      end else begin
+        automatic rp_trig_out o = new();
+        o.cycle = i_cycle;
+        o.bit_out = i_trig_bit;
+        o.tag = i_trig_tag;
+        o.score = i_trig_score;
+        o.flags = i_trig_flags;
+        tsb.output_seen(o);
+      end
+    end else if (i_trig_valid !== 1'b0 && !quiet)
+      rp_scoreboard_pkg::sb.check(0, $sformatf("o_trig_valid is %b at cycle %0d", i_trig_valid, i_cycle));
+  end
+
+endmodule

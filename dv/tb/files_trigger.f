@@ -1,0 +1,12 @@
++define+RP_BD_RAW_MEM=dut.u_raw_pipe.u_store.g_bank[0].u_ram.mem_r
+rtl/pkg/rp_pkg.sv
+rtl/pkg/rp_sched_pkg.sv
+rtl/pkg/rp_reg_pkg.sv
+-f rtl/trigger.f
++incdir+dv/tb
+dv/tb/rp_scoreboard.sv
+dv/bfm/rp_trigger_monitor.sv
+dv/bfm/rp_fe_driver.sv
+dv/bfm/rp_readout_monitor.sv
+dv/bfm/rp_i2c_master.sv
+dv/tb/tb_trigger.sv

@@ -1,0 +1,713 @@
+module tb_trigger;
+
+  import rp_pkg::*;
+  import rp_sched_pkg::*;
+  import rp_reg_pkg::*;
+  import rp_scoreboard_pkg::*;
+  import rp_trigger_pkg::*;
+
+  localparam int GAIN_CODE_W = 153;
+  localparam int SAFE_DISTANCE = 3;  // cycles kept between a backdoor write and the event it must not race
+  localparam logic [6:0] DEVICE = {I2C_ADDR_HIGH, 3'd0};
+  localparam int SCORER_BYTES = 2 * LATENTS + 3;
+  localparam int CALIBRATION_FRAMES = 64;
+  localparam int MISSING_AFTER = LATENCY_LIMIT + RAW_SLACK + 16;
+  localparam int RAW_STATUS_BUSY = 5;
+
+  // CLOCK AND RESET
+  logic clk = 0;
+  logic rst_n = 0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  logic [FE_W-1:0] fe_cells;
+  logic fe_strobe;
+  logic [TAG_W-1:0] fe_tag;
+  logic scl;
+  logic master_sda;
+  logic sda_oe;
+  logic alarm;
+  logic trig_valid;
+  logic trig_bit;
+  logic [TAG_W-1:0] trig_tag;
+  logic [7:0] trig_score;
+  logic [TRIG_FLAGS_W-1:0] trig_flags;
+  logic [15:0] ro_data;
+  logic ro_valid;
+  logic ro_ready;
+  logic ro_first;
+  logic ro_last;
+
+  rp_trigger_top dut (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_fe_cells(fe_cells),
+    .i_fe_strobe(fe_strobe),
+    .i_fe_tag(fe_tag),
+    .i_scl(scl),
+    .i_sda(master_sda & ~sda_oe),
+    .o_sda_oe(sda_oe),
+    .i_i2c_addr(3'd0),
+    .o_alarm(alarm),
+    .o_trig_valid(trig_valid),
+    .o_trig_bit(trig_bit),
+    .o_trig_tag(trig_tag),
+    .o_trig_score(trig_score),
+    .o_trig_flags(trig_flags),
+    .o_ro_data(ro_data),
+    .o_ro_valid(ro_valid),
+    .i_ro_ready(ro_ready),
+    .o_ro_first(ro_first),
+    .o_ro_last(ro_last)
+  );
+
+  rp_fe_driver u_fe (
+    .i_clk(clk),
+    .i_cycle(cycle),
+    .o_fe_cells(fe_cells),
+    .o_fe_strobe(fe_strobe),
+    .o_fe_tag(fe_tag)
+  );
+
+  rp_trigger_monitor u_trig (
+    .i_clk(clk),
+    .i_cycle(cycle),
+    .i_trig_valid(trig_valid),
+    .i_trig_bit(trig_bit),
+    .i_trig_tag(trig_tag),
+    .i_trig_score(trig_score),
+    .i_trig_flags(trig_flags)
+  );
+
+  rp_readout_monitor u_ro (
+    .i_clk(clk),
+    .i_cycle(cycle),
+    .i_ro_data(ro_data),
+    .i_ro_valid(ro_valid),
+    .i_ro_first(ro_first),
+    .i_ro_last(ro_last),
+    .o_ro_ready(ro_ready)
+  );
+
+  rp_i2c_master u_i2c (
+    .i_clk(clk),
+    .i_sda(master_sda & ~sda_oe),
+    .o_scl(scl),
+    .o_sda(master_sda)
+  );
+
+  `include "rp_backdoor.svh"
+
+  // CONFIGURATION IMAGE
+  logic [MEM_W-1:0] sched_image[TILES][STEPS];
+  logic [MEM_W-1:0] wgt_image[TILES][STEPS];
+  logic [GAIN_CODE_W-1:0] gain_image[FE_WORDS];
+  int cfg_ii;
+  int cfg_egress_periods;
+  int cfg_egress_step;
+  logic [7:0] ctrl_signed;
+
+  string test_name;
+  int unsigned seed;
+  int unsigned scorer_state;
+  longint max_cycles;
+  longint armed_strobe;
+  int ready_percent;
+
+  function automatic void read_cfg(string path);
+    int fd;
+    string line;
+    string key;
+    string name;
+    int a;
+    int b;
+    logic [MEM_W-1:0] word;
+    logic [GAIN_CODE_W-1:0] code;
+
+    foreach (sched_image[t, s]) begin
+      sched_image[t][s] = '0;
+      wgt_image[t][s] = '0;
+    end
+    foreach (gain_image[k]) gain_image[k] = '0;
+    cfg_ii = -1;
+    cfg_egress_periods = -1;
+    cfg_egress_step = -1;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "FAIL: cannot open configuration %s", path);
+    while ($fgets(line, fd) > 0) begin
+      key = "";
+      if ($sscanf(line, "%s", key) != 1 || key.substr(0, 0) == "#") continue;
+      if (key == "reg") begin
+        void'($sscanf(line, "reg %s %d", name, a));
+        if (name == "ii") cfg_ii = a;
+        else if (name == "egress_periods") cfg_egress_periods = a;
+        else if (name == "egress_step") cfg_egress_step = a;
+        else $fatal(1, "FAIL: unknown register %s in %s", name, path);
+      end else if (key == "gain") begin
+        if ($sscanf(line, "gain %d %h", a, code) != 2 || a >= FE_WORDS) $fatal(1, "FAIL: bad line in %s: %s", path, line);
+        gain_image[a] = code;
+      end else if (key == "sched" || key == "wgt") begin
+        if ($sscanf(line, "%s %d %d %h", name, a, b, word) != 4 || a >= TILES || b >= STEPS)
+          $fatal(1, "FAIL: bad line in %s: %s", path, line);
+        if (key == "sched") sched_image[a][b] = word;
+        else wgt_image[a][b] = word;
+      end else $fatal(1, "FAIL: unknown key %s in %s", key, path);
+    end
+    $fclose(fd);
+    if (cfg_ii < II_MIN_DEFAULT || cfg_ii > II_MAX || cfg_egress_periods < 0 || cfg_egress_step < 0)
+      $fatal(1, "FAIL: %s lacks ii, egress_periods or egress_step", path);
+  endfunction
+
+  // RAW FRAME CAPTURE AT THE PINS
+  int capture_cells[CELLS];
+  int capture_words = -1;
+  longint capture_strobe;
+  logic [TAG_W-1:0] capture_tag;
+
+  always @(posedge clk) begin
+    if (capture_words < 0 && fe_strobe === 1'b1) begin
+      capture_words = 0;
+      capture_strobe = cycle;
+      capture_tag = fe_tag;
+    end
+    if (capture_words >= 0) begin
+      for (int j = 0; j < FE_CELLS; j++) capture_cells[FE_CELLS*capture_words+j] = int'(fe_cells[CELL_W*j+:CELL_W]);
+      capture_words++;
+      if (capture_words == FE_WORDS) begin
+        capture_words = -1;
+        foreach (sb.pending[i])
+          if (sb.pending[i].strobe == capture_strobe && sb.pending[i].tag == capture_tag) begin
+            tsb.arrive(capture_tag, capture_strobe, capture_cells);
+            break;
+          end
+      end
+    end
+  end
+
+  always @(negedge clk) if (tsb != null) tsb.tick(cycle, MISSING_AFTER);
+
+  // SEQUENCING HELPERS
+  task automatic wait_state(seq_state_e target, int limit, string what);
+    int waited = 0;
+    @(negedge clk);
+    while (bd_state() != target && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    sb.check(bd_state() == target, $sformatf("%s: state %0d after %0d cycles, expected %s", what, bd_state(), waited,
+                                             target.name()));
+    if (bd_state() != target) finish_test();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  task automatic load_configuration();
+    @(negedge clk);
+    for (int t = 0; t < TILES; t++)
+      for (int s = 0; s < STEPS; s++) begin
+        bd_write_mem(t, 0, s, sched_image[t][s]);
+        bd_write_mem(t, 1, s, wgt_image[t][s]);
+      end
+    for (int k = 0; k < FE_WORDS; k++) bd_write_gain(k, gain_image[k]);
+    bd_write_datapath(cfg_ii, cfg_egress_periods, cfg_egress_step);
+    bd_write_ctrl(ctrl_signed);
+    @(negedge clk);
+  endtask
+
+  task automatic arm();
+    @(negedge clk);
+    bd_write_ctrl(ctrl_signed | 8'h01);
+    wait_state(SEQ_ARMED, 16, "arm");
+    sb.arm();
+    armed_strobe = cycle + 3;
+    u_fe.start_at(armed_strobe);
+  endtask
+
+  function automatic longint slot(int period);
+    return armed_strobe + longint'(period) * cfg_ii;
+  endfunction
+
+  function automatic longint safe_cycle(longint from, longint avoid[$]);
+    for (longint c = from; c < from + cfg_ii; c++) begin
+      bit ok = 1;
+      foreach (avoid[i]) begin
+        longint d = ((c - avoid[i]) % cfg_ii + cfg_ii) % cfg_ii;
+        if (d < SAFE_DISTANCE || d > cfg_ii - SAFE_DISTANCE) ok = 0;
+      end
+      if (ok) return c;
+    end
+    $fatal(1, "FAIL: no safe cycle in period from %0d", from);
+    return from;
+  endfunction
+
+  // First free slot a few cycles ahead, keeping the phase
+  function automatic longint next_slot();
+    longint c = armed_strobe;
+    while (c < cycle + 4) c += cfg_ii;
+    return c;
+  endfunction
+
+  task automatic wait_until(longint target);
+    @(negedge clk);
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  // Every accepted frame decided and every queued packet read
+  task automatic drain();
+    longint limit = cycle + MISSING_AFTER + 2 * cfg_ii + 200 * PACKET_WORDS;
+    while (!tsb.idle() && cycle < limit) @(negedge clk);
+    repeat (RAW_SLACK + 4) @(negedge clk);
+    sb.check(tsb.idle(), $sformatf("%0d frames undecided, %0d packets unread after draining", sb.pending.size(),
+                                   rp_model_raw_queued()));
+  endtask
+
+  // REGISTER ACCESS OVER I2C
+  task automatic reg_write(reg_addr_t addr, byte unsigned values[$], string what);
+    foreach (values[i]) u_i2c.data_buf[i] = values[i];
+    u_i2c.write_regs(DEVICE, addr, values.size());
+    sb.check(u_i2c.last_ack && u_i2c.data_ok, $sformatf("%s: write at %h not acknowledged", what, addr));
+  endtask
+
+  // Bytes land in u_i2c.data_buf
+  task automatic reg_read(reg_addr_t addr, int count, string what);
+    foreach (u_i2c.data_buf[i]) u_i2c.data_buf[i] = 8'hxx;
+    u_i2c.read_regs(DEVICE, addr, count);
+    sb.check(u_i2c.last_ack, $sformatf("%s: read at %h not acknowledged", what, addr));
+  endtask
+
+  function automatic int read_word(int index);
+    return int'({u_i2c.data_buf[index+1], u_i2c.data_buf[index]});
+  endfunction
+
+  function automatic int saturate16(int value);
+    return value > 16'hFFFF ? 16'hFFFF : value;
+  endfunction
+
+  task automatic check_counters(string what);
+    reg_read(ADDR_CNT_TRIGGERS, 10, what);
+    sb.check(read_word(0) == saturate16(tsb.triggers), $sformatf("%s: CNT_TRIGGERS %0d, expected %0d", what,
+                                                                 read_word(0), tsb.triggers));
+    sb.check(read_word(2) == saturate16(tsb.passed_frames), $sformatf("%s: CNT_PASSED %0d, expected %0d", what,
+                                                                      read_word(2), tsb.passed_frames));
+    sb.check(read_word(4) == saturate16(tsb.overflows), $sformatf("%s: CNT_OVERFLOW %0d, expected %0d", what,
+                                                                  read_word(4), tsb.overflows));
+    sb.check(read_word(6) == saturate16(tsb.packets_corrected),
+             $sformatf("%s: CNT_RAW_CORRECTED %0d, expected %0d", what, read_word(6), tsb.packets_corrected));
+    sb.check(read_word(8) == saturate16(tsb.packets_uncorrected),
+             $sformatf("%s: CNT_RAW_UNCORRECTED %0d, expected %0d", what, read_word(8), tsb.packets_uncorrected));
+  endtask
+
+  task automatic check_raw_status(int occupancy, bit busy, string what);
+    byte unsigned expected = byte'(occupancy) | (busy << RAW_STATUS_BUSY);
+    reg_read(ADDR_RAW_STATUS, 1, what);
+    sb.check(u_i2c.data_buf[0] == expected, $sformatf("%s: RAW_STATUS %h, expected %h", what, u_i2c.data_buf[0],
+                                                      expected));
+  endtask
+
+  // SCORER CONFIGURATION
+  function automatic int unsigned scorer_draw();
+    scorer_state ^= scorer_state << 13;
+    scorer_state ^= scorer_state >> 17;
+    scorer_state ^= scorer_state << 5;
+    return scorer_state;
+  endfunction
+
+  // Means near the latents of a sample frame, shift and threshold set for about PASS_PERCENT passing
+  task automatic set_scorer(int prescale_value, int pass_percent, bit is_signed);
+    int means[LATENTS];
+    int weights[LATENTS];
+    int cells[CELLS];
+    int latents[LATENTS];
+    longint sums[$];
+    int shift = 0;
+    int threshold;
+    byte unsigned bytes[$];
+
+    // Sample frames from their own generator, so that the driver's sequence is unchanged
+    for (int n = 0; n < LATENTS; n++) weights[n] = 1 + int'(scorer_draw() % 255);
+    foreach (cells[j]) cells[j] = int'(scorer_draw() % (1 << CELL_W));
+    rp_model_frame(cells, latents);
+    foreach (means[n]) means[n] = (latents[n] + int'(scorer_draw() % 17) - 8) & 8'hFF;
+    tsb.configure(means, weights, 0, 0, prescale_value, is_signed);
+    for (int s = 0; s < CALIBRATION_FRAMES; s++) begin
+      foreach (cells[j]) cells[j] = int'(scorer_draw() % (1 << CELL_W));
+      rp_model_frame(cells, latents);
+      sums.push_back(rp_model_score_sum(latents));
+    end
+    sums.sort();
+    while ((sums[CALIBRATION_FRAMES*3/4] >> shift) > 200) shift++;
+    threshold = int'(sums[CALIBRATION_FRAMES*(100-pass_percent)/100] >> shift);
+    if (threshold > 254) threshold = 254;
+    if (pass_percent >= 100) threshold = 0;
+    tsb.configure(means, weights, shift, threshold, prescale_value, is_signed);
+    $display("scorer: shift %0d, threshold %0d, prescale %0d, latents signed %0d", shift, threshold, prescale_value,
+             is_signed);
+
+    foreach (means[n]) bytes.push_back(byte'(means[n]));
+    foreach (weights[n]) bytes.push_back(byte'(weights[n]));
+    bytes.push_back(byte'(shift));
+    bytes.push_back(byte'(threshold));
+    bytes.push_back(byte'(prescale_value));
+    reg_write(ADDR_SCORE_MEAN_FIRST, bytes, "scorer configuration");
+    reg_read(ADDR_SCORE_MEAN_FIRST, SCORER_BYTES, "scorer configuration");
+    for (int i = 0; i < SCORER_BYTES; i++)
+      sb.check(u_i2c.data_buf[i] == bytes[i], $sformatf("scorer register %h reads %h, written %h",
+                                                        ADDR_SCORE_MEAN_FIRST + i, u_i2c.data_buf[i], bytes[i]));
+  endtask
+
+  task automatic bring_up(int prescale_value, int pass_percent);
+    apply_reset(4);
+    wait_state(SEQ_CONFIG, 200, "end of INIT");
+    load_configuration();
+    set_scorer(prescale_value, pass_percent, ctrl_signed[CTRL_LATENT_SIGNED]);
+    arm();
+  endtask
+
+  // Counters and an empty pipe after the traffic
+  task automatic final_checks();
+    drain();
+    check_counters("end of test");
+    check_raw_status(0, 0, "end of test");
+    reg_read(ADDR_VARIANT, 1, "VARIANT");
+    sb.check(u_i2c.data_buf[0] == 8'd1, $sformatf("VARIANT reads %0d, expected 1", u_i2c.data_buf[0]));
+  endtask
+
+  // RAW STORE BACKDOOR
+  // The store's array path is given at build time (+define+RP_BD_RAW_MEM=...), because it is not
+  // visible from the ports. Every word of that one array is hit, so the test needs no slot map.
+`ifdef RP_BD_RAW_MEM
+  function automatic int bd_raw_flip(int bits);
+    int words = 0;
+    foreach (`RP_BD_RAW_MEM[a]) begin
+      for (int b = 0; b < bits; b++) `RP_BD_RAW_MEM[a][b] = ~`RP_BD_RAW_MEM[a][b];
+      words++;
+    end
+    return words;
+  endfunction
+`else
+  function automatic int bd_raw_flip(int bits);
+    sb.check(0, $sformatf("raw store array unknown, %0d-bit errors not planted (define RP_BD_RAW_MEM)", bits));
+    return 0;
+  endfunction
+`endif
+
+  // TESTS
+  task automatic test_random();
+    bring_up(0, 50);
+    u_fe.run(300);
+    final_checks();
+  endtask
+
+  // Readout slower than the triggers, so the derandomizer fills and overflows at random
+  task automatic test_random_slow();
+    bring_up(1, 60);
+    u_fe.run(300);
+    sb.check(tsb.overflows > 0, "no overflow with the slow readout");
+    final_checks();
+  endtask
+
+  // Derandomizer full with the readout held off
+  task automatic test_derand_full();
+    int frames = 2 * DERAND_DEPTH;
+
+    u_ro.hold = 1;
+    bring_up(0, 100);
+    u_fe.run(frames);
+    repeat (MISSING_AFTER) @(negedge clk);
+    sb.check(tsb.triggers > DERAND_DEPTH + 1, $sformatf("only %0d triggers", tsb.triggers));
+    sb.check(tsb.overflows == tsb.triggers - DERAND_DEPTH - 1, $sformatf("%0d overflows with %0d triggers",
+                                                                           tsb.overflows, tsb.triggers));
+    check_raw_status(DERAND_DEPTH, 1, "readout held off");
+    check_counters("readout held off");
+
+    u_ro.hold = 0;
+    u_fe.start_at(next_slot());
+    u_fe.run(20);
+    final_checks();
+  endtask
+
+  // Store faults planted while frames wait, readout held off
+  task automatic plant_raw(int bits, int outcome);
+    int words;
+
+    u_ro.hold = 1;
+    u_fe.start_at(next_slot());
+    u_fe.run(6);
+    repeat (MISSING_AFTER) @(negedge clk);
+    sb.check(tsb.queued_tags.size() > 0, "no frame queued for the store fault");
+    foreach (tsb.queued_tags[i]) tsb.ecc_expect[int'(tsb.queued_tags[i])] = outcome;
+    words = bd_raw_flip(bits);
+    $display("cycle %0d: %0d bit(s) flipped in %0d store words, %0d packets waiting", cycle, bits, words,
+             tsb.queued_tags.size());
+    u_ro.hold = 0;
+    while (tsb.queued_tags.size() > 0 && cycle < max_cycles) @(negedge clk);
+  endtask
+
+  task automatic test_raw_ecc();
+    int corrected;
+
+    bring_up(0, 100);
+    u_fe.run(4);
+    plant_raw(1, ECC_SINGLE_MAYBE);
+    corrected = tsb.packets_corrected;
+    sb.check(corrected > 0, "no packet with a corrected store error");
+    sb.check(tsb.packets_uncorrected == 0, "uncorrectable store error after single errors");
+    plant_raw(2, ECC_DOUBLE_MAYBE);
+    sb.check(tsb.packets_uncorrected > 0, "no packet with an uncorrectable store error");
+    u_fe.start_at(next_slot());
+    u_fe.run(10);
+    final_checks();
+  endtask
+
+  // Missing strobes, a tag jump and an in-frame strobe, then relock
+  task automatic test_flags();
+    bring_up(2, 60);
+    u_fe.run(20);
+    repeat (2) u_fe.missing();
+    u_fe.run(10);
+    u_fe.jump_tag(3);
+    u_fe.run(10);
+    u_fe.inframe(2);
+    wait_state(SEQ_ARMED, MISSING_AFTER + 4 * cfg_ii, "relock after in-frame strobe");
+    repeat (MISSING_AFTER) @(negedge clk);
+    sb.check(sb.pending.size() == 0, $sformatf("%0d frames undecided in ARMED", sb.pending.size()));
+    sb.arm();
+    armed_strobe = cycle + 3;
+    u_fe.start_at(armed_strobe);
+    u_fe.run(20);
+    final_checks();
+    sb.check(tsb.flag_count[FLAG_TAG_GAP] > 0, "no trigger output with the tag-gap flag");
+    sb.check(tsb.flag_count[FLAG_INVALID] > 0, "no trigger output with the invalid flag");
+  endtask
+
+  // Prescale 3 with about half the frames passing
+  task automatic test_prescale();
+    bit fail_at_zero = 0;
+    bit fail_between = 0;
+
+    bring_up(3, 50);
+    u_fe.run(90);
+    final_checks();
+
+    // The count advances past a failing frame, whether it fails at zero or between
+    for (int i = 0; i + 3 < tsb.phase_seen.size(); i++) begin
+      if (tsb.phase_seen[i] == 0 && tsb.pass_seen[i] == 0 && tsb.pass_seen[i+1] == 1 && tsb.kept_seen[i+1] == 0)
+        fail_at_zero = 1;
+      if (tsb.phase_seen[i] == 1 && tsb.pass_seen[i] == 0 && tsb.phase_seen[i+2] == 0 && tsb.pass_seen[i+2] == 1 &&
+          tsb.kept_seen[i+2] == 1 && i > 0 && tsb.kept_seen[i-1] == 1)
+        fail_between = 1;
+    end
+    sb.check(fail_at_zero, "no frame failing at prescale count 0 followed by a passing frame");
+    sb.check(fail_between, "no failing frame between two kept frames");
+  endtask
+
+  // Queued frames leave through CONFIG after RUN is cleared with the derandomizer full
+  task automatic test_reconfig();
+    longint avoid[$];
+    longint stop;
+    int invalid;
+    int frames = DERAND_DEPTH + 8;
+
+    u_ro.hold = 1;
+    bring_up(0, 100);
+    u_fe.run(frames);
+
+    avoid.push_back(slot(0) + 1);
+    stop = safe_cycle(slot(frames - 1) + FE_WORDS + 1, avoid);
+    wait_until(stop);
+    bd_write_ctrl(ctrl_signed);
+    invalid = sb.invalidate_in_flight(cycle);
+    $display("cycle %0d: RUN cleared, %0d frames in flight", cycle, invalid);
+    sb.check(invalid > 0, "no frame in flight when RUN was cleared");
+    wait_state(SEQ_CONFIG, MISSING_AFTER + 3 * cfg_ii, "stop after RUN cleared");
+    repeat (MISSING_AFTER) @(negedge clk);
+    sb.check(sb.pending.size() == 0, $sformatf("%0d frames undecided in CONFIG", sb.pending.size()));
+    sb.check(tsb.overflows > 0, "derandomizer did not overflow before the stop");
+    check_raw_status(DERAND_DEPTH, 1, "CONFIG with the derandomizer full");
+
+    u_ro.hold = 0;
+    while (rp_model_raw_queued() > 0 && bd_state() == SEQ_CONFIG && cycle < stop + 100000) @(negedge clk);
+    sb.check(bd_state() == SEQ_CONFIG, "state left CONFIG during the readout");
+    sb.check(rp_model_raw_queued() == 0, $sformatf("%0d packets not read in CONFIG", rp_model_raw_queued()));
+    drain();
+    check_raw_status(0, 0, "CONFIG after the readout");
+
+    arm();
+    u_fe.run(30);
+    final_checks();
+  endtask
+
+  // Soft reset in CONFIG with a packet half read and more queued behind it
+  task automatic test_soft_reset();
+    longint avoid[$];
+    longint stop;
+    int limit = 0;
+
+    u_ro.hold = 1;
+    bring_up(3, 100);
+    u_fe.run(20);
+    avoid.push_back(slot(0) + 1);
+    stop = safe_cycle(slot(19) + FE_WORDS + 1, avoid);
+    wait_until(stop);
+    bd_write_ctrl(ctrl_signed);
+    void'(sb.invalidate_in_flight(cycle));
+    wait_state(SEQ_CONFIG, MISSING_AFTER + 3 * cfg_ii, "stop after RUN cleared");
+    repeat (MISSING_AFTER) @(negedge clk);
+    sb.check(tsb.queued_tags.size() > 2, $sformatf("only %0d packets queued", tsb.queued_tags.size()));
+
+    u_ro.hold = 0;
+    while (!(u_ro.count > 4 && u_ro.count < 30) && limit < 2000) begin
+      @(negedge clk);
+      limit++;
+    end
+    u_ro.hold = 1;
+    $display("cycle %0d: soft reset with %0d words of a packet read and %0d packets queued", cycle, u_ro.count,
+             tsb.queued_tags.size());
+    sb.check(rp_model_trig_phase() != 0, "prescale count already 0 at the soft reset");
+    u_ro.cut_allowed = 1;
+    reg_write(ADDR_CMD, '{byte'(1 << CMD_SOFT_RESET)}, "soft reset");
+    repeat (8) @(negedge clk);
+    u_ro.cut_allowed = 0;
+    tsb.soft_reset();
+    u_ro.flush();
+    sb.check(ro_valid === 1'b0, "readout word still offered after the soft reset");
+    check_raw_status(0, 0, "after soft reset");
+
+    // A cut packet is not resumed
+    u_ro.hold = 0;
+    repeat (4 * PACKET_WORDS) @(negedge clk);
+    wait_state(SEQ_CONFIG, 200, "CONFIG after soft reset");
+    arm();
+    u_fe.run(24);
+    final_checks();
+  endtask
+
+  // Reset with a packet half read, then strobes and an I2C access from the first running edge
+  task automatic test_reset_traffic();
+    longint released;
+    int limit;
+
+    bring_up(1, 70);
+    u_fe.run(40);
+    limit = 0;
+    while (!(u_ro.count > 4 && u_ro.count < 30) && limit < 20000) begin
+      @(negedge clk);
+      limit++;
+    end
+    sb.check(u_ro.count > 4, "no packet in progress for the reset");
+    $display("cycle %0d: reset with %0d words of a packet read, %0d frames undecided", cycle, u_ro.count,
+             sb.pending.size());
+
+    rst_n = 0;
+    repeat (2) @(negedge clk);
+    u_trig.quiet = 1;
+    u_ro.quiet = 1;
+    sb.flush();
+    tsb.flush();
+    u_ro.flush();
+    repeat (2) @(negedge clk);
+    rst_n = 1;
+    released = cycle;
+
+    // The block runs from the second edge after release
+    fork
+      u_fe.stray_strobes(released + 2, 3);
+      begin
+        wait_until(released + 2);
+        reg_read(ADDR_VARIANT, 1, "first access after reset");
+        sb.check(u_i2c.data_buf[0] == 8'd1, $sformatf("VARIANT reads %0d after reset", u_i2c.data_buf[0]));
+      end
+    join
+    wait_state(SEQ_CONFIG, 200, "end of INIT after reset");
+    sb.check(bd_counter(CNT_DROPPED) == 3, $sformatf("DROPPED %0d after reset, expected 3", bd_counter(CNT_DROPPED)));
+    reg_read(ADDR_SCORE_SHIFT, 4, "scorer after reset");
+    for (int i = 0; i < 4; i++)
+      sb.check(u_i2c.data_buf[i] == 0, $sformatf("register %h reads %h after reset", ADDR_SCORE_SHIFT + i,
+                                                 u_i2c.data_buf[i]));
+    check_counters("after reset");
+    sb.check(u_trig.quiet_violations == 0 && u_ro.quiet_violations == 0, "outputs after reset");
+    u_trig.quiet = 0;
+    u_ro.quiet = 0;
+
+    load_configuration();
+    set_scorer(1, 70, ctrl_signed[CTRL_LATENT_SIGNED]);
+    arm();
+    u_fe.run(30);
+    final_checks();
+  endtask
+
+  // RUN AND REPORT
+  task automatic finish_test();
+    int failed;
+
+    tsb.report(test_name);
+    failed = sb.report(test_name);
+    if (failed == 0) begin
+      $display("PASS: %s", test_name);
+      $finish;
+    end else $fatal(1, "FAIL: %s", test_name);
+  endtask
+
+  initial begin
+    string net;
+    string cfg;
+    int last;
+    int flip;
+
+    sb = new();
+    tsb = new();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 300000;
+    if (!$value$plusargs("net=%s", net)) net = "dv/tests/cases/dense64.net";
+    if (!$value$plusargs("cfg=%s", cfg)) cfg = "dv/tests/cases/dense64.cfg";
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 60;
+    if (!$value$plusargs("flip_signed=%d", flip)) flip = 0;
+    void'($urandom(seed));
+    scorer_state = seed ^ 32'h3c3c_a5a5;
+
+    if (rp_model_self_check() != 0) $fatal(1, "FAIL: model self-check");
+    if (rp_model_load(net) != 0) $fatal(1, "FAIL: model cannot load %s", net);
+    last = rp_model_layers() - 1;
+    ctrl_signed = rp_model_relu(last, 0) ? 8'h00 : 8'h02;
+    if (flip != 0) ctrl_signed ^= 8'h02;
+    read_cfg(cfg);
+    sb.configure(cfg_ii, cfg_egress_periods, cfg_egress_step);
+    u_fe.setup(seed, cfg_ii);
+    u_ro.setup(seed, ready_percent);
+    $display("%s: seed %0d, II %0d, egress period %0d step %0d, ready %0d%%, net %s", test_name, seed, cfg_ii,
+             cfg_egress_periods, cfg_egress_step, ready_percent, net);
+
+    case (test_name)
+      "random": test_random();
+      "random_slow": test_random_slow();
+      "derand_full": test_derand_full();
+      "prescale": test_prescale();
+      "reconfig": test_reconfig();
+      "raw_ecc": test_raw_ecc();
+      "reset_traffic": test_reset_traffic();
+      "soft_reset": test_soft_reset();
+      "flags": test_flags();
+      default: $fatal(1, "FAIL: unknown test %s", test_name);
+    endcase
+    finish_test();
+  end
+
+  // WATCHDOG
+  initial begin
+    wait (max_cycles > 0);
+    wait (cycle >= max_cycles);
+    sb.check(0, $sformatf("watchdog: %0d cycles", max_cycles));
+    finish_test();
+  end
+
+endmodule
