@@ -1,52 +1,114 @@
 #!/usr/bin/env bash
-# Synthesizes a block for IHP SG13G2 and reports cell area by module and the slow-corner paths.
+# Synthesizes a block with the flow's own Yosys script, then reports area per unit and slow-corner timing.
 set -euo pipefail
 out=${1:-build/synth}
 top=${2:-rp_encoder_top}
+root=$(pwd)
 mkdir -p "$out"
+out=$(realpath "$out")
 export TMPDIR=/tmp
+
+case "$top" in
+  rp_tile)
+    config=$root/syn/orfs/tile.mk
+    sdc=$root/syn/orfs/tile.sdc
+    nickname=rp_tile
+    ;;
+  rp_encoder_top)
+    config=$root/syn/orfs/encoder.mk
+    sdc=$root/syn/orfs/encoder.sdc
+    nickname=rp_encoder
+    ;;
+  *)
+    echo "synth: no flow configuration for $top"
+    exit 1
+    ;;
+esac
+
+# TOOLS AND LIBRARIES
+[ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || { echo "synth: FLOW_HOME is not set to the flow"; exit 1; }
+for tool in yosys sta python3 make; do
+  command -v "$tool" >/dev/null || { echo "synth: $tool not found"; exit 1; }
+done
 pdk=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref
 lib_typ=$pdk/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 lib_slow=$pdk/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-sram_typ=$pdk/sg13g2_sram/lib/RM_IHPSG13_1P_64x64_c2_bm_bist_typ_1p20V_25C.lib
-sram_slow=$pdk/sg13g2_sram/lib/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib
-for f in "$lib_typ" "$lib_slow" "$sram_typ" "$sram_slow"; do
+sram_typ=$(ls "$pdk"/sg13g2_sram/lib/RM_IHPSG13_1P_*_typ_1p20V_25C.lib)
+sram_slow=$(ls "$pdk"/sg13g2_sram/lib/RM_IHPSG13_1P_*_slow_1p08V_125C.lib)
+for f in "$lib_typ" "$lib_slow" $sram_typ $sram_slow; do
   [ -f "$f" ] || { echo "synth: missing $f"; exit 1; }
 done
-case "$top" in
-  rp_tile | rp_array) list=rtl/array.f ;;
-  *) list=rtl/encoder.f ;;
-esac
-files="rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv $(tr '\n' ' ' <$list)"
 
-cat >"$out/$top.ys" <<YS
-read_liberty -lib $lib_typ
-read_liberty -lib $sram_typ
-read_slang -D SYNTHESIS -D RP_SRAM_MACRO -D RP_CELL_LIB --keep-hierarchy --top $top $files
-hierarchy -top $top
-synth -top $top
-dfflibmap -liberty $lib_typ
-abc -liberty $lib_typ -D 10400
-opt_clean
-stat -top $top -liberty $lib_typ -liberty $sram_typ
-tee -o $out/$top.tmr_copies.txt select -count */w:copy0_r */w:copy1_r */w:copy2_r
-write_verilog -noattr $out/$top.netlist.v
-YS
-yosys -q -l "$out/$top.synth.log" -s "$out/$top.ys" >/dev/null
+# SYNTHESIS
+# The canonicalize and synthesis steps of the flow, with its scripts and the settings of
+# syn/orfs, so the netlist is the one placement would start from.
+work=$out/orfs_$nickname
+rm -rf "$work"
+make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" \
+  do-yosys-canonicalize do-yosys >"$out/$top.flow.log" 2>&1 || {
+  tail -30 "$out/$top.flow.log"
+  echo "synth: flow synthesis failed, see $out/$top.flow.log"
+  exit 1
+}
+netlist=$work/results/ihp-sg13g2/$nickname/base/1_2_yosys.v
+[ -f "$netlist" ] || { echo "synth: no netlist at $netlist"; exit 1; }
+cp "$work/reports/ihp-sg13g2/$nickname/base/synth_stat.txt" "$out/$top.synth_stat.txt"
+
+# AREA PER UNIT
+yosys -q -l "$out/$top.json.log" -p "$(printf 'read_liberty -lib %s; ' "$lib_typ" $sram_typ) \
+  read_verilog $netlist; hierarchy -top $top; write_json $out/$top.json" >/dev/null
+python3 syn/synth_report.py --json "$out/$top.json" --top "$top" --units syn/units.list \
+  "$lib_typ" $sram_typ | tee "$out/$top.area.txt"
+
+# TIMING
+# Paths from reset are left out: before placement the reset net is one unbuffered net with a
+# fanout of every flop, so its delay here says nothing about the placed design, where the flow
+# buffers it. In the tile, the reset input stands for the synchronizer outside it.
+case "$top" in
+  rp_tile) reset_from='[get_ports i_rst_n]' ;;
+  *) reset_from='[get_cells u_rst_sync/*]' ;;
+esac
 
 cat >"$out/$top.sta.tcl" <<TCL
 read_liberty $lib_slow
-read_liberty $sram_slow
-read_verilog $out/$top.netlist.v
+$(for f in $sram_slow; do echo "read_liberty $f"; done)
+read_verilog $netlist
 link_design $top
-create_clock -name clk -period 10.4 [get_ports i_clk]
-set_input_delay 2.0 -clock clk [delete_from_list [all_inputs] [get_ports i_clk]]
-set_output_delay 2.0 -clock clk [all_outputs]
-report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] -format full -digits 3
-report_wns
-TCL
-sta -no_init -exit "$out/$top.sta.tcl" >"$out/$top.sta.txt" 2>&1 || true
+read_sdc $sdc
+set_false_path -from $reset_from
 
-echo "synth: $top netlist and reports in $out"
-grep -A3 "Chip area" "$out/$top.synth.log" | tail -4
-grep -E "^wns|slack" "$out/$top.sta.txt" | tail -3
+set macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+set starts [concat [all_registers -clock_pins] [get_pins -of_objects \$macros -filter "name == A_CLK"]]
+set ends [concat [all_registers -data_pins] \
+  [get_pins -of_objects \$macros -filter "direction == input && name != A_CLK"]]
+
+puts "SECTION worst register-to-register path, slow corner"
+report_checks -path_delay max -from \$starts -to \$ends -format full -digits 3
+puts "SECTION register-to-register endpoints with negative slack"
+report_checks -path_delay max -from \$starts -to \$ends -format end -group_path_count 1000 \
+  -endpoint_path_count 1 -slack_max 0.0 -digits 3
+puts "SECTION worst slack"
+report_worst_slack -max -digits 3
+TCL
+(cd "$root" && sta -no_init -exit "$out/$top.sta.tcl") >"$out/$top.sta.txt" 2>&1 || {
+  tail -20 "$out/$top.sta.txt"
+  echo "synth: timing step failed, see $out/$top.sta.txt"
+  exit 1
+}
+for section in "worst register-to-register path" "endpoints with negative slack" "worst slack"; do
+  grep -q "SECTION .*$section" "$out/$top.sta.txt" || { echo "synth: timing report lacks '$section'"; exit 1; }
+done
+grep -q "data arrival time" "$out/$top.sta.txt" || { echo "synth: timing report has no path"; exit 1; }
+grep -q "^worst slack" "$out/$top.sta.txt" || { echo "synth: timing report has no worst slack"; exit 1; }
+# A constraint that matched nothing leaves its paths timed wrongly, so it fails the step too.
+bad='^(Error|Warning [0-9]+:.*(not found|no valid objects|not a valid))'
+if grep -qE "$bad" "$out/$top.sta.txt"; then
+  grep -E "$bad" "$out/$top.sta.txt"
+  echo "synth: timing step reported an error"
+  exit 1
+fi
+
+echo "synth: $top netlist $netlist, reports in $out"
+awk '/SECTION worst register/,/slack \(/ { if ($0 ~ /Startpoint|Endpoint|data arrival|slack \(/) print }' \
+  "$out/$top.sta.txt"
+grep "^worst slack" "$out/$top.sta.txt"

@@ -6,6 +6,10 @@ module rp_array
   import rp_pkg::tmr_bit_t;
   import rp_pkg::mem_cmd_t;
   import rp_pkg::MEM_W;
+  import rp_sched_pkg::SCHED_DATA_W;
+  import rp_sched_pkg::SCHED_ECC_W;
+  import rp_sched_pkg::WGT_DATA_W;
+  import rp_sched_pkg::WGT_ECC_W;
   import rp_pkg::DIRS;
   import rp_pkg::DIR_N;
   import rp_pkg::DIR_E;
@@ -55,9 +59,8 @@ module rp_array
 
   logic  [TILE_COUNT-1:0]                      tile_mem_done;
   logic  [TILE_COUNT-1:0]                      tile_mem_refused;
-  logic  [TILE_COUNT-1:0][MEM_W-1:0]           tile_mem_rdata;
-  logic  [TILE_COUNT-1:0]                      tile_mem_ce;
-  logic  [TILE_COUNT-1:0]                      tile_mem_ue;
+  logic  [TILE_COUNT-1:0][MEM_W-1:0]           tile_mem_code;
+  logic  [TILE_COUNT-1:0]                      tile_mem_wgt;
   logic  [TILE_COUNT-1:0]                      tile_init_busy;
   logic  [TILE_COUNT-1:0]                      tile_exec_ue;
   logic  [TILE_COUNT-1:0]                      tile_exec_ce;
@@ -125,9 +128,8 @@ module rp_array
           .i_mem_wdata   (i_mem_wdata),
           .o_mem_done    (tile_mem_done[ID]),
           .o_mem_refused (tile_mem_refused[ID]),
-          .o_mem_rdata   (tile_mem_rdata[ID]),
-          .o_mem_ce      (tile_mem_ce[ID]),
-          .o_mem_ue      (tile_mem_ue[ID]),
+          .o_mem_code    (tile_mem_code[ID]),
+          .o_mem_wgt     (tile_mem_wgt[ID]),
           .o_init_busy   (tile_init_busy[ID]),
           .o_exec_ue     (tile_exec_ue[ID]),
           .o_exec_ce     (tile_exec_ce[ID]),
@@ -146,41 +148,83 @@ module rp_array
     assign o_egress_data[r]  = link_out_data[r][COLS-1][DIR_E];
   end
 
-  // RESPONSES AND EVENTS
-  // A command reaches o_mem_* four cycles after it is at the array input, three in the tile
-  // and one here.
-  // Read data is masked with the responding tile's done so that a tile with stale data
-  // cannot corrupt the OR.
-  logic [MEM_W-1:0] rdata_any;
+  // READ-BACK
+  // A tile drives its codeword only in the cycle of its own command read and zero otherwise,
+  // so the tiles are ORed onto one register and corrected after it.
+  logic [MEM_W-1:0] code_any;
+  logic [MEM_W-1:0] code_r;
+  logic             wgt_r;
 
   always_comb begin
-    rdata_any = '0;
+    code_any = '0;
     for (int t = 0; t < TILE_COUNT; t++) begin
-      rdata_any |= tile_mem_rdata[t] & {MEM_W{tile_mem_done[t]}};
+      code_any |= tile_mem_code[t];
     end
   end
 
-  logic             mem_done_r;
-  logic             mem_refused_r;
-  logic [MEM_W-1:0] mem_rdata_r;
-  logic             mem_ce_r;
-  logic             mem_ue_r;
-  logic             alarm_r;
-  logic             exec_ce_r;
-  logic             scrub_ce_r;
-  logic             scrub_ue_r;
-  logic             stuck_r;
-  logic             lockstep_err_r;
-  logic             tmr_mismatch_r;
-  logic             init_done_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_r <= '0;
+      wgt_r  <= 1'b0;
+    end else begin
+      code_r <= code_any;
+      wgt_r  <= |tile_mem_wgt;
+    end
+  end
+
+  logic [SCHED_DATA_W-1:0] sched_data;
+  logic [  WGT_DATA_W-1:0] wgt_data;
+  logic                    sched_single;
+  logic                    sched_double;
+  logic                    wgt_single;
+  logic                    wgt_double;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_secded_dec #(
+      .DATA_W(SCHED_DATA_W)
+  ) u_sched_dec (
+      .i_data    (code_r[SCHED_DATA_W-1:0]),
+      .i_check   (code_r[SCHED_DATA_W+:SCHED_ECC_W]),
+      .o_data    (sched_data),
+      .o_single  (sched_single),
+      .o_double  (sched_double),
+      .o_fix_mask()
+  );
+
+  rp_secded_dec #(
+      .DATA_W(WGT_DATA_W)
+  ) u_wgt_dec (
+      .i_data    (code_r[WGT_DATA_W-1:0]),
+      .i_check   (code_r[WGT_DATA_W+:WGT_ECC_W]),
+      .o_data    (wgt_data),
+      .o_single  (wgt_single),
+      .o_double  (wgt_double),
+      .o_fix_mask()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign o_mem_rdata = wgt_r ? MEM_W'(wgt_data) : MEM_W'(sched_data);
+  assign o_mem_ce    = wgt_r ? wgt_single : sched_single;
+  assign o_mem_ue    = wgt_r ? wgt_double : sched_double;
+
+  // RESPONSES AND EVENTS
+  // A command reaches o_mem_* three cycles after it is at the array input, two in the tile
+  // and one here.
+  logic mem_done_r;
+  logic mem_refused_r;
+  logic alarm_r;
+  logic exec_ce_r;
+  logic scrub_ce_r;
+  logic scrub_ue_r;
+  logic stuck_r;
+  logic lockstep_err_r;
+  logic tmr_mismatch_r;
+  logic init_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mem_done_r     <= 1'b0;
       mem_refused_r  <= 1'b0;
-      mem_rdata_r    <= '0;
-      mem_ce_r       <= 1'b0;
-      mem_ue_r       <= 1'b0;
       alarm_r        <= 1'b0;
       exec_ce_r      <= 1'b0;
       scrub_ce_r     <= 1'b0;
@@ -192,9 +236,6 @@ module rp_array
     end else begin
       mem_done_r     <= |tile_mem_done;
       mem_refused_r  <= |tile_mem_refused;
-      mem_rdata_r    <= rdata_any;
-      mem_ce_r       <= |tile_mem_ce;
-      mem_ue_r       <= |tile_mem_ue;
       alarm_r        <= |tile_exec_ue;
       exec_ce_r      <= |tile_exec_ce;
       scrub_ce_r     <= |tile_scrub_ce;
@@ -208,9 +249,6 @@ module rp_array
 
   assign o_mem_done     = mem_done_r;
   assign o_mem_refused  = mem_refused_r;
-  assign o_mem_rdata    = mem_rdata_r;
-  assign o_mem_ce       = mem_ce_r;
-  assign o_mem_ue       = mem_ue_r;
   assign o_alarm        = alarm_r;
   assign o_exec_ce      = exec_ce_r;
   assign o_scrub_ce     = scrub_ce_r;
@@ -234,6 +272,9 @@ module rp_array
 
   a_one_responder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tile_mem_done));
+
+  a_one_read_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tile_mem_wgt));
 
   a_alarm_follows_exec_ue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |tile_exec_ue |=> o_alarm);

@@ -6,10 +6,12 @@ module rp_tile_maint
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
+    input  logic                             i_init,         // memories are being zeroed
     input  logic                             i_grant,        // maintenance owns the port this cycle
     output logic                             o_fix,          // granted op is a bit rewrite
     output logic                             o_mem,
     output logic [MEM_ADDR_W-1:0]            o_addr,
+    output logic                             o_init_last,    // zeroing writes its last word
     output logic [     BIT_W-1:0]            o_bit_idx,
     output logic                             o_bit_value,
     input  logic                             i_exec_chk,     // SRAM stage holds an execution read
@@ -18,8 +20,8 @@ module rp_tile_maint
     input  logic [MEM_ADDR_W-1:0]            i_chk_addr,
     input  logic [           1:0]            i_single,
     input  logic [           1:0]            i_double,
-    input  logic [           1:0]            i_fixed_value,
-    input  logic [           1:0][BIT_W-1:0] i_fixed_idx,
+    input  logic [           1:0][MEM_W-1:0] i_fix_mask,     // {check, data} layout, zero-extended
+    input  logic [           1:0][MEM_W-1:0] i_code,
     input  logic                             i_cmd_wr,
     input  logic                             i_cmd_mem,
     input  logic [MEM_ADDR_W-1:0]            i_cmd_addr,
@@ -30,6 +32,8 @@ module rp_tile_maint
 );
 
   localparam int SCRUB_W = MEM_ADDR_W + 1;  // word address and memory, memory in the LSB
+  localparam int SCHED = 0;
+  localparam int WGT = 1;
 
   typedef struct packed {
     logic                  valid;
@@ -43,6 +47,12 @@ module rp_tile_maint
     logic     value;
   } fix_t;
 
+  // Rewritten bit under watch, or a stuck bit blocked until the pass ends
+  typedef struct packed {
+    logic     blocked;
+    bit_loc_t loc;
+  } stuck_rec_t;
+
   typedef struct packed {
     logic               after_fix;  // the next granted slot must scrub
     logic               fix_sent;   // a rewrite took the port last cycle
@@ -50,31 +60,37 @@ module rp_tile_maint
     logic [SCRUB_W-1:0] ptr;
   } scrub_t;
 
-  // Decode results of one read, checked one cycle after the decode
+  // Decode result of one memory per read, checked one cycle after the decode
   typedef struct packed {
-    logic [1:0]            checked;  // memories read by execution or scrub
-    logic [1:0]            found;    // single error found
-    logic [1:0]            stale;    // written by a command while in the SRAM stage
+    logic                  checked;  // read by execution or scrub
+    logic                  found;    // single error found, word not written since the read
+    logic                  mem;
     logic [MEM_ADDR_W-1:0] addr;
-    logic [1:0][BIT_W-1:0] bit_idx;
+    logic [BIT_W-1:0]      bit_idx;
   } chk_t;
 
+  function automatic logic [BIT_W-1:0] one_hot_index(input logic [MEM_W-1:0] mask);
+    logic [BIT_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < MEM_W; i++) begin
+      if (mask[i]) index = index | BIT_W'(i);
+    end
+    return index;
+  endfunction
+
   // STATE
-  fix_t     pend_q;
-  fix_t     pend_nxt;
-  bit_loc_t watch_q;
-  bit_loc_t watch_nxt;
-  bit_loc_t block_q;
-  bit_loc_t block_nxt;
-  scrub_t   scrub_q;
-  scrub_t   scrub_nxt;
-  chk_t     chk_q;
-  chk_t     chk_nxt;
-  logic     pend_mismatch;
-  logic     watch_mismatch;
-  logic     block_mismatch;
-  logic     scrub_mismatch;
-  logic     chk_mismatch;
+  fix_t       pend_q;
+  fix_t       pend_nxt;
+  stuck_rec_t watch_q;
+  stuck_rec_t watch_nxt;
+  scrub_t     scrub_q;
+  scrub_t     scrub_nxt;
+  chk_t       chk_q;
+  chk_t       chk_nxt;
+  logic       pend_mismatch;
+  logic       watch_mismatch;
+  logic       scrub_mismatch;
+  logic       chk_mismatch;
 
   /* verilator lint_off PINCONNECTEMPTY */
   rp_tmr_reg #(
@@ -90,7 +106,7 @@ module rp_tile_maint
   );
 
   rp_tmr_reg #(
-      .WIDTH($bits(bit_loc_t))
+      .WIDTH($bits(stuck_rec_t))
   ) u_watch (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -99,18 +115,6 @@ module rp_tile_maint
       .o_q       (watch_q),
       .o_copy    (),
       .o_mismatch(watch_mismatch)
-  );
-
-  rp_tmr_reg #(
-      .WIDTH($bits(bit_loc_t))
-  ) u_block (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_en      (1'b1),
-      .i_d       (block_nxt),
-      .o_q       (block_q),
-      .o_copy    (),
-      .o_mismatch(block_mismatch)
   );
 
   rp_tmr_reg #(
@@ -149,42 +153,60 @@ module rp_tile_maint
   assign o_bit_idx   = pend_q.loc.bit_idx;
   assign o_bit_value = pend_q.value;
   assign pass_end    = i_grant && !fix_due && (scrub_q.ptr == '1);
+  assign o_init_last = scrub_q.ptr[SCRUB_W-1:1] == '1;
 
-  // CHECK STAGE
-  // The SRAM read and decode leave no time for the maintenance update, so the decode results
-  // are registered first. A command write to the word in the SRAM stage marks it stale here.
-  logic [1:0] chk_value_r;
+  // CHECK SELECTION
+  // Only one memory of a read goes on to the check stage. An execution read that covers the
+  // watched word keeps the watched memory, otherwise the schedule word wins if it has an error.
+  // A weight error passed over here is found again by a later read.
+  logic             watch_on;
+  logic             block_on;
+  logic             sel_mem;
+  logic [MEM_W-1:0] sel_mask;
+  logic [MEM_W-1:0] sel_code;
+  logic             value_r;
 
-  for (genvar m = 0; m < 2; m++) begin : g_capture
-    assign chk_nxt.checked[m] = i_exec_chk || (i_scrub_chk && (i_chk_mem == 1'(m)));
-    assign chk_nxt.found[m]   = chk_nxt.checked[m] && i_single[m];
-    assign chk_nxt.stale[m]   = i_cmd_wr && (i_cmd_mem == 1'(m)) && (i_cmd_addr == i_chk_addr);
+  assign watch_on = watch_q.loc.valid && !watch_q.blocked;
+  assign block_on = watch_q.loc.valid && watch_q.blocked;
+
+  always_comb begin
+    sel_mem = i_chk_mem;
+    if (i_exec_chk) begin
+      if (watch_on && (watch_q.loc.addr == i_chk_addr)) sel_mem = watch_q.loc.mem;
+      else sel_mem = !i_single[SCHED];
+    end
   end
 
-  assign chk_nxt.addr    = i_chk_addr;
-  assign chk_nxt.bit_idx = i_fixed_idx;
+  assign sel_mask = sel_mem ? i_fix_mask[WGT] : i_fix_mask[SCHED];
+  assign sel_code = sel_mem ? i_code[WGT] : i_code[SCHED];
 
+  assign chk_nxt.checked = i_exec_chk || i_scrub_chk;
+  assign chk_nxt.found   = chk_nxt.checked && i_single[sel_mem]
+      && !(i_cmd_wr && (i_cmd_mem == sel_mem) && (i_cmd_addr == i_chk_addr));
+  assign chk_nxt.mem = sel_mem;
+  assign chk_nxt.addr = i_chk_addr;
+  assign chk_nxt.bit_idx = one_hot_index(sel_mask);
+
+  // The rewrite value is kept in a single flop, because a wrong value only leaves the bit wrong
+  // and the watch then reports it as stuck.
   always_ff @(posedge i_clk) begin
-    chk_value_r <= i_fixed_value;
+    value_r <= |(sel_mask & ~sel_code);
   end
 
   // CHECK OF THE REGISTERED WORD
-  logic [1:0] stale;
-  logic [1:0] watched;
-  logic [1:0] stuck;
-  logic [1:0] blocked;
-  logic [1:0] record;
+  logic stale;
+  logic watched;
+  logic stuck;
+  logic blocked;
+  logic record;
+  logic same_loc;
 
-  for (genvar m = 0; m < 2; m++) begin : g_check
-    assign stale[m] = chk_q.stale[m]
-        || (i_cmd_wr && (i_cmd_mem == 1'(m)) && (i_cmd_addr == chk_q.addr));
-    assign watched[m] = chk_q.checked[m] && watch_q.valid && (watch_q.mem == 1'(m))
-        && (watch_q.addr == chk_q.addr);
-    assign stuck[m] = watched[m] && chk_q.found[m] && (chk_q.bit_idx[m] == watch_q.bit_idx);
-    assign blocked[m] = block_q.valid && (block_q.mem == 1'(m)) && (block_q.addr == chk_q.addr)
-        && (block_q.bit_idx == chk_q.bit_idx[m]);
-    assign record[m] = chk_q.found[m] && !stale[m] && !stuck[m] && !blocked[m];
-  end
+  assign same_loc = (watch_q.loc.mem == chk_q.mem) && (watch_q.loc.addr == chk_q.addr);
+  assign stale = i_cmd_wr && (i_cmd_mem == chk_q.mem) && (i_cmd_addr == chk_q.addr);
+  assign watched = chk_q.checked && watch_on && same_loc;
+  assign stuck = watched && chk_q.found && (chk_q.bit_idx == watch_q.loc.bit_idx);
+  assign blocked = block_on && same_loc && (chk_q.bit_idx == watch_q.loc.bit_idx);
+  assign record = chk_q.found && !stale && !stuck && !blocked;
 
   // PENDING CORRECTION
   // A record is taken only while none is held at the start of the cycle and no rewrite was
@@ -200,64 +222,54 @@ module rp_tile_maint
     if ((i_grant && fix_due) || cmd_hits_pend) begin
       pend_nxt.loc.valid = 1'b0;
     end
-
-    if (!pend_q.loc.valid && !scrub_q.fix_sent) begin
-      if (record[0]) begin
-        pend_nxt.loc.valid   = 1'b1;
-        pend_nxt.loc.mem     = 1'b0;
-        pend_nxt.loc.addr    = chk_q.addr;
-        pend_nxt.loc.bit_idx = chk_q.bit_idx[0];
-        pend_nxt.value       = chk_value_r[0];
-      end else if (record[1]) begin
-        pend_nxt.loc.valid   = 1'b1;
-        pend_nxt.loc.mem     = 1'b1;
-        pend_nxt.loc.addr    = chk_q.addr;
-        pend_nxt.loc.bit_idx = chk_q.bit_idx[1];
-        pend_nxt.value       = chk_value_r[1];
-      end
+    if (!pend_q.loc.valid && !scrub_q.fix_sent && record) begin
+      pend_nxt.loc.valid   = 1'b1;
+      pend_nxt.loc.mem     = chk_q.mem;
+      pend_nxt.loc.addr    = chk_q.addr;
+      pend_nxt.loc.bit_idx = chk_q.bit_idx;
+      pend_nxt.value       = value_r;
     end
   end
 
-  // REWRITE WATCH
+  // WATCH AND STUCK BIT BLOCK
   // The watch is armed one cycle after the rewrite, so the read issued just ahead of the
   // rewrite, which reaches the check stage then, is not taken for the first read after it.
-  // The cleared pending record still holds the rewritten location.
+  // The cleared pending record still holds the rewritten location. One record serves both,
+  // so a rewrite made while a stuck bit is blocked goes unwatched until the pass ends.
   logic cmd_hits_watch;
 
-  assign cmd_hits_watch = i_cmd_wr && (i_cmd_mem == watch_q.mem) && (i_cmd_addr == watch_q.addr);
+  assign cmd_hits_watch = i_cmd_wr && (i_cmd_mem == watch_q.loc.mem)
+      && (i_cmd_addr == watch_q.loc.addr);
 
   always_comb begin
     watch_nxt = watch_q;
-    if ((|watched) || cmd_hits_watch) begin
-      watch_nxt.valid = 1'b0;
+    if (watch_on && (watched || cmd_hits_watch)) begin
+      watch_nxt.loc.valid = 1'b0;
     end
-    if (scrub_q.fix_sent) begin
-      watch_nxt       = pend_q.loc;
-      watch_nxt.valid = !cmd_hits_pend;
+    if (block_on && scrub_q.pass_sent) begin
+      watch_nxt.loc.valid = 1'b0;
     end
-  end
-
-  // STUCK BIT BLOCK
-  // The block is lifted one cycle after the pass ends, in step with the check stage.
-  always_comb begin
-    block_nxt = block_q;
-    if (scrub_q.pass_sent) begin
-      block_nxt.valid = 1'b0;
+    if (stuck) begin
+      watch_nxt.loc.valid = 1'b1;
+      watch_nxt.blocked   = 1'b1;
     end
-    if (stuck[0] || stuck[1]) begin
-      block_nxt.valid   = 1'b1;
-      block_nxt.mem     = stuck[1];
-      block_nxt.addr    = chk_q.addr;
-      block_nxt.bit_idx = watch_q.bit_idx;
+    if (scrub_q.fix_sent && !(watch_nxt.loc.valid && watch_nxt.blocked)) begin
+      watch_nxt.blocked   = 1'b0;
+      watch_nxt.loc       = pend_q.loc;
+      watch_nxt.loc.valid = !cmd_hits_pend;
     end
   end
 
   // SCRUB POINTER
+  // Zeroing walks the word address of the pointer and leaves it at word 0 of the schedule
+  // memory, where the first scrub pass starts.
   always_comb begin
     scrub_nxt           = scrub_q;
     scrub_nxt.fix_sent  = i_grant && fix_due;
     scrub_nxt.pass_sent = pass_end;
-    if (i_grant) begin
+    if (i_init) begin
+      scrub_nxt.ptr = scrub_q.ptr + SCRUB_W'(2);
+    end else if (i_grant) begin
       scrub_nxt.after_fix = fix_due;
       if (!fix_due) begin
         scrub_nxt.ptr = scrub_q.ptr + SCRUB_W'(1);
@@ -278,18 +290,21 @@ module rp_tile_maint
     end else begin
       scrub_ce_r <= i_scrub_chk && i_single[i_chk_mem];
       scrub_ue_r <= i_scrub_chk && i_double[i_chk_mem];
-      stuck_r    <= |stuck;
+      stuck_r    <= stuck;
     end
   end
 
   assign o_scrub_ce = scrub_ce_r;
   assign o_scrub_ue = scrub_ue_r;
   assign o_stuck = stuck_r;
-  assign o_tmr_mismatch = pend_mismatch || watch_mismatch || block_mismatch || scrub_mismatch
-      || chk_mismatch;
+  assign o_tmr_mismatch = pend_mismatch || watch_mismatch || scrub_mismatch || chk_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_init_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init |-> !i_grant && !i_exec_chk && !i_scrub_chk && !i_cmd_wr);
+
   a_one_read_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_exec_chk && i_scrub_chk));
 
@@ -311,6 +326,11 @@ module rp_tile_maint
   a_watch_location_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_grant && fix_due) |=> $stable(
       {pend_q.loc.mem, pend_q.loc.addr, pend_q.loc.bit_idx}
+  ));
+
+  a_one_fix_mask_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_exec_chk || i_scrub_chk) |-> $onehot0(
+      sel_mask
   ));
 `endif
 

@@ -13,7 +13,7 @@ module rp_tile_mem
     input  logic                    i_maint_slot,
     input  logic                    i_running,
     input  mem_cmd_t    [      2:0] i_mem_cmd,
-    input  logic        [MEM_W-1:0] i_mem_wdata,
+    input  logic        [MEM_W-1:0] i_mem_wdata,    // held from a write command until it is done
     output sched_ctrl_t             o_ctrl,
     output rq_coef_t                o_coef,
     output wgt_word_t               o_wgt,
@@ -21,9 +21,8 @@ module rp_tile_mem
     output logic                    o_exec_ce,
     output logic                    o_mem_done,
     output logic                    o_mem_refused,
-    output logic        [MEM_W-1:0] o_mem_rdata,
-    output logic                    o_mem_ce,
-    output logic                    o_mem_ue,
+    output logic        [MEM_W-1:0] o_mem_code,     // raw codeword of a command read, else zero
+    output logic                    o_mem_wgt,      // the read codeword is a weight word
     output logic                    o_init_busy,
     output logic                    o_scrub_ce,
     output logic                    o_scrub_ue,
@@ -32,17 +31,12 @@ module rp_tile_mem
 );
 
   // Command at the tile input to its response on the o_mem_* outputs
-  localparam int MEM_RESP_LAT = 3;
+  localparam int MEM_RESP_LAT = 2;
   localparam int BIT_W = $clog2(MEM_W);
   localparam int SCHED = 0;
   localparam int WGT = 1;
   localparam int SCHED_CODE_W = SCHED_DATA_W + SCHED_ECC_W;
   localparam int WGT_CODE_W = WGT_DATA_W + WGT_ECC_W;
-
-  typedef struct packed {
-    logic                  busy;
-    logic [MEM_ADDR_W-1:0] addr;
-  } init_t;
 
   // What the SRAM read data belongs to in the cycle after the access
   typedef struct packed {
@@ -55,20 +49,10 @@ module rp_tile_mem
     logic                  cmd_rd;
   } stage_t;
 
-  function automatic logic [BIT_W-1:0] one_hot_index(input logic [MEM_W-1:0] mask);
-    logic [BIT_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < MEM_W; i++) begin
-      if (mask[i]) index = index | BIT_W'(i);
-    end
-    return index;
-  endfunction
-
   // COMMAND INPUT REGISTERS
   mem_cmd_t [2:0] cmd_copy_r;
-  logic [MEM_W-1:0] cmd_wdata_r;
-  mem_cmd_t cmd;
-  logic cmd_mismatch;
+  mem_cmd_t       cmd;
+  logic           cmd_mismatch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -76,10 +60,6 @@ module rp_tile_mem
     end else begin
       cmd_copy_r <= i_mem_cmd;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    cmd_wdata_r <= i_mem_wdata;
   end
 
   rp_vote3 #(
@@ -91,27 +71,25 @@ module rp_tile_mem
   );
 
   // ZEROING AFTER RESET
-  init_t init_q;
-  init_t init_nxt;
-  logic  init_mismatch;
+  // The word address comes from the scrub pointer, which zeroing walks once.
+  logic init_busy;
+  logic init_last;
+  logic init_mismatch;
 
   /* verilator lint_off PINCONNECTEMPTY */
   rp_tmr_reg #(
-      .WIDTH($bits(init_t)),
-      .RESET_VALUE({1'b1, MEM_ADDR_W'(0)})
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
   ) u_init (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (init_q.busy),
-      .i_d       (init_nxt),
-      .o_q       (init_q),
+      .i_en      (init_busy),
+      .i_d       (!init_last),
+      .o_q       (init_busy),
       .o_copy    (),
       .o_mismatch(init_mismatch)
   );
   /* verilator lint_on PINCONNECTEMPTY */
-
-  assign init_nxt.busy = (init_q.addr != '1);
-  assign init_nxt.addr = init_q.addr + MEM_ADDR_W'(1);
 
   // PORT ARBITRATION
   logic cmd_hit;
@@ -126,19 +104,21 @@ module rp_tile_mem
   logic maint_bit_value;
 
   assign cmd_hit    = cmd.req && (cmd.tile == TILE_ID_W'(TILE_ID));
-  assign cmd_refuse = cmd_hit && (init_q.busy || i_running || i_rd_en);
+  assign cmd_refuse = cmd_hit && (init_busy || i_running || i_rd_en);
   assign cmd_go     = cmd_hit && !cmd_refuse;
-  assign exec_go    = i_rd_en && !init_q.busy;
-  assign maint_go   = i_maint_slot && !init_q.busy && !exec_go && !cmd_go;
+  assign exec_go    = i_rd_en && !init_busy;
+  assign maint_go   = i_maint_slot && !init_busy && !exec_go && !cmd_go;
 
   // SRAM PORTS
+  // Write data comes straight from the broadcast bus, which the register file holds from the
+  // command until the tile is done with it, so the bus is a two-cycle path in the constraints.
+  // A rewrite drives its value on every data pin and the bit mask picks the one bit.
   logic [1:0] ram_en;
   logic ram_we;
   logic [MEM_ADDR_W-1:0] ram_addr;
   logic [MEM_W-1:0] ram_wdata;
   logic [MEM_W-1:0] ram_wmask;
-  logic [MEM_W-1:0] sched_code;
-  logic [MEM_W-1:0] wgt_code;
+  logic [1:0][MEM_W-1:0] code;
 
   always_comb begin
     ram_en    = '0;
@@ -146,10 +126,9 @@ module rp_tile_mem
     ram_addr  = maint_addr;
     ram_wdata = '0;
     ram_wmask = '0;
-    if (init_q.busy) begin
+    if (init_busy) begin
       ram_en    = '1;
       ram_we    = 1'b1;
-      ram_addr  = init_q.addr;
       ram_wmask = '1;
     end else if (exec_go) begin
       ram_en   = '1;
@@ -158,12 +137,12 @@ module rp_tile_mem
       ram_en[cmd.mem] = 1'b1;
       ram_we          = cmd.we;
       ram_addr        = cmd.addr;
-      ram_wdata       = cmd_wdata_r;
+      ram_wdata       = i_mem_wdata;
       ram_wmask       = '1;
     end else if (maint_go) begin
       ram_en[maint_mem] = 1'b1;
       ram_we            = maint_fix;
-      ram_wdata         = MEM_W'(maint_bit_value) << maint_bit_idx;
+      ram_wdata         = {MEM_W{maint_bit_value}};
       ram_wmask         = MEM_W'(1) << maint_bit_idx;
     end
   end
@@ -179,7 +158,7 @@ module rp_tile_mem
       .i_addr (ram_addr),
       .i_wdata(ram_wdata),
       .i_wmask(ram_wmask),
-      .o_rdata(sched_code)
+      .o_rdata(code[SCHED])
   );
 
   rp_ram_sp #(
@@ -193,7 +172,7 @@ module rp_tile_mem
       .i_addr (ram_addr),
       .i_wdata(ram_wdata),
       .i_wmask(ram_wmask),
-      .o_rdata(wgt_code)
+      .o_rdata(code[WGT])
   );
 
   // SRAM STAGE TAG
@@ -230,15 +209,15 @@ module rp_tile_mem
   logic        [  WGT_CODE_W-1:0]            wgt_fix_mask;
   logic        [             1:0]            single;
   logic        [             1:0]            double;
-  logic        [             1:0]            fixed_value;
-  logic        [             1:0][BIT_W-1:0] fixed_idx;
+  logic        [             1:0][MEM_W-1:0] fix_mask;
   sched_word_t                               sched_word;
+  wgt_data_t                                 wgt_word;
 
   rp_secded_dec #(
       .DATA_W(SCHED_DATA_W)
   ) u_sched_dec (
-      .i_data    (sched_code[SCHED_DATA_W-1:0]),
-      .i_check   (sched_code[SCHED_DATA_W+:SCHED_ECC_W]),
+      .i_data    (code[SCHED][SCHED_DATA_W-1:0]),
+      .i_check   (code[SCHED][SCHED_DATA_W+:SCHED_ECC_W]),
       .o_data    (sched_data),
       .o_single  (single[SCHED]),
       .o_double  (double[SCHED]),
@@ -248,25 +227,18 @@ module rp_tile_mem
   rp_secded_dec #(
       .DATA_W(WGT_DATA_W)
   ) u_wgt_dec (
-      .i_data    (wgt_code[WGT_DATA_W-1:0]),
-      .i_check   (wgt_code[WGT_DATA_W+:WGT_ECC_W]),
+      .i_data    (code[WGT][WGT_DATA_W-1:0]),
+      .i_check   (code[WGT][WGT_DATA_W+:WGT_ECC_W]),
       .o_data    (wgt_data),
       .o_single  (single[WGT]),
       .o_double  (double[WGT]),
       .o_fix_mask(wgt_fix_mask)
   );
 
-  assign sched_word         = sched_word_t'(sched_data);
-  assign fixed_idx[SCHED]   = one_hot_index(MEM_W'(sched_fix_mask));
-  assign fixed_idx[WGT]     = one_hot_index(MEM_W'(wgt_fix_mask));
-  assign fixed_value[SCHED] = |(sched_fix_mask & ~sched_code[SCHED_CODE_W-1:0]);
-  assign fixed_value[WGT]   = |(wgt_fix_mask & ~wgt_code[WGT_CODE_W-1:0]);
-
-  // The pad bits above a weight codeword are never read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [MEM_W-WGT_CODE_W-1:0] wgt_pad;
-  assign wgt_pad = wgt_code[MEM_W-1:WGT_CODE_W];
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign sched_word      = sched_word_t'(sched_data);
+  assign wgt_word        = wgt_data_t'(wgt_data);
+  assign fix_mask[SCHED] = MEM_W'(sched_fix_mask);
+  assign fix_mask[WGT]   = MEM_W'(wgt_fix_mask);
 
   // DECODE REGISTER
   sched_ctrl_t ctrl_nxt;
@@ -280,7 +252,7 @@ module rp_tile_mem
   logic        exec_ue_r;
   logic        exec_ce_r;
 
-  // An uncorrectable schedule word executes as idle. A bad weight word only matters to a MAC step.
+  // An uncorrectable error in either word idles the whole step, whatever it would have done.
   always_comb begin
     ctrl_nxt    = '0;
     coef_nxt    = '0;
@@ -289,13 +261,11 @@ module rp_tile_mem
     exec_ce_nxt = 1'b0;
     if (stage_q.exec) begin
       exec_ce_nxt = |single;
-      if (double[SCHED]) begin
-        exec_ue_nxt = 1'b1;
-      end else begin
-        ctrl_nxt    = sched_ctrl(sched_word);
-        coef_nxt    = sched_coef(sched_word);
-        wgt_nxt     = wgt_word_t'(wgt_data);
-        exec_ue_nxt = double[WGT] && sched_word.mac_en;
+      exec_ue_nxt = |double;
+      if (!(|double)) begin
+        ctrl_nxt = sched_ctrl(sched_word, wgt_word.ctrl);
+        coef_nxt = sched_coef(sched_word);
+        wgt_nxt  = wgt_word.weight;
       end
     end
   end
@@ -334,38 +304,16 @@ module rp_tile_mem
   assign o_exec_ce = exec_ce_r;
 
   // COMMAND RESPONSE
-  logic             mem_done_r;
-  logic             mem_refused_r;
-  logic [MEM_W-1:0] mem_rdata_r;
-  logic             mem_ce_r;
-  logic             mem_ue_r;
+  // The raw codeword goes to the array, which corrects it after its one read-back register.
+  logic rd_sched;
+  logic rd_wgt;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mem_done_r    <= 1'b0;
-      mem_refused_r <= 1'b0;
-      mem_rdata_r   <= '0;
-      mem_ce_r      <= 1'b0;
-      mem_ue_r      <= 1'b0;
-    end else begin
-      mem_done_r    <= stage_q.resp && !stage_q.refused;
-      mem_refused_r <= stage_q.resp && stage_q.refused;
-      mem_rdata_r   <= '0;
-      mem_ce_r      <= 1'b0;
-      mem_ue_r      <= 1'b0;
-      if (stage_q.cmd_rd) begin
-        mem_rdata_r <= stage_q.mem ? MEM_W'(wgt_data) : MEM_W'(sched_data);
-        mem_ce_r    <= single[stage_q.mem];
-        mem_ue_r    <= double[stage_q.mem];
-      end
-    end
-  end
-
-  assign o_mem_done    = mem_done_r;
-  assign o_mem_refused = mem_refused_r;
-  assign o_mem_rdata   = mem_rdata_r;
-  assign o_mem_ce      = mem_ce_r;
-  assign o_mem_ue      = mem_ue_r;
+  assign rd_sched      = stage_q.cmd_rd && (stage_q.mem == 1'(SCHED));
+  assign rd_wgt        = stage_q.cmd_rd && (stage_q.mem == 1'(WGT));
+  assign o_mem_code    = (code[SCHED] & {MEM_W{rd_sched}}) | (code[WGT] & {MEM_W{rd_wgt}});
+  assign o_mem_wgt     = rd_wgt;
+  assign o_mem_done    = stage_q.resp && !stage_q.refused;
+  assign o_mem_refused = stage_q.resp && stage_q.refused;
 
   // MAINTENANCE
   logic maint_mismatch;
@@ -375,10 +323,12 @@ module rp_tile_mem
   ) u_maint (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_init        (init_busy),
       .i_grant       (maint_go),
       .o_fix         (maint_fix),
       .o_mem         (maint_mem),
       .o_addr        (maint_addr),
+      .o_init_last   (init_last),
       .o_bit_idx     (maint_bit_idx),
       .o_bit_value   (maint_bit_value),
       .i_exec_chk    (stage_q.exec),
@@ -387,8 +337,8 @@ module rp_tile_mem
       .i_chk_addr    (stage_q.addr),
       .i_single      (single),
       .i_double      (double),
-      .i_fixed_value (fixed_value),
-      .i_fixed_idx   (fixed_idx),
+      .i_fix_mask    (fix_mask),
+      .i_code        (code),
       .i_cmd_wr      (cmd_go && cmd.we),
       .i_cmd_mem     (cmd.mem),
       .i_cmd_addr    (cmd.addr),
@@ -399,23 +349,32 @@ module rp_tile_mem
   );
 
   // OUTPUTS
-  assign o_init_busy = init_q.busy;
+  assign o_init_busy = init_busy;
   assign o_tmr_mismatch = cmd_mismatch || init_mismatch || stage_mismatch || ctrl_mismatch
       || maint_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic cmd_in_hit;
+
+  assign cmd_in_hit = i_mem_cmd[0].req && (i_mem_cmd[0] == i_mem_cmd[1])
+      && (i_mem_cmd[1] == i_mem_cmd[2]) && (i_mem_cmd[0].tile == TILE_ID_W'(TILE_ID));
+
   a_tile_id :
   assert property (@(posedge i_clk) (TILE_ID >= 0) && (TILE_ID < TILES));
 
   a_resp_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_mem_cmd[0].req && (i_mem_cmd[0] == i_mem_cmd[1]) && (i_mem_cmd[1] == i_mem_cmd[2])
-      && (i_mem_cmd[0].tile == TILE_ID_W'(TILE_ID)))
-      |-> ##MEM_RESP_LAT (o_mem_done || o_mem_refused));
+      cmd_in_hit |-> ##MEM_RESP_LAT (o_mem_done || o_mem_refused));
+
+  a_wdata_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cmd_in_hit && i_mem_cmd[0].we) |=> $stable(
+      i_mem_wdata
+  ));
 
   a_no_read_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_q.busy |-> !i_rd_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy |-> !i_rd_en);
 
   a_read_when_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> i_running);
@@ -426,6 +385,10 @@ module rp_tile_mem
 
   a_response_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_mem_done && o_mem_refused));
+
+  a_quiet_read_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !stage_q.cmd_rd |-> (o_mem_code == '0) && !o_mem_wgt);
 `endif
 
 endmodule

@@ -4,8 +4,6 @@ export PLATFORM        = ihp-sg13g2
 
 REPO_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 ORFS_CONFIG := $(REPO_ROOT)/syn/orfs
-SRAM_DIR     = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM         = RM_IHPSG13_1P_64x64_c2_bm_bist
 
 export PDK_ROOT  ?= /opt/pdk
 export WORK_HOME ?= $(REPO_ROOT)/build/orfs
@@ -21,18 +19,7 @@ export VERILOG_FILES   = $(REPO_ROOT)/rtl/pkg/rp_pkg.sv \
 export VERILOG_DEFINES = -D RP_SRAM_MACRO -D RP_CELL_LIB
 export SDC_FILE        = $(ORFS_CONFIG)/tile.sdc
 
-# SYNTHESIS
-export SYNTH_HDL_FRONTEND    = slang
-export SYNTH_ARGS            = -noabc
-export SYNTH_HIERARCHICAL    = 1
-export OPENROAD_HIERARCHICAL = 1
-
-# SRAM MACRO
-export ADDITIONAL_LEFS      = $(SRAM_DIR)/lef/$(SRAM).lef
-export ADDITIONAL_SLOW_LIBS = $(SRAM_DIR)/lib/$(SRAM)_slow_1p08V_125C.lib
-export ADDITIONAL_TYP_LIBS  = $(SRAM_DIR)/lib/$(SRAM)_typ_1p20V_25C.lib
-export ADDITIONAL_FAST_LIBS = $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
-export ADDITIONAL_GDS       = $(SRAM_DIR)/gds/$(SRAM).gds
+include $(ORFS_CONFIG)/synth.mk
 
 # FLOORPLAN
 export DIE_AREA            = 0 0 900 660

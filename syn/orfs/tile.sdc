@@ -11,3 +11,10 @@ set_input_delay  -max $io_max -clock clk $inputs
 set_input_delay  -min $io_min -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
+
+# MEMORY WRITE DATA
+# The register file loads the write data with the command and holds it until the tile has
+# answered, and commands run only while the array is stopped. The tile writes the data one
+# cycle after the command reaches it, so the bus to the SRAM data pins has two cycles.
+set_multicycle_path -setup 2 -from [get_ports i_mem_wdata*]
+set_multicycle_path -hold 1 -from [get_ports i_mem_wdata*]

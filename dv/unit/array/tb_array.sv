@@ -6,40 +6,52 @@ module tb_array;
   localparam int PERIODS = 3;
   localparam int START_CYCLE = 200;  // cycle 0 of the first frame
   localparam int STOP_CYCLE = START_CYCLE + 2 + PERIODS * II;
-  localparam int END_CYCLE = STOP_CYCLE + 80;
+  localparam int END_CYCLE = STOP_CYCLE + 80 + 5 * 4 * 16 + 20;
   localparam int SCHED_BITS = 57;
-  localparam int WGT_BITS = 48;
+  localparam int WGT_BITS = 53;
   localparam int HAM_BITS = 6;
-  localparam int MEM_LAT = 4;  // command at the array input to the registered response
+  localparam int MEM_LAT = 3;  // command at the array input to the registered response
 
   // Error injection: one wrong bit in the path A word of (0,2) before period 1 reads it, and
-  // two wrong bits in the idle word 9 of (1,0) before period 2 reads it
+  // two wrong bits in the weight word of the path A hop of (0,1) before period 2 reads it. The
+  // hop then executes as idle, so (0,2) keeps the word of period 1 and sends it on.
   localparam int CE_INJECT_CYCLE = START_CYCLE + 12;
   localparam int CE_STEP_CYCLE = START_CYCLE + START_LAT + II + 2;
   localparam int UE_INJECT_CYCLE = START_CYCLE + 32;
-  localparam int UE_STEP_CYCLE = START_CYCLE + START_LAT + 2 * II + 9;
+  localparam int UE_STEP_CYCLE = START_CYCLE + START_LAT + 2 * II + 1;
+  localparam int UE_PERIOD = 2;
 
-  // Route codes and field positions of a schedule word
+  // Read-back sweep over every tile and both memories, after the run
+  localparam int SWEEP_CYCLE = STOP_CYCLE + 80;
+  localparam int SWEEP_SPACING = 5;
+  localparam int SWEEP_READS = 4 * TILES;
+  localparam int SWEEP_FIRST_ADDR = 16;  // never executed at II 16
+
+  // Route codes and field positions of the schedule and weight words
   localparam logic [2:0] R_N = 3'd1;
   localparam logic [2:0] R_W = 3'd4;
-  localparam logic [2:0] R_C = 3'd5;
+  localparam logic [2:0] R_OB = 3'd5;
   localparam int POS_ROUTE_N = 54;
   localparam int POS_ROUTE_E = 51;
   localparam int POS_ROUTE_S = 48;
   localparam int POS_ROUTE_W = 45;
   localparam int POS_ROUTE_C = 42;
-  localparam int POS_MAC_EN = 41;
-  localparam int POS_MAC_BANK = 40;
-  localparam int POS_MAC_CLEAR = 39;
-  localparam int POS_MAC_MODE = 37;
-  localparam int POS_MAC_SEL = 33;
-  localparam int POS_RQ_EN = 26;
-  localparam int POS_RQ_BANK = 25;
-  localparam int POS_RQ_SRC = 21;
+  localparam int POS_OB_SEL = 40;
+  localparam int POS_MAC_EN = 39;
+  localparam int POS_MAC_GROUP = 38;
+  localparam int POS_MAC_CLEAR = 37;
+  localparam int POS_MAC_MODE = 35;
+  localparam int POS_MAC_SEL = 31;
+  localparam int POS_RQ_EN = 28;
+  localparam int POS_RQ_SRC = 24;
+  localparam int POS_RQ_DST = 21;
   localparam int POS_RQ_MULT = 9;
   localparam int POS_RQ_SHIFT = 4;
   localparam int POS_RQ_RELU = 3;
-  localparam int POS_FWD = 0;
+  localparam int POS_CAP_SEND = 48;
+  localparam int POS_CAP_GROUP = 49;
+  localparam int POS_CAP_HIGH = 50;
+  localparam int POS_CAP_DST = 51;
 
   logic                     clk;
   logic                     rst_n;
@@ -156,20 +168,21 @@ module tb_array;
         (64'(south) << POS_ROUTE_S) | (64'(west) << POS_ROUTE_W) | (64'(comp) << POS_ROUTE_C);
   endfunction
 
-  function automatic logic [63:0] mac_word(input int bank, input int clear, input int mode,
+  // Output buffer word ob_sel sent east
+  function automatic logic [63:0] send_word(input int ob_sel);
+    return route_word(0, R_OB, 0, 0, 0) | (64'(ob_sel) << POS_OB_SEL);
+  endfunction
+
+  function automatic logic [63:0] mac_word(input int group, input int clear, input int mode,
                                            input int sel);
-    return (64'd1 << POS_MAC_EN) | (64'(bank) << POS_MAC_BANK) | (64'(clear) << POS_MAC_CLEAR) |
-        (64'(mode) << POS_MAC_MODE) | (64'(sel) << POS_MAC_SEL);
+    return (64'd1 << POS_MAC_EN) | (64'(group) << POS_MAC_GROUP) |
+        (64'(clear) << POS_MAC_CLEAR) | (64'(mode) << POS_MAC_MODE) | (64'(sel) << POS_MAC_SEL);
   endfunction
 
-  function automatic logic [63:0] rq_word(input int bank, input int src, input int mult,
+  function automatic logic [63:0] rq_word(input int src, input int dst, input int mult,
                                           input int shift, input int relu);
-    return (64'd1 << POS_RQ_EN) | (64'(bank) << POS_RQ_BANK) | (64'(src) << POS_RQ_SRC) |
+    return (64'd1 << POS_RQ_EN) | (64'(src) << POS_RQ_SRC) | (64'(dst) << POS_RQ_DST) |
         (64'(mult) << POS_RQ_MULT) | (64'(shift) << POS_RQ_SHIFT) | (64'(relu) << POS_RQ_RELU);
-  endfunction
-
-  function automatic logic [63:0] fwd_word(input int op);
-    return 64'(op) << POS_FWD;
   endfunction
 
   function automatic logic [63:0] wgt_data(input int weight[LANES]);
@@ -177,6 +190,11 @@ module tb_array;
     data = '0;
     for (int i = 0; i < LANES; i++) data |= 64'(weight[i] & 6'h3f) << (WGT_W * i);
     return data;
+  endfunction
+
+  function automatic logic [63:0] cap_bits(input int group, input int high, input int dst);
+    return (64'd1 << POS_CAP_SEND) | (64'(group) << POS_CAP_GROUP) |
+        (64'(high) << POS_CAP_HIGH) | (64'(dst) << POS_CAP_DST);
   endfunction
 
   // REFERENCE ARITHMETIC
@@ -217,12 +235,12 @@ module tb_array;
   int    weight_a[LANES];
   int    weight_b[LANES];
   int    weight_c[LANES];
-  int rq_mult_a;
-  int rq_shift_a;
-  int rq_mult_b;
-  int rq_shift_b;
-  int rq_mult_c;
-  int rq_shift_c;
+  int    rq_mult_a;
+  int    rq_shift_a;
+  int    rq_mult_b;
+  int    rq_shift_b;
+  int    rq_mult_c;
+  int    rq_shift_c;
 
   typedef struct {
     int    cycle;
@@ -237,16 +255,23 @@ module tb_array;
   //   path A: link 0 word 0 goes east along row 0 from step 0, south down column 3 from step 3,
   //           and leaves (3,3) east at step 6
   //   path B: link 5 word 0 goes south from (0,1) at step 0, east along row 1, leaves at step 3
-  //   path C: (2,0) MACs words 1 and 2 of link 2 at steps 1 and 2, requantizes lanes 5 and 2
-  //           at steps 4 and 5, forwards both at steps 6 and 7 and sends the result east at
-  //           step 8; it leaves (2,3) at step 11
-  //   path D: (3,0) loads word 0 of link 3 into its compute input at step 0, MACs its low byte
-  //           at step 1 into bank B, requantizes lane 7 at step 3, forwards the byte to both
-  //           halves at steps 5 and 6 and sends it east at step 7; it leaves (3,3) at step 10
+  //   path C: (2,0) multiplies words 1 and 2 of link 2 into its lane accumulators at steps 1
+  //           and 2, requantizes lanes 5 and 2 into output buffer word 0 at steps 4 and 5,
+  //           sends word 0 east at step 7, and it leaves (2,3) at step 10
+  //   path D: (3,0) loads word 0 of link 3 into its compute input at step 0, accumulates its low
+  //           byte into both capture registers at step 1, sends capture 1 into word 2 at step 3,
+  //           requantizes capture 0 into the high byte of word 1 at step 3 while a capture send
+  //           of capture 0 writes the same word in step 4, and sends words 1 and 2 east at steps
+  //           5 and 6; they leave (3,3) at steps 8 and 9
   task automatic build_schedule();
     foreach (sched_img[t, a]) begin
-      sched_img[t][a] = '0;
-      wgt_img[t][a]   = '0;
+      if (a >= SWEEP_FIRST_ADDR) begin
+        sched_img[t][a] = {$urandom(), $urandom()} & ((64'd1 << SCHED_BITS) - 64'd1);
+        wgt_img[t][a]   = {$urandom(), $urandom()} & ((64'd1 << WGT_BITS) - 64'd1);
+      end else begin
+        sched_img[t][a] = '0;
+        wgt_img[t][a]   = '0;
+      end
     end
     for (int i = 0; i < LANES; i++) begin
       weight_a[i] = $urandom_range(63) - 32;
@@ -257,7 +282,6 @@ module tb_array;
     weight_b[5] = 17;
     weight_a[2] = -29;
     weight_b[2] = -32;
-    weight_c[7] = 11;
     rq_mult_a = 1500 + $urandom_range(500);
     rq_shift_a = 17;
     rq_mult_b = 2000 + $urandom_range(1000);
@@ -282,25 +306,27 @@ module tb_array;
     wgt_img[tile_index(2, 0)][1] = wgt_data(weight_a);
     sched_img[tile_index(2, 0)][2] = mac_word(0, 0, 0, 7);
     wgt_img[tile_index(2, 0)][2] = wgt_data(weight_b);
-    sched_img[tile_index(2, 0)][4] = rq_word(0, 5, rq_mult_a, rq_shift_a, 1);
-    sched_img[tile_index(2, 0)][5] = rq_word(0, 2, rq_mult_b, rq_shift_b, 0);
-    sched_img[tile_index(2, 0)][6] = fwd_word(1);
-    sched_img[tile_index(2, 0)][7] = fwd_word(2);
-    sched_img[tile_index(2, 0)][8] = route_word(0, R_C, 0, 0, 0);
-    sched_img[tile_index(2, 1)][9] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(2, 2)][10] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(2, 3)][11] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(2, 0)][4] = rq_word(5, 0, rq_mult_a, rq_shift_a, 1);
+    sched_img[tile_index(2, 0)][5] = rq_word(2, 1, rq_mult_b, rq_shift_b, 0);
+    sched_img[tile_index(2, 0)][7] = send_word(0);
+    sched_img[tile_index(2, 1)][8] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(2, 2)][9] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(2, 3)][10] = route_word(0, R_W, 0, 0, 0);
 
     sched_img[tile_index(3, 0)][0] = route_word(0, 0, 0, 0, R_W);
     sched_img[tile_index(3, 0)][1] = mac_word(1, 1, 0, 8);
     wgt_img[tile_index(3, 0)][1] = wgt_data(weight_c);
-    sched_img[tile_index(3, 0)][3] = rq_word(1, 7, rq_mult_c, rq_shift_c, 1);
-    sched_img[tile_index(3, 0)][5] = fwd_word(1);
-    sched_img[tile_index(3, 0)][6] = fwd_word(2);
-    sched_img[tile_index(3, 0)][7] = route_word(0, R_C, 0, 0, 0);
-    sched_img[tile_index(3, 1)][8] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(3, 2)][9] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(3, 3)][10] = route_word(0, R_W, 0, 0, 0);
+    wgt_img[tile_index(3, 0)][3] = cap_bits(1, 0, 2);
+    sched_img[tile_index(3, 0)][3] = rq_word(8, 3, rq_mult_c, rq_shift_c, 1);
+    wgt_img[tile_index(3, 0)][4] = cap_bits(0, 0, 1);
+    sched_img[tile_index(3, 0)][5] = send_word(1);
+    sched_img[tile_index(3, 0)][6] = send_word(2);
+    sched_img[tile_index(3, 1)][6] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 1)][7] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 2)][7] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 2)][8] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 3)][8] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 3)][9] = route_word(0, R_W, 0, 0, 0);
 
     foreach (sched_img[t, a]) begin
       sched_img[t][a] = encode(sched_img[t][a], SCHED_BITS);
@@ -313,6 +339,8 @@ module tb_array;
     for (int p = 0; p < PERIODS; p++) begin
       int base;
       longint acc;
+      longint cap0;
+      longint cap1;
       logic [7:0] low;
       logic [7:0] high;
       egress_t e;
@@ -320,12 +348,20 @@ module tb_array;
 
       e = '{base + 3, 1, word[p][0][ROWS+1], "path B"};
       expected.push_back(e);
-      e = '{base + 6, 3, word[p][0][0], "path A"};
+      if (p == UE_PERIOD) e = '{base + 6, 3, word[p-1][0][0], "path A after an idle hop"};
+      else e = '{base + 6, 3, word[p][0][0], "path A"};
       expected.push_back(e);
 
-      acc = longint'(word[p][0][3][7:0]) * weight_c[7];
-      low = requant(wrap24(acc), rq_mult_c, rq_shift_c, 1);
-      e   = '{base + 10, 3, {low, low}, "path D"};
+      cap0 = 0;
+      cap1 = 0;
+      for (int i = 0; i < GROUP_LANES; i++) begin
+        cap0 += longint'(word[p][0][3][7:0]) * weight_c[i];
+        cap1 += longint'(word[p][0][3][7:0]) * weight_c[GROUP_LANES+i];
+      end
+      high = requant(wrap24(cap0), rq_mult_c, rq_shift_c, 1);
+      e = '{base + 8, 3, {high, 8'(cap0)}, "path D, requant and capture send in one word"};
+      expected.push_back(e);
+      e = '{base + 9, 3, 16'(cap1), "path D, capture send"};
       expected.push_back(e);
 
       acc = longint'(word[p][1][2][7:0]) * weight_a[5];
@@ -334,13 +370,18 @@ module tb_array;
       acc = longint'(word[p][1][2][7:0]) * weight_a[2];
       acc += longint'(word[p][2][2][15:8]) * weight_b[2];
       high = requant(wrap24(acc), rq_mult_b, rq_shift_b, 0);
-      e = '{base + 11, 2, {high, low}, "path C"};
+      e = '{base + 10, 2, {high, low}, "path C"};
       expected.push_back(e);
     end
   endtask
 
-  // BACKDOOR LOAD
+  // BACKDOOR ACCESS
   event load_memories;
+  event flip_event;
+  int   flip_tile;
+  bit   flip_mem;
+  int   flip_addr;
+  int   flip_idx;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_load_row
     for (genvar c = 0; c < COLS; c++) begin : g_load_col
@@ -350,30 +391,95 @@ module tb_array;
           u_dut.g_row[r].g_col[c].u_tile.u_mem.u_wgt_ram.mem_r[a]   = wgt_img[r*COLS+c][a];
         end
       end
+      always @(flip_event) begin
+        if (flip_tile == r * COLS + c) begin
+          if (flip_mem) begin
+            u_dut.g_row[r].g_col[c].u_tile.u_mem.u_wgt_ram.mem_r[flip_addr][flip_idx] ^= 1'b1;
+          end else begin
+            u_dut.g_row[r].g_col[c].u_tile.u_mem.u_sched_ram.mem_r[flip_addr][flip_idx] ^= 1'b1;
+          end
+        end
+      end
     end
   end
 
-  // STIMULUS
-  int   cmd_cycle = -1;
-  int   cmd_tile = 0;
-  int   cmd_addr = 0;
-  int   cmd_count = 0;
-  int   refused_count = 0;
-  int   egress_seen = 0;
-  int   injected_reads = 0;
-  logic injected_read;
+  // The flip lands before the next clock edge, when the waiting process has run.
+  task automatic flip_bit(input int tile, input bit mem, input int addr, input int bit_idx);
+    flip_tile = tile;
+    flip_mem  = mem;
+    flip_addr = addr;
+    flip_idx  = bit_idx;
+    ->flip_event;
+    #0;
+  endtask
 
-  assign injected_read = (cmd_tile == 2 && cmd_addr == 2) || (cmd_tile == 4 && cmd_addr == 9);
+  // COMMANDS
+  // Expected error status of a read: 0 clean, 1 corrected, 2 uncorrectable, 3 either clean or
+  // corrected (a word with an injected single error that maintenance may have repaired).
+  typedef struct {
+    int cycle;
+    int tile;
+    bit mem;
+    int addr;
+    int status;
+  } cmd_t;
 
-  function automatic logic [63:0] expected_rdata(input int tile, input int addr);
-    logic [63:0] code;
-    code = sched_img[tile%TILES][addr%MEM_DEPTH];
-    return code & ((64'd1 << SCHED_BITS) - 64'd1);
+  cmd_t pending[$];
+  int cmd_count = 0;
+  int refused_count = 0;
+  int sweep_count = 0;
+  int egress_seen = 0;
+
+  function automatic logic [63:0] expected_rdata(input int tile, input bit mem, input int addr);
+    return mem ? wgt_img[tile][addr] & ((64'd1 << WGT_BITS) - 64'd1) :
+        sched_img[tile][addr] & ((64'd1 << SCHED_BITS) - 64'd1);
   endfunction
+
+  task automatic issue(input int now, input int tile, input bit mem, input int addr,
+                       input int status);
+    mem_cmd_t cmd;
+    cmd_t     c;
+    cmd.req  = 1'b1;
+    cmd.we   = 1'b0;
+    cmd.mem  = mem;
+    cmd.tile = TILE_ID_W'(tile);
+    cmd.addr = MEM_ADDR_W'(addr);
+    mem_cmd  = {cmd, cmd, cmd};
+    c        = '{now, tile, mem, addr, status};
+    pending.push_back(c);
+    cmd_count++;
+  endtask
+
+  // Read-back sweep: four reads per tile, both memories, with a clean word, a single error and
+  // a double error planted just before the command, while every other tile is idle.
+  task automatic sweep(input int now);
+    int index;
+    int tile;
+    bit mem;
+    int addr;
+    int kind;
+    int width;
+    int first;
+    if (now < SWEEP_CYCLE || (now - SWEEP_CYCLE) % SWEEP_SPACING != 0) return;
+    index = (now - SWEEP_CYCLE) / SWEEP_SPACING;
+    if (index >= SWEEP_READS) return;
+    tile  = index % TILES;
+    mem   = 1'((index / TILES) % 2);
+    addr  = SWEEP_FIRST_ADDR + (index * 7) % (MEM_DEPTH - SWEEP_FIRST_ADDR);
+    kind  = (index / (2 * TILES) + tile) % 3;
+    width = mem ? WGT_BITS + HAM_BITS + 1 : SCHED_BITS + HAM_BITS + 1;
+    first = $urandom_range(width - 1);
+    if (kind >= 1) flip_bit(tile, mem, addr, first);
+    if (kind == 2) flip_bit(tile, mem, addr, (first + 1 + $urandom_range(width - 2)) % width);
+    issue(now, tile, mem, addr, kind);
+    sweep_count++;
+  endtask
 
   // Inputs for the cycle that has just begun
   task automatic drive(input int now);
     int rel;
+    int tile;
+    int addr;
     edge_valid  = '0;
     edge_data   = '0;
     sync_start  = '0;
@@ -400,19 +506,12 @@ module tb_array;
     if ((now >= 120 && now < 180) || (now >= START_CYCLE + 20 && now < START_CYCLE + 40) ||
         (now >= STOP_CYCLE + 20 && now < STOP_CYCLE + 60)) begin
       if (now % 7 == 0) begin
-        mem_cmd_t cmd;
-        cmd.req   = 1'b1;
-        cmd.we    = 1'b0;
-        cmd.mem   = 1'b0;
-        cmd.tile  = TILE_ID_W'(cmd_count % TILES);
-        cmd.addr  = MEM_ADDR_W'(cmd_count % 12);
-        mem_cmd   = {cmd, cmd, cmd};
-        cmd_cycle = now;
-        cmd_tile  = cmd_count % TILES;
-        cmd_addr  = cmd_count % 12;
-        cmd_count++;
+        tile = cmd_count % TILES;
+        addr = cmd_count % 12;
+        issue(now, tile, 1'b0, addr, (tile == 2 && addr == 2) ? 3 : 0);
       end
     end
+    sweep(now);
   endtask
 
   // Outputs of the cycle, sampled before the next edge
@@ -421,6 +520,8 @@ module tb_array;
     link_t [ROWS-1:0] want_data;
     string what[ROWS];
     int rel;
+    cmd_t c;
+    bit resp_due;
 
     want_valid = '0;
     want_data  = '0;
@@ -456,30 +557,46 @@ module tb_array;
     if (lockstep_err || tmr_mismatch) begin
       fail($sformatf("lockstep %0b tmr %0b", lockstep_err, tmr_mismatch));
     end
-    if ((mem_ce || mem_ue) && !injected_read) fail("command read reported an error");
 
     // Responses, MEM_LAT cycles after the command
-    if (cmd_cycle >= 0 && now == cmd_cycle + MEM_LAT) begin
-      if (running) begin
-        if (!mem_refused || mem_done) fail("command during the run not refused");
-        refused_count++;
-      end else if (!mem_done || mem_refused) begin
-        fail($sformatf("no response to the read of tile %0d", cmd_tile));
-      end else if (injected_read) begin
-        injected_reads++;
-      end else if (mem_rdata != expected_rdata(cmd_tile, cmd_addr)) begin
+    resp_due = (pending.size() > 0) && (now == pending[0].cycle + MEM_LAT);
+    if (!resp_due) begin
+      if (mem_done || mem_refused || mem_ce || mem_ue || mem_rdata != '0)
+        fail("response at an unexpected cycle");
+      return;
+    end
+    c = pending.pop_front();
+    if (running) begin
+      if (!mem_refused || mem_done) fail("command during the run not refused");
+      if (mem_ce || mem_ue || mem_rdata != '0) fail("refused command returned data or status");
+      refused_count++;
+    end else if (!mem_done || mem_refused) begin
+      fail($sformatf("no response to the read of tile %0d", c.tile));
+    end else begin
+      if (c.status != 2 && mem_rdata != expected_rdata(c.tile, c.mem, c.addr)) begin
         fail($sformatf(
-             "tile %0d word %0d read %h, expected %h",
-             cmd_tile,
-             cmd_addr,
+             "tile %0d memory %0d word %0d read %h, expected %h",
+             c.tile,
+             c.mem,
+             c.addr,
              mem_rdata,
              expected_rdata(
-                 cmd_tile, cmd_addr
+                 c.tile, c.mem, c.addr
              )
              ));
       end
-    end else if (mem_done || mem_refused) begin
-      fail("response at an unexpected cycle");
+      if ((c.status == 0 && (mem_ce || mem_ue)) || (c.status == 1 && (!mem_ce || mem_ue)) ||
+          (c.status == 2 && (mem_ce || !mem_ue)) || (c.status == 3 && mem_ue)) begin
+        fail($sformatf(
+             "tile %0d memory %0d word %0d status ce %0b ue %0b, expected kind %0d",
+             c.tile,
+             c.mem,
+             c.addr,
+             mem_ce,
+             mem_ue,
+             c.status
+             ));
+      end
     end
   endtask
 
@@ -502,19 +619,20 @@ module tb_array;
         if (!init_done) fail("memories not zeroed 100 cycles after reset");
         ->load_memories;
       end
-      if (cycle == CE_INJECT_CYCLE) begin
-        u_dut.g_row[0].g_col[2].u_tile.u_mem.u_sched_ram.mem_r[2] ^= 64'd1 << POS_ROUTE_E;
-      end
+      if (cycle == CE_INJECT_CYCLE) flip_bit(tile_index(0, 2), 1'b0, 2, POS_ROUTE_E);
       if (cycle == UE_INJECT_CYCLE) begin
-        u_dut.g_row[1].g_col[0].u_tile.u_mem.u_sched_ram.mem_r[9] ^= 64'h3;
+        flip_bit(tile_index(0, 1), 1'b1, 1, 0);
+        flip_bit(tile_index(0, 1), 1'b1, 1, 1);
       end
       drive(cycle);
       #3;
       if (cycle > 100) check(cycle);
     end
 
-    if (egress_seen != 4 * PERIODS) fail($sformatf("%0d egress words seen", egress_seen));
+    if (egress_seen != 5 * PERIODS) fail($sformatf("%0d egress words seen", egress_seen));
     if (refused_count == 0) fail("no command refused during the run");
+    if (sweep_count != SWEEP_READS) fail($sformatf("%0d sweep reads", sweep_count));
+    if (pending.size() != 0) fail("command left without a response");
     if (errors == 0) begin
       $display("PASS tb_array: %0d periods, %0d egress words, %0d commands (%0d refused)", PERIODS,
                egress_seen, cmd_count, refused_count);

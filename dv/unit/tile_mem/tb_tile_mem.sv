@@ -9,7 +9,7 @@ module tb_tile_mem;
   import rp_sched_pkg::*;
 
   localparam int TILE = 6;
-  localparam int RESP_LAT = 3;
+  localparam int RESP_LAT = 2;
   localparam int STOPPED_SLOT = 32;
   localparam int PASS_SLOTS = 256;
   localparam int INIT_CYCLES = 64;
@@ -52,9 +52,8 @@ module tb_tile_mem;
   logic                    exec_ce;
   logic                    mem_done;
   logic                    mem_refused;
-  logic        [MEM_W-1:0] mem_rdata;
-  logic                    mem_ce;
-  logic                    mem_ue;
+  logic        [MEM_W-1:0] mem_code;
+  logic                    mem_wgt;
   logic                    init_busy;
   logic                    scrub_ce;
   logic                    scrub_ue;
@@ -95,9 +94,8 @@ module tb_tile_mem;
       .o_exec_ce     (exec_ce),
       .o_mem_done    (mem_done),
       .o_mem_refused (mem_refused),
-      .o_mem_rdata   (mem_rdata),
-      .o_mem_ce      (mem_ce),
-      .o_mem_ue      (mem_ue),
+      .o_mem_code    (mem_code),
+      .o_mem_wgt     (mem_wgt),
       .o_init_busy   (init_busy),
       .o_scrub_ce    (scrub_ce),
       .o_scrub_ue    (scrub_ue),
@@ -169,7 +167,7 @@ module tb_tile_mem;
     return d;
   endfunction
 
-  // Fields placed by the schedule word table of the interface specification
+  // Fields placed by the schedule and weight word tables of the interface specification
   function automatic exec_t expect_exec(input logic [63:0] sched_code, input logic [63:0] wgt_code);
     exec_t e;
     dec_t  ds;
@@ -178,38 +176,38 @@ module tb_tile_mem;
     dw   = decode(wgt_code, WGT_DATA_W);
     e    = '0;
     e.ce = ds.single || dw.single;
-    if (ds.double_err) begin
-      e.ue = 1'b1;
-    end else begin
-      e.ctrl.route_n   = ds.data[56:54];
-      e.ctrl.route_e   = ds.data[53:51];
-      e.ctrl.route_s   = ds.data[50:48];
-      e.ctrl.route_w   = ds.data[47:45];
-      e.ctrl.route_c   = ds.data[44:42];
-      e.ctrl.mac_en    = ds.data[41];
-      e.ctrl.mac_bank  = ds.data[40];
-      e.ctrl.mac_clear = ds.data[39];
-      e.ctrl.mac_mode  = ds.data[38:37];
-      e.ctrl.mac_sel   = ds.data[36:33];
-      e.ctrl.red_op    = ds.data[32:30];
-      e.ctrl.red_bank  = ds.data[29];
-      e.ctrl.red_lane  = ds.data[28:27];
-      e.ctrl.rq_en     = ds.data[26];
-      e.ctrl.rq_bank   = ds.data[25];
-      e.ctrl.rq_src    = ds.data[24:21];
-      e.coef.mult      = ds.data[20:9];
-      e.coef.shift     = ds.data[8:4];
-      e.coef.relu      = ds.data[3];
-      e.ctrl.fwd_op    = ds.data[2:0];
-      e.wgt            = dw.data[47:0];
-      e.ue             = dw.double_err && ds.data[41];
+    e.ue = ds.double_err || dw.double_err;
+    if (!e.ue) begin
+      e.ctrl.route_n    = ds.data[56:54];
+      e.ctrl.route_e    = ds.data[53:51];
+      e.ctrl.route_s    = ds.data[50:48];
+      e.ctrl.route_w    = ds.data[47:45];
+      e.ctrl.route_c    = ds.data[44:42];
+      e.ctrl.ob_sel     = ds.data[41:40];
+      e.ctrl.mac_en     = ds.data[39];
+      e.ctrl.mac_group  = ds.data[38];
+      e.ctrl.mac_clear  = ds.data[37];
+      e.ctrl.mac_mode   = ds.data[36:35];
+      e.ctrl.mac_sel    = ds.data[34:31];
+      e.ctrl.partner_op = ds.data[30:29];
+      e.ctrl.rq_en      = ds.data[28];
+      e.ctrl.rq_src     = ds.data[27:24];
+      e.ctrl.rq_dst     = ds.data[23:21];
+      e.coef.mult       = ds.data[20:9];
+      e.coef.shift      = ds.data[8:4];
+      e.coef.relu       = ds.data[3];
+      e.ctrl.cap_send   = dw.data[48];
+      e.ctrl.cap_group  = dw.data[49];
+      e.ctrl.cap_high   = dw.data[50];
+      e.ctrl.cap_dst    = dw.data[52:51];
+      e.wgt             = dw.data[47:0];
     end
     return e;
   endfunction
 
   // MEMORY IMAGE
   logic [56:0] gold_sched[MEM_DEPTH];
-  logic [47:0] gold_wgt  [MEM_DEPTH];
+  logic [52:0] gold_wgt  [MEM_DEPTH];
   int          errors;
   int          cyc;
 
@@ -234,11 +232,11 @@ module tb_tile_mem;
   function automatic logic [56:0] random_data(input bit mem);
     logic [63:0] r;
     r = {$urandom(), $urandom()};
-    return mem ? 57'(r[47:0]) : r[56:0];
+    return mem ? 57'(r[52:0]) : r[56:0];
   endfunction
 
   task automatic load_word(input bit mem, input int addr, input logic [56:0] data);
-    if (mem) gold_wgt[addr] = data[47:0];
+    if (mem) gold_wgt[addr] = data[52:0];
     else gold_sched[addr] = data;
     ram_put(mem, addr, code_of(mem, addr));
   endtask
@@ -284,6 +282,7 @@ module tb_tile_mem;
   int       n_exec_ce;
   int       n_slots;
   int       n_mismatch;
+  int       n_ue_idle;
 
   function automatic bit vote(input tmr_bit_t c);
     return (c[0] & c[1]) | (c[1] & c[2]) | (c[0] & c[2]);
@@ -353,7 +352,7 @@ module tb_tile_mem;
         fail($sformatf("schedule word %0d no longer holds its data", exp_step));
       if (!decode(
               ram_word(1, exp_step), WGT_DATA_W
-          ).double_err && 48'(decode(
+          ).double_err && 53'(decode(
               ram_word(1, exp_step), WGT_DATA_W
           ).data) != gold_wgt[exp_step])
         fail($sformatf("weight word %0d no longer holds its data", exp_step));
@@ -399,6 +398,11 @@ module tb_tile_mem;
       n_exec_ce += int'(exec_ce);
       n_slots += int'(maint_slot);
       n_mismatch += int'(ctrl_mismatch || mem_mismatch);
+      if (!mem_done && (mem_code != '0 || mem_wgt)) fail("read-back bus driven without a read");
+      if (exec_ue) begin
+        if (ctrl == '0 && coef == '0 && wgt == '0) n_ue_idle++;
+        else fail("uncorrectable step not idle");
+      end
     end
 
     exec_pipe[0] = exec_pipe[1];
@@ -495,9 +499,12 @@ module tb_tile_mem;
   endtask
 
   // One command, driven at a negedge, with its response checked RESP_LAT cycles later
+  // The tile returns the raw codeword, which the array corrects, so the read result here comes
+  // from the testbench decoder. The write data stays on the bus until the next command.
   task automatic mem_access(input bit we, input bit mem, input int addr, input logic [63:0] wdata,
                             input int tile, input bit exp_refused, output logic [63:0] rdata,
                             output bit ce, output bit ue);
+    dec_t d;
     drive_cmd(we, mem, addr, wdata, tile);
     for (int j = 0; j <= RESP_LAT; j++) begin
       @(posedge clk);
@@ -510,13 +517,15 @@ module tb_tile_mem;
         end else begin
           if (!mem_done || mem_refused) fail("command not done");
         end
-        rdata = mem_rdata;
-        ce    = mem_ce;
-        ue    = mem_ue;
+        if (mem_wgt !== (!we && !exp_refused && tile == TILE && mem))
+          fail($sformatf("read-back memory flag %0b", mem_wgt));
+        d     = decode(mem_code, mem ? WGT_DATA_W : SCHED_DATA_W);
+        rdata = 64'(d.data);
+        ce    = d.single;
+        ue    = d.double_err;
       end
       @(negedge clk);
-      mem_cmd   = '0;
-      mem_wdata = '0;
+      mem_cmd = '0;
     end
   endtask
 
@@ -524,7 +533,7 @@ module tb_tile_mem;
     logic [63:0] rdata;
     bit ce;
     bit ue;
-    if (mem) gold_wgt[addr] = data[47:0];
+    if (mem) gold_wgt[addr] = data[52:0];
     else gold_sched[addr] = data;
     mem_access(1, mem, addr, code_of(mem, addr), TILE, 0, rdata, ce, ue);
     if (ram_word(mem, addr) != code_of(mem, addr)) fail($sformatf("write of word %0d lost", addr));
@@ -658,27 +667,34 @@ module tb_tile_mem;
     if (n_mismatch == 0) fail("disagreeing command copy not reported");
     check_read(0, 11, 0, 0);
 
-    // Back-to-back writes and reads keep one response per cycle
-    gold_wgt[20] = 48'(random_data(1));
-    gold_wgt[21] = 48'(random_data(1));
+    // Back-to-back commands keep one response per cycle. A write keeps its data on the bus
+    // for the cycle after it, so the next write waits one command.
+    gold_wgt[20] = 53'(random_data(1));
+    gold_wgt[21] = 53'(random_data(1));
     fork
       begin
         drive_cmd(1, 1, 20, code_of(1, 20), TILE);
         @(negedge clk);
+        drive_cmd(0, 1, 20, code_of(1, 20), TILE);
+        @(negedge clk);
         drive_cmd(1, 1, 21, code_of(1, 21), TILE);
         @(negedge clk);
-        drive_cmd(0, 1, 20, '0, TILE);
+        drive_cmd(0, 1, 21, code_of(1, 21), TILE);
         @(negedge clk);
-        drive_cmd(0, 1, 21, '0, TILE);
+        drive_cmd(0, 0, 11, code_of(1, 21), TILE);
         @(negedge clk);
         mem_cmd = '0;
       end
       begin
-        for (int j = 0; j < RESP_LAT + 4; j++) begin
+        for (int j = 0; j < RESP_LAT + 5; j++) begin
           @(posedge clk);
           if ((j >= RESP_LAT) != mem_done) fail($sformatf("burst response %0d", j));
-          if (j == RESP_LAT + 2 && mem_rdata != 64'(gold_wgt[20])) fail("burst read 20");
-          if (j == RESP_LAT + 3 && mem_rdata != 64'(gold_wgt[21])) fail("burst read 21");
+          if ((j == RESP_LAT + 1 || j == RESP_LAT + 3) != mem_wgt)
+            fail($sformatf("burst memory flag %0d", j));
+          if (j == RESP_LAT + 1 && mem_code != code_of(1, 20)) fail("burst read 20");
+          if (j == RESP_LAT + 3 && mem_code != code_of(1, 21)) fail("burst read 21");
+          if (j == RESP_LAT + 4 && mem_code != code_of(0, 11)) fail("burst read 11");
+          if ((j == RESP_LAT || j == RESP_LAT + 2) && mem_code != '0) fail("write returned data");
         end
       end
     join
@@ -721,28 +737,44 @@ module tb_tile_mem;
     $display("test correction on read: %0d corrected reads", n_exec_ce - ce_before);
   endtask
 
+  // Words 8 to 10 carry a double error in the weight word only: a MAC step, a route-only step
+  // and a capture-send-only step. Every one of them must execute as idle and raise the alarm.
   task automatic test_uncorrectable();
     logic [56:0] d;
     int ue_before;
+    int idle_before;
     load_all();
     d = random_data(0);
-    d[41] = 1'b1;
+    d[39] = 1'b1;
     load_word(0, 8, d);
-    d = random_data(0);
-    d[41] = 1'b0;
+    d = '0;
+    d[56:54] = 3'd1;
+    d[47:45] = 3'd2;
     load_word(0, 9, d);
+    load_word(0, 10, '0);
+    d = random_data(1);
+    d[48] = 1'b0;
+    load_word(1, 9, d);
+    d = random_data(1);
+    d[48] = 1'b1;
+    load_word(1, 10, d);
     flip(0, 7, 1);
     flip(0, 7, 40);
     flip(1, 8, 2);
     flip(1, 8, 30);
     flip(1, 9, 3);
     flip(1, 9, 31);
-    ue_before = n_exec_ue;
+    flip(1, 10, 48);
+    flip(1, 10, 52);
+    ue_before   = n_exec_ue;
+    idle_before = n_ue_idle;
     start_run(16);
     run_periods(2);
     stop_run();
-    if (n_exec_ue - ue_before != 6)
-      fail($sformatf("%0d uncorrectable steps, expected 6", n_exec_ue - ue_before));
+    if (n_exec_ue - ue_before != 12)
+      fail($sformatf("%0d uncorrectable steps, expected 12", n_exec_ue - ue_before));
+    if (n_ue_idle - idle_before != 12)
+      fail($sformatf("%0d idle uncorrectable steps, expected 12", n_ue_idle - idle_before));
     load_all();
     $display("test uncorrectable done");
   endtask
@@ -777,7 +809,7 @@ module tb_tile_mem;
     load_all();
     for (int a = 0; a < MEM_DEPTH; a++) begin
       flip(0, a, int'($urandom_range(0, 63)));
-      flip(1, a, int'($urandom_range(0, 54)));
+      flip(1, a, int'($urandom_range(0, code_width(1) - 1)));
     end
     ce_before = n_scrub_ce;
     slots = n_slots;
@@ -799,7 +831,7 @@ module tb_tile_mem;
     load_all();
     for (int a = 15; a < MEM_DEPTH; a++) begin
       flip(0, a, int'($urandom_range(0, 63)));
-      flip(1, a, int'($urandom_range(0, 54)));
+      flip(1, a, int'($urandom_range(0, code_width(1) - 1)));
     end
     ce_before = n_scrub_ce;
     start_run(16);
@@ -885,7 +917,7 @@ module tb_tile_mem;
     stuck_bit   = 20;
     stuck_value = ~code_of(0, 5)[20];
     stuck_on    = 1;
-    for (int a = 15; a < MEM_DEPTH; a++) flip(1, a, int'($urandom_range(0, 54)));
+    for (int a = 15; a < MEM_DEPTH; a++) flip(1, a, int'($urandom_range(0, code_width(1) - 1)));
     stuck_before = n_stuck;
     ce_before = n_scrub_ce;
     start_run(16);
@@ -944,6 +976,85 @@ module tb_tile_mem;
     cycles(3);
     check_read(0, 41, 0, 0);
     $display("test write over scrub done");
+  endtask
+
+  // A write to a word whose rewrite is pending, with the command taking the port from one
+  // cycle before to two cycles after the slot that would rewrite it. The new contents must
+  // survive, and no correction or stuck report may follow from the old ones.
+  task automatic test_write_pending(input int offset);
+    logic [56:0] d;
+    int stuck_before;
+    int guard;
+    int addr;
+    load_all();
+    addr = 30 + offset;
+    flip(0, addr, 7 + offset);
+    guard = 0;
+    while (!(u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == 6'(addr))
+           && guard < 2 * PASS_SLOTS * STOPPED_SLOT) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 2 * PASS_SLOTS * STOPPED_SLOT) fail("planted error never recorded");
+    stuck_before = n_stuck;
+    // The command reaches the port one cycle after it is driven.
+    wait_cycle(last_slot + STOPPED_SLOT - 1 + offset);
+    d = random_data(0);
+    gold_sched[addr] = d;
+    drive_cmd(1, 0, addr, code_of(0, addr), TILE);
+    @(negedge clk);
+    mem_cmd = '0;
+    if (!u_mem.cmd_go) fail("write did not take the port");
+    if (offset == -1 && (maint_slot || !u_mem.u_maint.pend_q.loc.valid))
+      fail("write not ahead of the rewrite slot");
+    if (offset == 0 && !maint_slot) fail("write not in the rewrite slot");
+    if (offset == 1 && !u_mem.u_maint.scrub_q.fix_sent) fail("write not right after the rewrite");
+    if (offset == 2 && !(u_mem.u_maint.watch_q.loc.valid && u_mem.u_maint.watch_q.loc.addr == 6'(addr)))
+      fail("write not during the watch of the rewrite");
+    repeat (4) begin
+      wait_slot();
+      if (u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == 6'(addr))
+        fail($sformatf("correction of the old word still pending, offset %0d", offset));
+    end
+    cycles(3);
+    if (ram_word(0, addr) != code_of(0, addr))
+      fail($sformatf("written word lost, offset %0d", offset));
+    if (n_stuck != stuck_before) fail($sformatf("stuck bit reported, offset %0d", offset));
+    check_read(0, addr, 0, 0);
+    $display("test write with a rewrite pending, offset %0d done", offset);
+  endtask
+
+  // A start while a scrub read of a word with a single error is in the SRAM stage (delay 0) or
+  // in the check stage (delay 1). Step 0 must execute from its own word, and the scrub result
+  // must still repair the scrubbed word.
+  task automatic test_start_in_scrub(input int delay);
+    int ce_before;
+    int addr;
+    bit mem;
+    load_all();
+    @(negedge clk);
+    while (!(maint_slot && !u_mem.u_maint.o_fix)) @(negedge clk);
+    addr = int'(u_mem.u_maint.o_addr);
+    mem  = u_mem.u_maint.o_mem;
+    flip(mem, addr, 3 + delay);
+    ce_before = n_scrub_ce;
+    ii = ii_t'(16);
+    repeat (delay) @(negedge clk);
+    next_sync = cyc + 16;
+    pulse_sync(0, 3'b111);
+    if (!rd_en) fail("start did not read step 0");
+    if (delay == 0 && !u_mem.stage_q.scrub) fail("scrub read not in the SRAM stage at the start");
+    if (delay == 1 && !(u_mem.u_maint.chk_q.checked && u_mem.u_maint.chk_q.found))
+      fail("scrub read not in the check stage at the start");
+    run_periods(2);
+    stop_run();
+    cycles(2);
+    if (n_scrub_ce - ce_before != 1)
+      fail($sformatf("%0d scrub corrections, expected 1", n_scrub_ce - ce_before));
+    if (ram_word(mem, addr) != code_of(mem, addr))
+      fail($sformatf("scrubbed word %0d/%0d not repaired, delay %0d", mem, addr, delay));
+    check_clean("after a start behind a scrub read");
+    $display("test start during a scrub read, delay %0d, word %0d/%0d done", delay, mem, addr);
   endtask
 
   task automatic test_start_in_slot();
@@ -1007,6 +1118,7 @@ module tb_tile_mem;
     slot_ref     = 0;
     slot_exact   = 0;
     last_slot    = 0;
+    n_ue_idle    = 0;
 
     test_reset();
     test_commands();
@@ -1023,6 +1135,9 @@ module tb_tile_mem;
     test_stuck_running();
     test_write_over_scrub();
     test_start_in_slot();
+    for (int offset = -1; offset <= 2; offset++) test_write_pending(offset);
+    test_start_in_scrub(0);
+    test_start_in_scrub(1);
     test_upset();
 
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
