@@ -126,7 +126,10 @@ exactly II cycles after the previous expected one.
    * - Strobe in ``INIT``, ``CONFIG``, ``DRAIN`` or ``STOPPING``
      - Dropped and counted in ``DROPPED``.
 
-A strobe one cycle early is an off-phase strobe.
+A strobe one cycle early is an off-phase strobe. The expected cycle that the golden frame
+takes is checked as above but the strobe in it is displaced, not accepted (see
+`Self-test`_). A strobe classified in the cycle of a soft reset is neither accepted nor
+counted (see `Soft reset`_).
 
 Latent uplink
 -------------
@@ -175,11 +178,12 @@ Flags
   (schedule or weight word of any step) while the frame
   was in flight, up to and including its last egress step;
 * tag gap: see `Frame alignment`_;
-* self-test: the slot carried the golden frame (self-test is not built yet; the bit is 0).
+* self-test: the slot carried the golden frame (see `Self-test`_).
 
 A frame is in flight from the cycle its strobe is accepted to the cycle its flags are read,
 ``ALARM_LAT`` cycles after its second egress capture. An alarm is applied to every frame in
-flight, so a double error can flag several frames; it never leaves one unflagged.
+flight, so a double error can flag several frames; it never leaves one unflagged. The golden
+frame is in flight from the cycle of its slot and is flagged like any other frame.
 
 Array timing
 ------------
@@ -443,13 +447,17 @@ The sequencer states are:
 ``DRAIN`` it enters ``STOPPING``, which marks every token in flight invalid, stops the
 tiles at the next period boundary, keeps counting until the last token in flight has been
 read, and then enters ``CONFIG``. ``DRAIN`` stops the tiles at the first period boundary at
-which no accepted frame is in flight, and enters ``ARMED``.
+which no accepted frame is in flight, and enters ``ARMED``. A soft reset moves ``ARMED``,
+``RUN`` and ``DRAIN`` to ``ARMED`` and ``STOPPING`` to ``CONFIG`` in one cycle (see
+`Soft reset`_).
 
 Registers
 ^^^^^^^^^
 
 Registers are eight bits wide at 16-bit addresses. Configuration registers are held in
-triplicated flops with refreshing voters.
+triplicated flops with refreshing voters. An address that is not listed here, in
+`Memory access`_ or in `Trigger variant`_ reads 0 and ignores writes. In the encoder variant
+every address from ``0x0100`` to ``0x01FF`` reads 0.
 
 .. list-table::
    :header-rows: 1
@@ -479,12 +487,18 @@ triplicated flops with refreshing voters.
      - RO
      - 0
      - Bits 2:0 state code, bit 3 memories initialised, bit 4 alarm, bit 5 write refused,
-       bit 6 stuck memory bit.
+       bit 6 stuck memory bit, bit 7 self-test command refused.
    * - ``0x0004``
      - ``STATUS_CLR``
      - WO
      -
-     - Writing 1 to bit 4, 5 or 6 clears that sticky bit of ``STATUS``.
+     - Writing 1 to bit 4, 5, 6 or 7 clears that sticky bit of ``STATUS``.
+   * - ``0x0005``
+     - ``CMD``
+     - WO
+     -
+     - Writing 1 to bit 0 gives a soft reset, writing 1 to bit 1 starts a self-test. Both
+       bits clear themselves and read 0.
    * - ``0x0008``
      - ``II``
      - RW
@@ -500,6 +514,17 @@ triplicated flops with refreshing voters.
      - RW
      - 0
      - Step of the first egress capture, 0 to II-3.
+   * - ``0x000C``, ``0x000D``
+     - ``SIGNATURE``
+     - RW
+     - 0
+     - Expected latent signature of the golden frame, low byte first. Writable in every
+       state.
+   * - ``0x000E``
+     - ``SELFTEST_STATUS``
+     - RO
+     - 0
+     - Bit 0 busy, bit 1 done, bit 2 pass, bit 3 fail.
    * - ``0x0010`` to ``0x001F``
      - counters
      - RO
@@ -507,6 +532,22 @@ triplicated flops with refreshing voters.
      - Eight 16-bit saturating counters, low byte first: ``MISSING``, ``DROPPED``,
        ``TAG_ERRORS``, ``LOCKSTEP_ERRORS``, ``CONTROL_UPSETS``, ``CONFIG_UPSETS``,
        ``ECC_CORRECTED``, ``ECC_UNCORRECTED``.
+   * - ``0x0024``, ``0x0025``
+     - ``SIGNATURE_SEEN``
+     - RO
+     - 0
+     - Signature computed by the last completed self-test, low byte first.
+   * - ``0x0050`` to ``0x0055``
+     - counters
+     - RO
+     - 0
+     - Three 16-bit saturating counters, low byte first: ``SELFTEST_PASS``,
+       ``SELFTEST_FAIL``, ``DISPLACED``.
+   * - ``0x0060`` to ``0x0067``
+     - reserved
+     - RO
+     - 0
+     - Reserved for input link delays.
 
 ``II``, ``EGRESS_PERIODS`` and ``EGRESS_STEP`` are datapath configuration. A write to
 them outside ``CONFIG``, or with a value outside its range, is refused: the register keeps
@@ -515,19 +556,35 @@ frame must be read before the frame eight periods later reuses its entry in the 
 and the flags are read ``ALARM_LAT`` cycles after the second capture, which can fall into the
 next period.
 
-Counters count events of the frame path (``MISSING``, ``DROPPED``, ``TAG_ERRORS``) and of
-the protection (``LOCKSTEP_ERRORS``: a tile step counter that disagreed with the period
-sync and was reloaded; ``CONTROL_UPSETS`` and ``CONFIG_UPSETS``: cycles in which the copies
-of a triplicated register disagreed; ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``: memory and
-table reads). When two events of one counter meet in a cycle, the counter counts one.
+Counters count events of the frame path (``MISSING``, ``DROPPED``, ``TAG_ERRORS``,
+``SELFTEST_PASS``, ``SELFTEST_FAIL``, ``DISPLACED``) and of the protection
+(``LOCKSTEP_ERRORS``: a tile step counter that disagreed with the period sync and was
+reloaded; ``CONTROL_UPSETS`` and ``CONFIG_UPSETS``: cycles in which the copies of a
+triplicated register disagreed; ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``: memory and table
+reads, the golden frame table included). When two events of one counter meet in a cycle, the
+counter counts one. A soft reset clears the frame-path counters only.
+
+We read a 16-bit counter atomically through a snapshot of its high byte:
+
+* a read of the low byte of any counter in this table stores the high byte of the same
+  count, together with the counter it belongs to;
+* a read of a high byte returns the stored byte when the last low-byte read was of the same
+  counter, and the live high byte otherwise;
+* reset and soft reset clear the snapshot, so a high-byte read then returns the live byte.
+
+Reading the low byte and then the high byte, in one transfer or in two, therefore returns
+one value, provided no low byte of another counter is read in between. Note that a read
+transfer also reads the byte after its last one (see `I2C access`_), so a transfer that ends
+on a high byte takes a snapshot of the next counter.
 
 Memory access
 ^^^^^^^^^^^^^
 
-The tile memories and the gain table are written and read through a staging buffer of 18
-bytes. The host selects a memory and a word, loads the staging bytes, and writes a command.
-The staging bytes, the target and the word address are held in triplicated flops, and the
-block computes the check bits itself, so the host writes data only.
+The tile memories, the gain table and the golden frame table are written and read through a
+staging buffer of 20 bytes. The host selects a memory and a word, loads the staging bytes,
+and writes a command. The staging bytes, the target, the word address and ``MEM_STATUS`` are
+held in triplicated flops, and the block computes the check bits itself, so the host writes
+data only.
 
 .. list-table::
    :header-rows: 1
@@ -542,12 +599,12 @@ block computes the check bits itself, so the host writes data only.
      - RW
      - 0
      - Bits 3:0 tile (row * 4 + column), bits 5:4 memory: 0 schedule, 1 weight, 2 gain
-       table, 3 reserved.
+       table, 3 golden frame table.
    * - ``0x0021``
      - ``MEM_ADDR``
      - RW
      - 0
-     - Bits 5:0 word address. The gain table uses 0 to 3.
+     - Bits 5:0 word address. The gain and golden frame tables use 0 to 3.
    * - ``0x0022``
      - ``MEM_CMD``
      - WO
@@ -560,29 +617,47 @@ block computes the check bits itself, so the host writes data only.
      - 0
      - Bit 0 busy, bit 1 done, bit 2 refused, bit 3 corrected error, bit 4 uncorrectable
        error. Bits 1 to 4 are cleared by the next write to ``MEM_CMD``.
-   * - ``0x0030`` to ``0x0041``
+   * - ``0x0030`` to ``0x0043``
      - ``MEM_DATA``
      - RW
      - 0
      - Staging bytes. Byte ``k`` holds data bits ``[8k+7:8k]``.
 
-A schedule word takes data bits 56:0 and a weight word bits 52:0. Staging bits above the
-data width are ignored on a write. A read loads the corrected data into the staging bytes,
-zero-extended to all 18 bytes, and reports a corrected or uncorrectable error in
-``MEM_STATUS``. A gain table write takes all 144 bits as one table word.
+The data widths are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Data bits
+   * - schedule
+     - 57
+   * - weight
+     - 53
+   * - gain table
+     - 144
+   * - golden frame table
+     - 160
+
+A write takes the data bits from the low end of the staging bytes and ignores the staging
+bits above the data width. A read loads the corrected data into the staging bytes,
+zero-extended to all 20 bytes, and reports a corrected or uncorrectable error in
+``MEM_STATUS``. A table word read with a single error is also written back corrected. The
+tile bits 3:0 of ``MEM_TARGET`` are ignored for the two tables.
 
 A command is refused, and ``MEM_STATUS`` shows refused and not done, when:
 
 * the state is not ``CONFIG``;
 * a command is still busy;
 * both command bits or neither are set;
-* the memory code is reserved;
-* it reads the gain table, or addresses a gain word above 3;
+* it addresses a gain or golden frame word above 3;
 * the tile refuses it because it is running, or does not answer within 31 cycles.
 
-A tile command completes within a few cycles, far below one I2C byte time, so the host can
-read ``MEM_STATUS`` directly after ``MEM_CMD``. A refused command does not set ``STATUS``
-bit 5, which reports refused register writes only.
+A tile command completes within a few cycles, a table write in the cycle of the command and a
+table read within three cycles. All of them are far below one I2C byte time, so the host can
+read ``MEM_STATUS`` directly after ``MEM_CMD``. A refused command does not set ``STATUS`` bit
+5, which reports refused register writes only. A soft reset does not touch a command in
+progress.
 
 I2C access
 ^^^^^^^^^^
@@ -595,6 +670,19 @@ two address bytes, a repeated START and a read. The target acknowledges its own 
 only after ``INIT`` has ended, and never stretches the clock. Pulses on SCL or SDA shorter
 than three clock cycles are ignored.
 
+The target fetches the next byte of a read transfer as soon as the previous byte has been
+shifted out, before the host acknowledges it. A read transfer therefore also reads the
+register after its last byte, which matters only for the counter snapshot.
+
+The bus state machine with the filtered SCL and SDA levels, the receive and transmit shift
+registers and the register address are held in triplicated flops, so one upset copy does not
+disturb a transfer.
+
+Counting from the first clock edge that samples ``i_scl`` low at the end of the eighth bit of
+a data byte as edge 0, the register takes the written value at edge 6. The two synchronizer
+flops and the three-sample filter make up this delay. ``CMD`` acts one cycle later (see
+`Soft reset`_).
+
 Configuration tables
 ^^^^^^^^^^^^^^^^^^^^
 
@@ -603,6 +691,18 @@ The gain and mask table is four 144-bit words, one per input word. Entry ``j`` o
 in bit ``9j+8``. Each word is stored with 9 check bits (``r`` = 8) as a 153-bit codeword
 ``{check, data}`` and is corrected when it is read for a frame. After reset every word is
 zero, so every cell has gain 0 and gives activation 0 until the table is written.
+
+The golden frame table is four 160-bit words, word ``k`` being input word ``k`` of the golden
+frame in the layout of ``i_fe_cells`` (raw cell values, before gain and mask). Each word is
+stored with 9 check bits as a 169-bit codeword and is corrected when it is read for the
+golden frame or by the host. After reset every word is zero.
+
+Both tables are scrubbed in the background. Every 256 cycles the next word (0, 1, 2, 3, 0,
+...) is read when the table is not read for a frame or by the host in that cycle, otherwise
+in the first cycle that is free. A single error found by any read is written back corrected in
+the same cycle, unless a host write to the same word takes that cycle. An uncorrectable word
+is not rewritten. Every read with an error counts in ``ECC_CORRECTED`` or
+``ECC_UNCORRECTED``.
 
 Reset
 -----
@@ -620,27 +720,437 @@ input passes through a two-flop synchronizer. Counting rising clock edges:
 The block is then in ``INIT`` for about 66 cycles while the tile memories are zeroed. Every
 strobe in ``INIT``, including one captured at the first running edge, is dropped and
 counted in ``DROPPED``. Frames in flight when reset is asserted are lost and give no uplink
-word. Counters, tokens, the state and every configuration register take their reset values,
-and the I2C target acknowledges nothing until ``INIT`` has ended.
+word. Counters, tokens, the state, every configuration register and both tables take their
+reset values, and the I2C target acknowledges nothing until ``INIT`` has ended.
+
+Soft reset
+----------
+
+A soft reset clears the frame path and keeps the configuration. The host gives it by writing
+1 to ``CMD`` bit 0. It acts in one cycle, called ``S`` here. Counting from the first clock
+edge that samples ``i_scl`` low at the end of the eighth bit of the data byte as edge 0,
+``S`` is the cycle between edges 6 and 7 (see `I2C access`_). Every register it clears takes
+its reset value at the end of ``S``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cleared
+     - Kept
+   * - Sequencer phase and period, every token, so every frame in flight
+     - ``CTRL``, ``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP``, ``SIGNATURE`` and the
+       configuration of the trigger variant
+   * - Front-end alignment (in-frame window, previous tag) and the gain and edge-link stages
+     - Tile memories, gain table, golden frame table, their scrub and pending corrections
+   * - Egress captures and the uplink serializer
+     - Memory access registers and a memory command in progress
+   * - ``MISSING``, ``DROPPED``, ``TAG_ERRORS``, ``SELFTEST_PASS``, ``SELFTEST_FAIL``,
+       ``DISPLACED`` and the counter snapshot
+     - The other counters, the ``STATUS`` sticky bits and ``SIGNATURE_SEEN``
+   * - ``SELFTEST_STATUS``, with a self-test in progress
+     - The I2C target and the register file
+   * - Derandomizer and readout of the trigger variant
+     - The raw-frame store contents of the trigger variant
+
+The state after the soft reset is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State in ``S``
+     - State after ``S``
+   * - ``CONFIG``
+     - ``CONFIG``
+   * - ``ARMED``, ``RUN``, ``DRAIN``
+     - ``ARMED``
+   * - ``STOPPING``
+     - ``CONFIG``
+
+``INIT`` cannot meet a soft reset, because no register write completes in it. In ``RUN``,
+``DRAIN`` and ``STOPPING`` the sequencer sends the stop to the tiles in ``S``, wherever they
+are in the period.
+This stop is not a lockstep error. A lockstep error that the tiles report in the third cycle
+after ``S`` is not counted, because the tiles report the mid-period stop in that cycle.
+
+At the ports:
+
+* every frame whose strobe was accepted before ``S`` is lost. No packet of it leaves, and a
+  packet in progress is cut: ``o_up_valid`` is low from the cycle after ``S`` until the next
+  packet, which is whole;
+* a strobe at the pins in cycle ``S-1`` is classified in ``S``, and is neither accepted nor
+  counted;
+* a strobe at the pins in cycle ``S`` or later meets the state after the soft reset. In
+  ``ARMED`` the strobe at the pins in cycle ``S`` is accepted, starts the array and is
+  period 0. The first frame after a soft reset never carries the tag-gap flag;
+* the register file is not reset, so a register access in any cycle around ``S`` is served.
+
+Self-test
+---------
+
+The self-test sends a golden frame, held on chip, through the gain stage, the array and the
+egress, and compares a CRC of its latents with the expected signature in ``SIGNATURE``. It
+runs while the block runs and takes one frame slot.
+
+The host starts it by writing 1 to ``CMD`` bit 1. The command acts in the same cycle as a
+soft reset would (``S`` in `Soft reset`_). It is accepted when the state is ``RUN`` and no
+self-test is busy. Otherwise it is refused: ``STATUS`` bit 7 is set and ``SELFTEST_STATUS``
+keeps its value. A write with both ``CMD`` bits set gives a soft reset only, and the
+self-test command is neither accepted nor refused. Once accepted, ``SELFTEST_STATUS`` reads
+busy, and done, pass and fail are cleared.
+
+The golden frame takes the first expected strobe of ``RUN`` at the pins in cycle ``S`` or
+later, which we call the golden slot:
+
+* a strobe in the golden slot is checked as an expected strobe, so a tag gap counts in
+  ``TAG_ERRORS``, but it is displaced, not accepted. ``DISPLACED`` counts and ``DROPPED``
+  does not. Its tag becomes the previous tag, so the next front-end frame is compared with
+  the displaced strobe's tag plus one;
+* with no strobe in the golden slot, ``MISSING`` counts and the previous tag is kept, as for
+  any missing frame;
+* the golden frame is accepted in the slot. Its tag is the displaced strobe's tag, or the
+  previous tag plus one when the strobe is missing. It carries the self-test flag, and the
+  tag-gap flag when the displaced strobe had a tag gap;
+* the four golden words replace the input words of the slot. They are corrected on the way
+  and go through the gain and mask stage and the edge links like front-end words, with the
+  edge timing of `Array timing`_;
+* a strobe one to three cycles after the golden slot is an in-frame strobe, and the golden
+  frame then carries the invalid flag.
+
+The golden frame leaves the uplink as an ordinary packet with header flag bit 3 set, at the
+latency of any frame. In the trigger variant it leaves the core in the same cycle and is
+neither stored nor read out.
+
+The signature is the CRC-16 with polynomial ``0x1021`` and initial value ``0xFFFF``, without
+final XOR or reflection (known as CRC-16/CCITT-FALSE, which gives ``0x29B1`` for the ASCII
+string ``123456789``). It is taken over latent bytes 0 to 15 of the frame as it leaves the
+core, in that order and MSB first, so an invalid golden frame is checked with zero latents.
+The result is:
+
+* pass when the signature equals ``SIGNATURE`` and no golden word read for the frame had an
+  uncorrectable error, otherwise fail;
+* in ``SELFTEST_STATUS`` and ``SIGNATURE_SEEN`` from the cycle after the golden frame's
+  uplink header, with busy clear and done set, and counted in ``SELFTEST_PASS`` or
+  ``SELFTEST_FAIL``.
+
+Only one self-test is in flight. A command while one is busy is refused. When the sequencer
+leaves ``RUN`` before the golden slot, the self-test is dropped: busy clears, done stays
+clear and nothing is counted. A soft reset clears ``SELFTEST_STATUS`` and drops a golden frame
+in flight with the other frames.
 
 Trigger variant
 ---------------
 
-The trigger variant is specified here ahead of its design, so that the scorer, the raw-frame
-pipeline and the reference model follow one set of rules.
+``rp_trigger_top`` is the shared core with a scorer and a raw-frame pipeline in place of the
+latent uplink. Every latent frame that leaves the core, self-test frames included, gets one
+trigger output at a fixed latency. The raw cell values of every accepted front-end frame are
+kept in a SECDED-protected store of 32 slots until the decision of that frame is known, and
+frames with trigger bit 1 are read out as packets on a 16-bit valid/ready port. The variant
+has the parameters, inputs, reset synchronizer and I2C pins of ``rp_encoder_top``, and the
+``VARIANT`` register reads 1.
 
-* The score of a frame is the sum over the 16 latents of ``w_i * (z_i - m_i)^2``, shifted
-  right by a configured amount and saturated to 8 bits. With ``CTRL.LATENT_SIGNED`` set,
-  latents and means are two's complement bytes; otherwise they are unsigned.
-* The prescale counter advances on every accepted frame, whatever its score or flags, and
-  wraps at the configured prescale N. A frame whose score exceeds the threshold is kept when
-  the counter is at zero. A datapath upset can therefore change the decision of its own
-  frame only, never the phase of the prescale.
-* A self-test slot gets a decision with trigger bit 0. It advances neither the prescale nor
-  any raw-store or derandomizer state.
-* Every token carries the raw-store slot of its frame and a bit that says whether the frame
-  was stored, so a decision is applied to the frame it belongs to and never to the next one
-  in store order.
+Ports of ``rp_trigger_top``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ports below replace ``o_up_data``, ``o_up_valid`` and ``o_up_first``. Every output comes
+from a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_trig_valid``
+     - out
+     - 1
+     - High for one cycle per latent frame leaving the core, at the latency given in
+       `Trigger timing`_.
+   * - ``o_trig_bit``
+     - out
+     - 1
+     - Trigger decision.
+   * - ``o_trig_tag``
+     - out
+     - 8
+     - Frame tag.
+   * - ``o_trig_score``
+     - out
+     - 8
+     - Score of the frame.
+   * - ``o_trig_flags``
+     - out
+     - 5
+     - Bit 0 invalid, bit 1 ECC alarm, bit 2 tag gap, bit 3 self-test (as in `Flags`_), bit 4
+       overflow.
+   * - ``o_ro_data``
+     - out
+     - 16
+     - Readout word.
+   * - ``o_ro_valid``
+     - out
+     - 1
+     - Readout word valid.
+   * - ``i_ro_ready``
+     - in
+     - 1
+     - The consumer takes the word. A word is transferred in a cycle with ``o_ro_valid`` and
+       ``i_ro_ready`` both high.
+   * - ``o_ro_first``
+     - out
+     - 1
+     - High with the header word of a packet.
+   * - ``o_ro_last``
+     - out
+     - 1
+     - High with the trailer word of a packet.
+
+Score and decision
+^^^^^^^^^^^^^^^^^^
+
+The score of a frame is computed from its 16 latents ``z_i``, the means ``m_i``
+(``SCORE_MEAN``) and the weights ``w_i`` (``SCORE_WEIGHT``, unsigned):
+
+* ``sum = w_0 * (z_0 - m_0)^2 + ... + w_15 * (z_15 - m_15)^2``, exact (it fits 28 bits);
+* ``score = min(255, sum >> SCORE_SHIFT)``, where the shift truncates.
+
+With ``CTRL.LATENT_SIGNED`` set, latents and means are two's complement bytes, otherwise they
+are unsigned. The setting is taken when the frame leaves the core. A frame passes when
+``score > THRESHOLD``.
+
+The prescale counter is 0 after reset and after a soft reset. It advances on the decision of
+every front-end frame, whatever its score and flags, and returns to 0 when the advanced value
+reaches ``PRESCALE``, so ``PRESCALE`` 0 and 1 both keep it at 0. Self-test frames do not
+advance it. A value of ``PRESCALE`` below the counter takes effect at the next advance, which
+returns the counter to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Trigger bit
+     - Prescale
+   * - Front-end frame, not invalid
+     - 1 when it passes and the counter was 0 for this frame
+     - advances
+   * - Front-end frame with the invalid flag
+     - 0
+     - advances
+   * - Self-test frame
+     - 0
+     - holds
+
+The score is computed and shown for every frame. A frame with the ECC-alarm flag keeps its
+computed decision and carries the flag.
+
+Trigger timing
+^^^^^^^^^^^^^^
+
+The trigger output of a frame is high 22 cycles after the cycle in which the frame leaves the
+core, which is one cycle before the encoder would send its uplink header. Counted from cycle 0
+of the frame at the pins, the trigger output is in cycle
+``START_LAT + II * EGRESS_PERIODS + EGRESS_STEP + ALARM_LAT + 1 + 22``, that is
+``egress_time + 30`` with ``egress_time = II * EGRESS_PERIODS + EGRESS_STEP``. The latency from
+the last input word (cycle 3) to the decision is ``egress_time + 27`` cycles, so a schedule
+with ``egress_time`` up to 69 keeps it within 96 cycles.
+
+The scorer works through the latents one per cycle and takes a new frame every 16 cycles. The
+core leaves at most one frame per period and II is at least 16, so frames never come closer.
+
+Raw-frame store
+^^^^^^^^^^^^^^^
+
+The raw cell values of a front-end frame (the pin values, before gain and mask) are written
+into the store as they arrive, one 160-bit input word per row with 9 check bits, four rows per
+slot. Cell ``j`` of the 640-bit raw frame is bits ``[10j+9:10j]``. Self-test frames are not
+stored.
+
+Word 0 of a frame arrives in cycle 1 of the frame (one cycle after its strobe at the pins) and
+takes the lowest free slot. A slot is taken from the cycle after the arrival. It is free again
+from the cycle of the frame's trigger output when the decision does not queue the frame, and
+otherwise from the cycle in which the trailer of its packet is first presented. A frame that
+arrives when all 32 slots are taken is not stored.
+
+In arrival order, the pipeline records for every front-end frame the slot and whether the
+frame was stored. Each decision of a front-end frame takes the oldest record, so a decision
+always acts on its own frame, including a frame that was not stored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case at the decision
+     - Action
+     - Overflow flag
+   * - Self-test frame
+     - none
+     - 0
+   * - Frame not stored
+     - none
+     - 1
+   * - Stored, trigger bit 0
+     - slot freed
+     - 0
+   * - Stored, trigger bit 1, derandomizer not full
+     - slot queued in the derandomizer
+     - 0
+   * - Stored, trigger bit 1, derandomizer full
+     - slot freed
+     - 1
+
+The trigger bit is not changed by an overflow. The derandomizer holds 16 frames, not counting
+the packet being read out. A frame counts in it from the cycle of its trigger output to the
+cycle before its header is first presented, and a decision finds it full when 16 frames count
+in it in the cycle before that decision's trigger output.
+
+Readout
+^^^^^^^
+
+Each queued frame is read out, in queue order, as a packet of 42 words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Contents
+   * - header (``o_ro_first``)
+     - ``[15:8]``
+     - frame tag
+   * -
+     - ``[7:5]``
+     - zero
+   * -
+     - ``[4:0]``
+     - flags of the frame's trigger output
+   * - raw word ``n`` (``n`` = 0 to 39)
+     - ``[15:0]``
+     - bits ``[16n+15:16n]`` of the raw frame
+   * - trailer (``o_ro_last``)
+     - ``[15:2]``
+     - zero
+   * -
+     - ``[1]``
+     - an uncorrectable error was found while the frame was read from the store
+   * -
+     - ``[0]``
+     - a single error was found and corrected
+
+The flags of a queued frame can only have bits 1 and 2 set, because a queued frame is a valid
+front-end frame that was stored and queued. The header bits wait in the derandomizer with
+their own check bits, and an error there is reported in the trailer like a store error.
+
+The port follows the usual valid/ready rules:
+
+* a presented word is held, with ``o_ro_first`` and ``o_ro_last``, until it is taken;
+* the next word of a packet is presented in the cycle after the previous one is taken, so a
+  packet has no gaps;
+* the header of a frame that reaches an idle readout is presented 3 to 7 cycles after the
+  frame's trigger output, and the readout is never idle while a frame whose trigger output was
+  8 or more cycles earlier waits in the derandomizer.
+
+Store reads take the port only in cycles without a raw-frame write, and each row is read while
+the row before it is sent, so the readout never waits for the store. The consumer sets the
+rate. Readout backpressure only fills the derandomizer, and nothing in the frame path waits for
+it.
+
+Reset, soft reset and configuration
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A hard reset clears the scorer, the records, the slots, the derandomizer, the readout, the
+counters and the configuration registers. The store contents are not cleared, and no slot is
+read before it has been written again.
+
+A soft reset (``CMD`` bit 0) clears the records, the derandomizer, the readout and the
+prescale counter, and frees every slot. The variant's configuration registers and counters
+keep their values. In the cycle in which the soft reset acts on the core:
+
+* no raw word is written and no decision takes effect;
+* every trigger output due after that cycle is lost, along with the frames in flight in the
+  core;
+* a readout word presented in that cycle can still be taken, ``o_ro_valid`` is low from the
+  next cycle on, and a packet it cuts is not resumed. The next packet starts with its header.
+
+Clearing ``CTRL.RUN`` does not touch the store. Frames still in flight leave with the invalid
+flag and trigger bit 0, and frames already queued are read out through ``CONFIG``.
+
+Registers
+^^^^^^^^^
+
+The variant registers are configuration held in triplicated flops, except ``RAW_STATUS`` and
+the counters. Every configuration register resets to 0 and can be written in any state. A
+write takes effect for the latents scored after it, so a frame being scored during a write can
+mix old and new values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - ``0x0100`` to ``0x010F``
+     - ``SCORE_MEAN``
+     - RW
+     - 0
+     - Mean ``m_i`` of latent ``i`` at ``0x0100 + i``.
+   * - ``0x0110`` to ``0x011F``
+     - ``SCORE_WEIGHT``
+     - RW
+     - 0
+     - Weight ``w_i`` of latent ``i`` at ``0x0110 + i``, unsigned.
+   * - ``0x0120``
+     - ``SCORE_SHIFT``
+     - RW
+     - 0
+     - Bits 4:0 right shift of the sum. Bits 7:5 read 0.
+   * - ``0x0121``
+     - ``THRESHOLD``
+     - RW
+     - 0
+     - A frame passes when its score is above this value.
+   * - ``0x0122``
+     - ``PRESCALE``
+     - RW
+     - 0
+     - Prescale ``N``. 0 and 1 keep every passing frame.
+   * - ``0x0123``
+     - ``RAW_STATUS``
+     - RO
+     - 0
+     - Bits 4:0 derandomizer occupancy (0 to 16), bit 5 a packet is in progress (from its
+       header being presented until its trailer is taken).
+   * - ``0x0130``
+     - ``CNT_TRIGGERS``
+     - RO
+     - 0
+     - Trigger outputs with trigger bit 1, overflow or not.
+   * - ``0x0132``
+     - ``CNT_PASSED``
+     - RO
+     - 0
+     - Front-end frames with a score above ``THRESHOLD``, invalid frames included.
+   * - ``0x0134``
+     - ``CNT_OVERFLOW``
+     - RO
+     - 0
+     - Trigger outputs with the overflow flag.
+   * - ``0x0136``
+     - ``CNT_RAW_CORRECTED``
+     - RO
+     - 0
+     - Packets whose trailer has bit 0 set.
+   * - ``0x0138``
+     - ``CNT_RAW_UNCORRECTED``
+     - RO
+     - 0
+     - Packets whose trailer has bit 1 set.
+
+The counters are 16 bits wide, low byte first, and saturate. A read of a counter's low byte
+keeps a copy of its high byte, and a later read of the high byte returns that copy, so the two
+bytes of one value are read together. A high byte read without a low byte read before it
+returns the copy of the last low byte read (0 after reset). A packet cut by a soft reset is not
+counted. Other addresses from ``0x0100`` to ``0x01FF`` read 0.
 
 Not built yet
 -------------

@@ -13,6 +13,7 @@ rtl/array/rp_tile_compute.sv
 rtl/array/rp_tile.sv
 rtl/array/rp_array.sv
 rtl/core/rp_fe_port.sv
+rtl/core/rp_selftest.sv
 rtl/core/rp_sequencer.sv
 rtl/core/rp_cfg_store.sv
 rtl/core/rp_upset_mon.sv

@@ -5,38 +5,45 @@ module rp_cfg_store
 #(
     parameter int II_MIN = II_MIN_DEFAULT
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_wr,
-    input  reg_addr_t  i_addr,
-    input  reg_data_t  i_wdata,
-    input  seq_state_e i_state,
-    output reg_data_t  o_rdata,
-    output logic       o_rhit,
-    output logic       o_refused,      // cycle after a refused write
-    output cfg_t       o_cfg,
-    output logic       o_tmr_mismatch
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_wr,
+    input  reg_addr_t         i_addr,
+    input  reg_data_t         i_wdata,
+    input  seq_state_e        i_state,
+    output reg_data_t         o_rdata,
+    output logic              o_rhit,
+    output logic              o_refused,      // cycle after a refused write
+    output cfg_t              o_cfg,
+    output logic       [15:0] o_signature,
+    output logic              o_tmr_mismatch
 );
 
   localparam int PERIODS_W = 3;
+  localparam int SIGNATURE_W = 16;
 
   // VOTED VALUES
   logic [CTRL_W-1:0] ctrl;
   ii_t ii;
   logic [PERIODS_W-1:0] egress_periods;
   step_t egress_step;
+  logic [SIGNATURE_W-1:0] signature;
 
   // WRITE DECODE
   logic sel_ctrl;
   logic sel_ii;
   logic sel_periods;
   logic sel_step;
+  logic sel_sig_lo;
+  logic sel_sig_hi;
   logic in_config;
 
   assign sel_ctrl    = (i_addr == ADDR_CTRL);
   assign sel_ii      = (i_addr == ADDR_II);
   assign sel_periods = (i_addr == ADDR_EGRESS_PERIODS);
   assign sel_step    = (i_addr == ADDR_EGRESS_STEP);
+  assign sel_sig_lo  = (i_addr == ADDR_SIGNATURE_LO);
+  assign sel_sig_hi  = (i_addr == ADDR_SIGNATURE_HI);
   assign in_config   = (i_state == SEQ_CONFIG);
 
   // RANGE CHECKS
@@ -52,12 +59,14 @@ module rp_cfg_store
   logic we_ii;
   logic we_periods;
   logic we_step;
+  logic we_sig;
   logic refused_nxt;
 
   assign we_ctrl = i_wr & sel_ctrl;
   assign we_ii = i_wr & sel_ii & in_config & ii_ok;
   assign we_periods = i_wr & sel_periods & in_config & periods_ok;
   assign we_step = i_wr & sel_step & in_config & step_ok;
+  assign we_sig = i_wr & (sel_sig_lo | sel_sig_hi);
   assign refused_nxt = i_wr & ((sel_ii & ~we_ii) | (sel_periods & ~we_periods) | (sel_step & ~we_step));
 
   // REGISTERS
@@ -67,6 +76,8 @@ module rp_cfg_store
   logic mismatch_ii;
   logic mismatch_periods;
   logic mismatch_step;
+  logic mismatch_sig;
+  logic [SIGNATURE_W-1:0] sig_nxt;
 
   rp_tmr_reg #(
       .WIDTH      (CTRL_W),
@@ -120,6 +131,25 @@ module rp_cfg_store
       .o_mismatch(mismatch_step)
   );
 
+  always_comb begin
+    sig_nxt = signature;
+    if (sel_sig_lo) sig_nxt[REG_DATA_W-1:0] = i_wdata;
+    if (sel_sig_hi) sig_nxt[SIGNATURE_W-1:REG_DATA_W] = i_wdata;
+  end
+
+  rp_tmr_reg #(
+      .WIDTH      (SIGNATURE_W),
+      .RESET_VALUE('0)
+  ) u_signature (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (we_sig),
+      .i_d       (sig_nxt),
+      .o_q       (signature),
+      .o_copy    (),
+      .o_mismatch(mismatch_sig)
+  );
+
   // verilator lint_on PINCONNECTEMPTY
 
   // REFUSAL PULSE
@@ -142,9 +172,12 @@ module rp_cfg_store
     if (sel_ii) o_rdata = REG_DATA_W'(ii);
     if (sel_periods) o_rdata = REG_DATA_W'(egress_periods);
     if (sel_step) o_rdata = REG_DATA_W'(egress_step);
+    if (sel_sig_lo) o_rdata = signature[REG_DATA_W-1:0];
+    if (sel_sig_hi) o_rdata = signature[SIGNATURE_W-1:REG_DATA_W];
   end
 
-  assign o_rhit = sel_ctrl | sel_ii | sel_periods | sel_step;
+  assign o_rhit = sel_ctrl | sel_ii | sel_periods | sel_step | sel_sig_lo | sel_sig_hi;
+  assign o_signature = signature;
 
   // OUTPUTS
   always_comb begin
@@ -156,7 +189,8 @@ module rp_cfg_store
     o_cfg.latent_signed  = ctrl[CTRL_LATENT_SIGNED];
   end
 
-  assign o_tmr_mismatch = mismatch_ctrl | mismatch_ii | mismatch_periods | mismatch_step;
+  assign o_tmr_mismatch = mismatch_ctrl | mismatch_ii | mismatch_periods | mismatch_step |
+      mismatch_sig;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

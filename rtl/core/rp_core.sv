@@ -20,12 +20,23 @@ module rp_core
     output logic                            o_raw_valid,
     output logic          [       FE_W-1:0] o_raw_word,
     output logic          [            1:0] o_raw_idx,
+    output logic                            o_soft_reset,
+    output logic                            o_latent_signed,
+    output logic                            o_var_wr,
+    output logic                            o_var_rd,
+    output reg_addr_t                       o_var_addr,
+    output reg_data_t                       o_var_wdata,
+    input  reg_data_t                       i_var_rdata,
+    input  logic                            i_var_rhit,
     output logic                            o_alarm
 );
+
+  localparam int STOP_SEEN_LAT = 3;  // soft-reset stop to its lockstep report from the array
 
   // CONFIGURATION
   cfg_t                         cfg;
   seq_state_e                   state;
+  logic       [           15:0] signature;
 
   // FRONT END TO SEQUENCER
   logic                         accept;
@@ -36,6 +47,8 @@ module rp_core
   logic                         inframe;
   logic                         dropped;
   logic                         expect_strobe;
+  logic                         golden_slot;
+  logic                         displaced;
 
   // EDGE AND EGRESS LINKS
   logic       [ EDGE_LINKS-1:0] edge_valid;
@@ -74,10 +87,37 @@ module rp_core
 
   // GAIN TABLE ACCESS
   logic                         gain_we;
+  logic                         gain_rd;
   logic       [            1:0] gain_idx;
   logic       [GAIN_WORD_W-1:0] gain_wdata;
+  logic                         gain_rdone;
+  logic       [GAIN_WORD_W-1:0] gain_rdata;
   logic                         gain_ce;
   logic                         gain_ue;
+
+  // GOLDEN FRAME
+  logic                         golden_we;
+  logic                         golden_rd;
+  logic       [            1:0] golden_idx;
+  logic       [       FE_W-1:0] golden_wdata;
+  logic                         golden_rdone;
+  logic       [       FE_W-1:0] golden_rdata;
+  logic                         golden_ce;
+  logic                         golden_ue;
+  logic                         golden_take;
+  logic                         golden_word_rd;
+  logic       [            1:0] golden_word_idx;
+  logic       [       FE_W-1:0] golden_word;
+
+  // SELF-TEST
+  logic                         selftest_cmd;
+  logic                         selftest_refused;
+  logic                         selftest_refused_sticky;
+  logic                         selftest_refused_clr;
+  logic                         selftest_pass;
+  logic                         selftest_fail;
+  reg_data_t                    selftest_rdata;
+  logic                         selftest_rhit;
 
   // HOST BUS
   logic                         bus_wr;
@@ -87,6 +127,7 @@ module rp_core
   reg_data_t                    bus_rdata;
   logic                         bus_ready;
   logic                         reg_wr;
+  logic                         reg_rd;
   reg_addr_t                    reg_addr;
   reg_data_t                    reg_wdata;
   reg_data_t                    cfg_rdata;
@@ -99,6 +140,8 @@ module rp_core
   logic                         refused_clr;
   logic                         stuck_sticky;
   logic                         stuck_clr;
+  logic                         soft_reset;
+  logic                         var_sel;
 
   // PROTECTION EVENTS
   logic                         fe_tmr_mismatch;
@@ -106,6 +149,8 @@ module rp_core
   logic                         cfg_tmr_mismatch;
   logic                         i2c_tmr_mismatch;
   logic                         regs_tmr_mismatch;
+  logic                         selftest_tmr_mismatch;
+  logic                         core_tmr_mismatch;
 
   // SLOW CONTROL
   rp_i2c_target u_i2c_target (
@@ -127,42 +172,73 @@ module rp_core
   rp_regfile #(
       .VARIANT(reg_data_t'(VARIANT))
   ) u_regfile (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_bus_wr        (bus_wr),
-      .i_bus_rd        (bus_rd),
-      .i_bus_addr      (bus_addr),
-      .i_bus_wdata     (bus_wdata),
-      .o_bus_rdata     (bus_rdata),
-      .o_ready         (bus_ready),
-      .i_state         (state),
-      .i_init_done     (array_init_done),
-      .i_mem_allow     (mem_allow & ~array_running),
-      .o_reg_wr        (reg_wr),
-      .o_reg_addr      (reg_addr),
-      .o_reg_wdata     (reg_wdata),
-      .i_cfg_rdata     (cfg_rdata),
-      .i_cfg_rhit      (cfg_rhit),
-      .i_mon_rdata     (mon_rdata),
-      .i_mon_rhit      (mon_rhit),
-      .i_alarm         (o_alarm),
-      .i_refused_sticky(refused_sticky),
-      .i_stuck_sticky  (stuck_sticky),
-      .o_alarm_clr     (alarm_clr),
-      .o_refused_clr   (refused_clr),
-      .o_stuck_clr     (stuck_clr),
-      .o_mem_cmd       (mem_cmd),
-      .o_mem_wdata     (mem_wdata),
-      .i_mem_done      (mem_done),
-      .i_mem_refused   (mem_refused),
-      .i_mem_rdata     (mem_rdata),
-      .i_mem_ce        (mem_ce),
-      .i_mem_ue        (mem_ue),
-      .o_gain_we       (gain_we),
-      .o_gain_idx      (gain_idx),
-      .o_gain_wdata    (gain_wdata),
-      .o_tmr_mismatch  (regs_tmr_mismatch)
+      .i_clk                    (i_clk),
+      .i_rst_n                  (i_rst_n),
+      .i_bus_wr                 (bus_wr),
+      .i_bus_rd                 (bus_rd),
+      .i_bus_addr               (bus_addr),
+      .i_bus_wdata              (bus_wdata),
+      .o_bus_rdata              (bus_rdata),
+      .o_ready                  (bus_ready),
+      .i_state                  (state),
+      .i_init_done              (array_init_done),
+      .i_mem_allow              (mem_allow & ~array_running),
+      .o_reg_wr                 (reg_wr),
+      .o_reg_rd                 (reg_rd),
+      .o_reg_addr               (reg_addr),
+      .o_reg_wdata              (reg_wdata),
+      .i_cfg_rdata              (cfg_rdata),
+      .i_cfg_rhit               (cfg_rhit),
+      .i_mon_rdata              (mon_rdata),
+      .i_mon_rhit               (mon_rhit),
+      .i_selftest_rdata         (selftest_rdata),
+      .i_selftest_rhit          (selftest_rhit),
+      .i_var_rdata              (i_var_rdata),
+      .i_var_rhit               (i_var_rhit & var_sel),
+      .i_alarm                  (o_alarm),
+      .i_refused_sticky         (refused_sticky),
+      .i_stuck_sticky           (stuck_sticky),
+      .i_selftest_refused_sticky(selftest_refused_sticky),
+      .o_alarm_clr              (alarm_clr),
+      .o_refused_clr            (refused_clr),
+      .o_stuck_clr              (stuck_clr),
+      .o_selftest_refused_clr   (selftest_refused_clr),
+      .o_soft_reset             (soft_reset),
+      .o_selftest_cmd           (selftest_cmd),
+      .o_mem_cmd                (mem_cmd),
+      .o_mem_wdata              (mem_wdata),
+      .i_mem_done               (mem_done),
+      .i_mem_refused            (mem_refused),
+      .i_mem_rdata              (mem_rdata),
+      .i_mem_ce                 (mem_ce),
+      .i_mem_ue                 (mem_ue),
+      .o_gain_we                (gain_we),
+      .o_gain_rd                (gain_rd),
+      .o_gain_idx               (gain_idx),
+      .o_gain_wdata             (gain_wdata),
+      .i_gain_rdone             (gain_rdone),
+      .i_gain_rdata             (gain_rdata),
+      .i_gain_ce                (gain_ce),
+      .i_gain_ue                (gain_ue),
+      .o_golden_we              (golden_we),
+      .o_golden_rd              (golden_rd),
+      .o_golden_idx             (golden_idx),
+      .o_golden_wdata           (golden_wdata),
+      .i_golden_rdone           (golden_rdone),
+      .i_golden_rdata           (golden_rdata),
+      .i_golden_ce              (golden_ce),
+      .i_golden_ue              (golden_ue),
+      .o_tmr_mismatch           (regs_tmr_mismatch)
   );
+
+  // VARIANT REGISTER BUS
+  assign var_sel         = (reg_addr >= ADDR_VAR_FIRST) && (reg_addr <= ADDR_VAR_LAST);
+  assign o_var_wr        = reg_wr & var_sel;
+  assign o_var_rd        = reg_rd & var_sel;
+  assign o_var_addr      = reg_addr;
+  assign o_var_wdata     = reg_wdata;
+  assign o_soft_reset    = soft_reset;
+  assign o_latent_signed = cfg.latent_signed;
 
   rp_cfg_store #(
       .II_MIN(II_MIN)
@@ -177,45 +253,79 @@ module rp_core
       .o_rhit        (cfg_rhit),
       .o_refused     (cfg_refused),
       .o_cfg         (cfg),
+      .o_signature   (signature),
       .o_tmr_mismatch(cfg_tmr_mismatch)
   );
+
+  // LOCKSTEP MASK
+  // The soft-reset stop reaches the tiles in the middle of a period, which the tiles report as
+  // a lockstep error three cycles later. That one report is masked.
+  logic [STOP_SEEN_LAT-1:0] stop_seen;
+  logic                     stop_seen_mismatch;
+  logic                     lockstep_err;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_tmr_reg #(
+      .WIDTH      (STOP_SEEN_LAT),
+      .RESET_VALUE('0)
+  ) u_stop_seen (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       ({stop_seen[STOP_SEEN_LAT-2:0], soft_reset}),
+      .o_q       (stop_seen),
+      .o_copy    (),
+      .o_mismatch(stop_seen_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign lockstep_err = array_lockstep_err & ~stop_seen[STOP_SEEN_LAT-1];
 
   // UPSET MONITOR
   logic control_upset;
   logic ecc_corrected;
   logic ecc_uncorrected;
 
+  assign core_tmr_mismatch = stop_seen_mismatch | selftest_tmr_mismatch;
   assign control_upset = fe_tmr_mismatch | seq_tmr_mismatch | array_tmr_mismatch |
-      i2c_tmr_mismatch | regs_tmr_mismatch;
-  assign ecc_corrected = array_exec_ce | array_scrub_ce | gain_ce | mem_ce;
-  assign ecc_uncorrected = array_alarm | array_scrub_ue | gain_ue | mem_ue;
+      i2c_tmr_mismatch | regs_tmr_mismatch | core_tmr_mismatch;
+  assign ecc_corrected = array_exec_ce | array_scrub_ce | gain_ce | mem_ce | golden_ce;
+  assign ecc_uncorrected = array_alarm | array_scrub_ue | gain_ue | mem_ue | golden_ue;
 
   // The monitor counts its own copy disagreements, so its mismatch output is not used here.
   /* verilator lint_off PINCONNECTEMPTY */
   rp_upset_mon u_upset_mon (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_missing(missing),
-      .i_dropped(dropped),
-      .i_tag_error(accept & tag_gap),
-      .i_lockstep_err(array_lockstep_err),
-      .i_control_upset(control_upset),
-      .i_config_upset(cfg_tmr_mismatch),
-      .i_ecc_corrected(ecc_corrected),
-      .i_ecc_uncorrected(ecc_uncorrected),
-      .i_alarm_set(array_alarm | array_lockstep_err),
-      .i_alarm_clr(alarm_clr),
-      .i_refused_set(cfg_refused),
-      .i_refused_clr(refused_clr),
-      .i_stuck_set(array_stuck),
-      .i_stuck_clr(stuck_clr),
-      .i_addr(reg_addr),
-      .o_rdata(mon_rdata),
-      .o_rhit(mon_rhit),
-      .o_alarm(o_alarm),
-      .o_refused_sticky(refused_sticky),
-      .o_stuck_sticky(stuck_sticky),
-      .o_tmr_mismatch()
+      .i_clk                    (i_clk),
+      .i_rst_n                  (i_rst_n),
+      .i_soft_reset             (soft_reset),
+      .i_missing                (missing),
+      .i_dropped                (dropped),
+      .i_tag_error              (accept & tag_gap),
+      .i_displaced              (displaced),
+      .i_selftest_pass          (selftest_pass),
+      .i_selftest_fail          (selftest_fail),
+      .i_lockstep_err           (lockstep_err),
+      .i_control_upset          (control_upset),
+      .i_config_upset           (cfg_tmr_mismatch),
+      .i_ecc_corrected          (ecc_corrected),
+      .i_ecc_uncorrected        (ecc_uncorrected),
+      .i_alarm_set              (array_alarm | lockstep_err),
+      .i_alarm_clr              (alarm_clr),
+      .i_refused_set            (cfg_refused),
+      .i_refused_clr            (refused_clr),
+      .i_stuck_set              (array_stuck),
+      .i_stuck_clr              (stuck_clr),
+      .i_selftest_refused_set   (selftest_refused),
+      .i_selftest_refused_clr   (selftest_refused_clr),
+      .i_rd                     (reg_rd),
+      .i_addr                   (reg_addr),
+      .o_rdata                  (mon_rdata),
+      .o_rhit                   (mon_rhit),
+      .o_alarm                  (o_alarm),
+      .o_refused_sticky         (refused_sticky),
+      .o_stuck_sticky           (stuck_sticky),
+      .o_selftest_refused_sticky(selftest_refused_sticky),
+      .o_tmr_mismatch           ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -223,11 +333,13 @@ module rp_core
   rp_fe_port u_fe_port (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_soft_reset  (soft_reset),
       .i_fe_cells    (i_fe_cells),
       .i_fe_strobe   (i_fe_strobe),
       .i_fe_tag      (i_fe_tag),
       .i_state       (state),
       .i_expect      (expect_strobe),
+      .i_golden_take (golden_take),
       .o_accept      (accept),
       .o_tag         (accept_tag),
       .o_tag_gap     (tag_gap),
@@ -235,17 +347,58 @@ module rp_core
       .o_offphase    (offphase),
       .o_inframe     (inframe),
       .o_dropped     (dropped),
+      .o_golden_slot (golden_slot),
+      .o_displaced   (displaced),
+      .o_golden_rd   (golden_word_rd),
+      .o_golden_idx  (golden_word_idx),
+      .i_golden_word (golden_word),
       .o_edge_valid  (edge_valid),
       .o_edge_data   (edge_data),
       .o_raw_valid   (o_raw_valid),
       .o_raw_word    (o_raw_word),
       .o_raw_idx     (o_raw_idx),
       .i_gain_we     (gain_we),
+      .i_gain_rd     (gain_rd),
       .i_gain_idx    (gain_idx),
       .i_gain_wdata  (gain_wdata),
+      .o_gain_rdone  (gain_rdone),
+      .o_gain_rdata  (gain_rdata),
       .o_gain_ce     (gain_ce),
       .o_gain_ue     (gain_ue),
       .o_tmr_mismatch(fe_tmr_mismatch)
+  );
+
+  // SELF-TEST
+  rp_selftest u_selftest (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_soft_reset    (soft_reset),
+      .i_start         (selftest_cmd),
+      .i_state         (state),
+      .i_signature     (signature),
+      .o_take          (golden_take),
+      .i_slot          (golden_slot),
+      .i_word_rd       (golden_word_rd),
+      .i_word_idx      (golden_word_idx),
+      .o_word          (golden_word),
+      .i_frame_valid   (o_frame_valid),
+      .i_frame_selftest(o_frame.flags.selftest),
+      .i_frame_latent  (o_frame.latent),
+      .i_host_we       (golden_we),
+      .i_host_rd       (golden_rd),
+      .i_host_idx      (golden_idx),
+      .i_host_wdata    (golden_wdata),
+      .o_host_rdone    (golden_rdone),
+      .o_host_rdata    (golden_rdata),
+      .o_ce            (golden_ce),
+      .o_ue            (golden_ue),
+      .o_refused       (selftest_refused),
+      .o_pass          (selftest_pass),
+      .o_fail          (selftest_fail),
+      .i_addr          (reg_addr),
+      .o_rdata         (selftest_rdata),
+      .o_rhit          (selftest_rhit),
+      .o_tmr_mismatch  (selftest_tmr_mismatch)
   );
 
   // SEQUENCER
@@ -254,11 +407,13 @@ module rp_core
   ) u_sequencer (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_soft_reset  (soft_reset),
       .i_cfg         (cfg),
       .i_init_done   (array_init_done),
       .i_accept      (accept),
       .i_tag         (accept_tag),
       .i_tag_gap     (tag_gap),
+      .i_selftest    (golden_slot),
       .i_missing     (missing),
       .i_offphase    (offphase),
       .i_inframe     (inframe),
@@ -313,6 +468,7 @@ module rp_core
   rp_egress u_egress (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_soft_reset  (soft_reset),
       .i_egress_valid(egress_valid),
       .i_egress_data (egress_data),
       .i_eg_cap      (eg_cap),
@@ -321,5 +477,14 @@ module rp_core
       .o_frame_valid (o_frame_valid),
       .o_frame       (o_frame)
   );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_soft_reset_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_reset |=> !soft_reset);
+
+  a_no_frame_after_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_reset |-> !o_frame_valid);
+`endif
 
 endmodule

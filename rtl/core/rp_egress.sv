@@ -4,6 +4,7 @@ module rp_egress
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_soft_reset,
     input  logic          [ROWS-1:0] i_egress_valid,
     input  link_t         [ROWS-1:0] i_egress_data,
     input  logic          [     1:0] i_eg_cap,
@@ -34,6 +35,8 @@ module rp_egress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       latent_r <= '0;
+    end else if (i_soft_reset) begin
+      latent_r <= '0;
     end else begin
       latent_r <= latent_nxt;
     end
@@ -53,7 +56,7 @@ module rp_egress
     end
   end
 
-  assign o_frame_valid  = i_tok_rd & i_token.valid;
+  assign o_frame_valid  = i_tok_rd & i_token.valid & ~i_soft_reset;
   assign o_frame.tag    = i_token.tag;
   assign o_frame.flags  = i_token.flags;
   assign o_frame.latent = i_token.flags.invalid ? '0 : latent;

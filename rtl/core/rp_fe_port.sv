@@ -4,11 +4,13 @@ module rp_fe_port
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    input  logic                         i_soft_reset,
     input  logic       [       FE_W-1:0] i_fe_cells,
     input  logic                         i_fe_strobe,
     input  tag_t                         i_fe_tag,
     input  seq_state_e                   i_state,
     input  logic                         i_expect,
+    input  logic                         i_golden_take,
     output logic                         o_accept,
     output tag_t                         o_tag,
     output logic                         o_tag_gap,
@@ -16,14 +18,22 @@ module rp_fe_port
     output logic                         o_offphase,
     output logic                         o_inframe,
     output logic                         o_dropped,
+    output logic                         o_golden_slot,
+    output logic                         o_displaced,
+    output logic                         o_golden_rd,
+    output logic       [            1:0] o_golden_idx,
+    input  logic       [       FE_W-1:0] i_golden_word,
     output logic       [ EDGE_LINKS-1:0] o_edge_valid,
     output link_t      [ EDGE_LINKS-1:0] o_edge_data,
     output logic                         o_raw_valid,
     output logic       [       FE_W-1:0] o_raw_word,
     output logic       [            1:0] o_raw_idx,
     input  logic                         i_gain_we,
+    input  logic                         i_gain_rd,
     input  logic       [            1:0] i_gain_idx,
     input  logic       [GAIN_WORD_W-1:0] i_gain_wdata,
+    output logic                         o_gain_rdone,
+    output logic       [GAIN_WORD_W-1:0] o_gain_rdata,
     output logic                         o_gain_ce,
     output logic                         o_gain_ue,
     output logic                         o_tmr_mismatch
@@ -46,6 +56,7 @@ module rp_fe_port
   // INPUT REGISTERS
   logic [FE_W-1:0] cells_r;
   tag_t            tag_r;
+  logic            strobe_q;
   logic            strobe;
   logic            strobe_mismatch;
 
@@ -61,7 +72,7 @@ module rp_fe_port
       .i_rst_n   (i_rst_n),
       .i_en      (1'b1),
       .i_d       (i_fe_strobe),
-      .o_q       (strobe),
+      .o_q       (strobe_q),
       .o_copy    (),
       .o_mismatch(strobe_mismatch)
   );
@@ -76,61 +87,106 @@ module rp_fe_port
   logic                 inframe_open;
   logic                 accept;
   logic                 run_state;
+  logic                 live;
+  logic                 golden_slot;
+  logic                 strobe_accept;
+
+  // Nothing is classified in the soft-reset cycle, so the strobe sampled then is lost uncounted.
+  assign live         = ~i_soft_reset;
+  assign strobe       = strobe_q & live;
 
   assign run_state    = (i_state == SEQ_RUN);
   assign inframe_open = (inframe_cnt != '0);
-  assign accept       = strobe & ((i_state == SEQ_ARMED) | (run_state & i_expect));
+  assign accept       = strobe_accept | golden_slot;
 
   assign o_accept     = accept;
-  assign o_tag        = tag_r;
+  assign o_tag        = (golden_slot & ~strobe) ? next_tag : tag_r;
   assign next_tag     = prev_tag + 1'b1;
-  assign o_tag_gap    = accept & run_state & (tag_r != next_tag);
+  assign o_tag_gap    = strobe_accept & run_state & (tag_r != next_tag);
   assign o_missing    = i_expect & ~strobe;
   assign o_inframe    = strobe & inframe_open;
   assign o_offphase   = strobe & run_state & ~i_expect & ~inframe_open;
   assign o_dropped    = strobe & ~accept;
 
+  // A displaced strobe moves the tag on as an accepted one would.
   rp_tmr_reg #(
       .WIDTH(TAG_W)
   ) u_prev_tag (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (accept),
-      .i_d       (tag_r),
+      .i_en      (strobe_accept | i_soft_reset),
+      .i_d       (i_soft_reset ? '0 : tag_r),
       .o_q       (prev_tag),
       .o_copy    (),
       .o_mismatch(prev_tag_mismatch)
   );
 
   // The window counts words 1 to 3 of the accepted frame, so it also indexes them.
-  assign inframe_cnt_nxt = accept ? INFRAME_CYCLES : inframe_cnt - 1'b1;
+  always_comb begin
+    inframe_cnt_nxt = inframe_cnt - 1'b1;
+    if (accept) inframe_cnt_nxt = INFRAME_CYCLES;
+    if (i_soft_reset) inframe_cnt_nxt = '0;
+  end
 
   rp_tmr_reg #(
       .WIDTH(INFRAME_W)
   ) u_inframe (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (accept | inframe_open),
+      .i_en      (accept | inframe_open | i_soft_reset),
       .i_d       (inframe_cnt_nxt),
       .o_q       (inframe_cnt),
       .o_copy    (),
       .o_mismatch(inframe_mismatch)
   );
 
+  // GOLDEN FRAME
+  assign golden_slot   = live & run_state & i_expect & i_golden_take;
+  assign strobe_accept = strobe & ((i_state == SEQ_ARMED) | (run_state & i_expect));
+  assign o_golden_slot = golden_slot;
+  assign o_displaced   = golden_slot & strobe;
+
+  logic golden_r;
+  logic golden_nxt;
+  logic golden_mismatch;
+  logic golden_word;
+
+  assign golden_word = golden_slot | (golden_r & inframe_open & live);
+
+  always_comb begin
+    golden_nxt = golden_r & inframe_open;
+    if (golden_slot) golden_nxt = 1'b1;
+    if (i_soft_reset) golden_nxt = 1'b0;
+  end
+
+  rp_tmr_reg #(
+      .WIDTH(1)
+  ) u_golden (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (golden_nxt),
+      .o_q       (golden_r),
+      .o_copy    (),
+      .o_mismatch(golden_mismatch)
+  );
+
   // verilator lint_on PINCONNECTEMPTY
 
-  assign o_tmr_mismatch = strobe_mismatch | prev_tag_mismatch | inframe_mismatch;
+  assign o_tmr_mismatch = strobe_mismatch | prev_tag_mismatch | inframe_mismatch | golden_mismatch;
 
   // RAW TAP
   logic      word_valid;
   word_idx_t word_idx;
 
-  assign word_valid  = accept | inframe_open;
-  assign word_idx    = word_idx_t'(-inframe_cnt);
+  assign word_valid   = accept | (inframe_open & live);
+  assign word_idx     = word_idx_t'(-inframe_cnt);
 
-  assign o_raw_valid = word_valid;
-  assign o_raw_word  = cells_r;
-  assign o_raw_idx   = word_idx;
+  assign o_raw_valid  = word_valid & ~golden_word;
+  assign o_raw_word   = cells_r;
+  assign o_raw_idx    = word_idx;
+  assign o_golden_rd  = golden_word;
+  assign o_golden_idx = word_idx;
 
   // WORD STAGE
   logic                 word_valid_r;
@@ -147,7 +203,7 @@ module rp_fe_port
 
   always_ff @(posedge i_clk) begin
     word_idx_r   <= word_idx;
-    word_cells_r <= cells_r;
+    word_cells_r <= golden_word ? i_golden_word : cells_r;
   end
 
   // SCRUB TIMER
@@ -157,7 +213,7 @@ module rp_fe_port
   word_idx_t               scrub_idx_r;
   logic                    scrub_go;
 
-  assign scrub_go = scrub_pending_r & ~word_valid_r;
+  assign scrub_go = scrub_pending_r & ~word_valid_r & ~i_gain_rd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,9 +245,14 @@ module rp_fe_port
   logic                        dec_double;
   logic                        write_back;
 
-  assign dec_idx    = word_valid_r ? word_idx_r : scrub_idx_r;
+  always_comb begin
+    dec_idx = scrub_idx_r;
+    if (i_gain_rd) dec_idx = i_gain_idx;
+    if (word_valid_r) dec_idx = word_idx_r;
+  end
+
   assign dec_code   = gain_code_r[dec_idx];
-  assign dec_active = word_valid_r | scrub_go;
+  assign dec_active = word_valid_r | i_gain_rd | scrub_go;
 
   rp_secded_dec #(
       .DATA_W(GAIN_WORD_W)
@@ -242,17 +303,24 @@ module rp_fe_port
   end
 
   // GAIN STAGE
+  // The gain word register also returns a host read of the table, one cycle after i_gain_rd.
   logic                   gain_valid_r;
   logic [GAIN_WORD_W-1:0] gain_word_r;
   logic [       FE_W-1:0] gain_cells_r;
+  logic                   gain_rdone_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gain_valid_r <= 1'b0;
+      gain_rdone_r <= 1'b0;
     end else begin
-      gain_valid_r <= word_valid_r;
+      gain_valid_r <= word_valid_r & live;
+      gain_rdone_r <= i_gain_rd;
     end
   end
+
+  assign o_gain_rdone = gain_rdone_r;
+  assign o_gain_rdata = gain_word_r;
 
   always_ff @(posedge i_clk) begin
     gain_word_r  <= dec_data;
@@ -296,7 +364,7 @@ module rp_fe_port
     if (!i_rst_n) begin
       edge_valid_r <= 1'b0;
     end else begin
-      edge_valid_r <= gain_valid_r;
+      edge_valid_r <= gain_valid_r & live;
     end
   end
 
@@ -318,8 +386,17 @@ module rp_fe_port
 
   a_strobe_classified_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |-> $onehot(
-      {o_accept, o_dropped}
+      {strobe_accept, o_dropped}
   ));
+
+  a_displaced_is_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_displaced |-> strobe_accept);
+
+  a_golden_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) golden_slot |-> i_expect && run_state);
+
+  a_gain_read_outside_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gain_rd |-> !word_valid_r);
 
   a_expect_only_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_expect |-> run_state);
@@ -328,7 +405,7 @@ module rp_fe_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_expect |-> !inframe_open);
 
   a_edge_follows_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
       o_accept |-> ##3 (edge_valid_r ##1 edge_valid_r ##1 edge_valid_r ##1 edge_valid_r));
 
   a_gain_events_exclusive :

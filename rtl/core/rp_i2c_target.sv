@@ -43,6 +43,26 @@ module rp_i2c_target
       .o_q    (pins_sync)
   );
 
+  // CONTROL STATE
+  typedef struct packed {
+    logic                 scl;
+    logic                 sda;
+    i2c_state_e           state;
+    logic [BIT_CNT_W-1:0] bit_cnt;
+    logic [1:0]           byte_idx;  // saturates at 2, the first data byte
+    logic                 read_dir;
+    logic                 sda_oe;
+    reg_data_t            tx_shift;
+    logic                 load_tx;
+    logic                 bus_rd;
+    logic                 bus_wr;
+  } ctl_t;
+
+  localparam ctl_t CTL_RESET = '{scl: 1'b1, sda: 1'b1, state: ST_IDLE, default: '0};
+
+  ctl_t                  ctl;
+  ctl_t                  ctl_nxt;
+
   // SPIKE FILTER
   // A level is taken only after FILTER_LEN equal samples, so pulses of up to two cycles are lost.
   logic [FILTER_LEN-1:0] scl_hist_r;
@@ -51,6 +71,9 @@ module rp_i2c_target
   logic                  sda_r;
   logic                  scl_nxt;
   logic                  sda_nxt;
+
+  assign scl_r = ctl.scl;
+  assign sda_r = ctl.sda;
 
   always_comb begin
     scl_nxt = scl_r;
@@ -65,13 +88,9 @@ module rp_i2c_target
     if (!i_rst_n) begin
       scl_hist_r <= '1;
       sda_hist_r <= '1;
-      scl_r      <= 1'b1;
-      sda_r      <= 1'b1;
     end else begin
       scl_hist_r <= {scl_hist_r[FILTER_LEN-2:0], pins_sync[1]};
       sda_hist_r <= {sda_hist_r[FILTER_LEN-2:0], pins_sync[0]};
-      scl_r      <= scl_nxt;
-      sda_r      <= sda_nxt;
     end
   end
 
@@ -111,7 +130,7 @@ module rp_i2c_target
   i2c_state_e state_nxt;
   logic [BIT_CNT_W-1:0] bit_cnt_r;
   logic [BIT_CNT_W-1:0] bit_cnt_nxt;
-  logic [1:0] byte_idx_r;  // saturates at 2, the first data byte
+  logic [1:0] byte_idx_r;
   logic [1:0] byte_idx_nxt;
   logic read_dir_r;
   logic read_dir_nxt;
@@ -120,12 +139,15 @@ module rp_i2c_target
   reg_data_t tx_shift_r;
   reg_data_t tx_shift_nxt;
   logic load_tx_r;
+  logic bus_rd_r;
+  logic bus_wr_r;
   logic bus_rd_nxt;
   logic bus_wr_nxt;
   logic ptr_en;
   reg_addr_t ptr;
   reg_addr_t ptr_nxt;
   logic ptr_mismatch;
+  logic ctl_mismatch;
   logic addr_match;
   logic byte_done;
 
@@ -225,35 +247,52 @@ module rp_i2c_target
     if (ptr_en && state_r == ST_TX) bus_rd_nxt = 1'b1;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r    <= ST_IDLE;
-      bit_cnt_r  <= '0;
-      byte_idx_r <= '0;
-      read_dir_r <= 1'b0;
-      sda_oe_r   <= 1'b0;
-      tx_shift_r <= '0;
-      load_tx_r  <= 1'b0;
-      o_bus_rd   <= 1'b0;
-      o_bus_wr   <= 1'b0;
-    end else begin
-      state_r    <= state_nxt;
-      bit_cnt_r  <= bit_cnt_nxt;
-      byte_idx_r <= byte_idx_nxt;
-      read_dir_r <= read_dir_nxt;
-      sda_oe_r   <= sda_oe_nxt;
-      tx_shift_r <= tx_shift_nxt;
-      load_tx_r  <= o_bus_rd;
-      o_bus_rd   <= bus_rd_nxt;
-      o_bus_wr   <= bus_wr_nxt;
-    end
+  assign state_r    = ctl.state;
+  assign bit_cnt_r  = ctl.bit_cnt;
+  assign byte_idx_r = ctl.byte_idx;
+  assign read_dir_r = ctl.read_dir;
+  assign sda_oe_r   = ctl.sda_oe;
+  assign tx_shift_r = ctl.tx_shift;
+  assign load_tx_r  = ctl.load_tx;
+  assign bus_rd_r   = ctl.bus_rd;
+  assign bus_wr_r   = ctl.bus_wr;
+
+  always_comb begin
+    ctl_nxt          = ctl;
+    ctl_nxt.scl      = scl_nxt;
+    ctl_nxt.sda      = sda_nxt;
+    ctl_nxt.state    = state_nxt;
+    ctl_nxt.bit_cnt  = bit_cnt_nxt;
+    ctl_nxt.byte_idx = byte_idx_nxt;
+    ctl_nxt.read_dir = read_dir_nxt;
+    ctl_nxt.sda_oe   = sda_oe_nxt;
+    ctl_nxt.tx_shift = tx_shift_nxt;
+    ctl_nxt.load_tx  = bus_rd_r;
+    ctl_nxt.bus_rd   = bus_rd_nxt;
+    ctl_nxt.bus_wr   = bus_wr_nxt;
   end
+
+  rp_tmr_reg #(
+      .WIDTH      ($bits(ctl_t)),
+      .RESET_VALUE(CTL_RESET)
+  ) u_ctl (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (ctl_nxt),
+      .o_q       (ctl),
+      .o_copy    (),
+      .o_mismatch(ctl_mismatch)
+  );
+
+  assign o_bus_rd = bus_rd_r;
+  assign o_bus_wr = bus_wr_r;
 
   // REGISTER POINTER
   // A data byte is written at the voted pointer and the pointer steps in the strobe cycle.
   logic ptr_step;
 
-  assign ptr_step = ptr_en | o_bus_wr;
+  assign ptr_step = ptr_en | bus_wr_r;
 
   rp_tmr_reg #(
       .WIDTH      (REG_ADDR_W),
@@ -273,7 +312,7 @@ module rp_i2c_target
   assign o_bus_addr     = ptr;
   assign o_bus_wdata    = rx_shift;
   assign o_sda_oe       = sda_oe_r;
-  assign o_tmr_mismatch = rx_mismatch | ptr_mismatch;
+  assign o_tmr_mismatch = rx_mismatch | ptr_mismatch | ctl_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -1,4 +1,4 @@
-// Host register decode with indirect access to the tile memories and the gain table.
+// Host register decode with indirect access to the tile memories, the gain table and the golden frame.
 module rp_regfile
   import rp_pkg::*;
   import rp_sched_pkg::*;
@@ -13,24 +13,33 @@ module rp_regfile
     input  logic                         i_bus_rd,
     input  reg_addr_t                    i_bus_addr,
     input  reg_data_t                    i_bus_wdata,
-    output reg_data_t                    o_bus_rdata,       // cycle after i_bus_rd
+    output reg_data_t                    o_bus_rdata,                // cycle after i_bus_rd
     output logic                         o_ready,
     input  seq_state_e                   i_state,
     input  logic                         i_init_done,
     input  logic                         i_mem_allow,
     output logic                         o_reg_wr,
+    output logic                         o_reg_rd,
     output reg_addr_t                    o_reg_addr,
     output reg_data_t                    o_reg_wdata,
     input  reg_data_t                    i_cfg_rdata,
     input  logic                         i_cfg_rhit,
     input  reg_data_t                    i_mon_rdata,
     input  logic                         i_mon_rhit,
+    input  reg_data_t                    i_selftest_rdata,
+    input  logic                         i_selftest_rhit,
+    input  reg_data_t                    i_var_rdata,
+    input  logic                         i_var_rhit,
     input  logic                         i_alarm,
     input  logic                         i_refused_sticky,
     input  logic                         i_stuck_sticky,
+    input  logic                         i_selftest_refused_sticky,
     output logic                         o_alarm_clr,
     output logic                         o_refused_clr,
     output logic                         o_stuck_clr,
+    output logic                         o_selftest_refused_clr,
+    output logic                         o_soft_reset,
+    output logic                         o_selftest_cmd,
     output mem_cmd_t   [            2:0] o_mem_cmd,
     output logic       [      MEM_W-1:0] o_mem_wdata,
     input  logic                         i_mem_done,
@@ -39,17 +48,46 @@ module rp_regfile
     input  logic                         i_mem_ce,
     input  logic                         i_mem_ue,
     output logic                         o_gain_we,
+    output logic                         o_gain_rd,
     output logic       [            1:0] o_gain_idx,
     output logic       [GAIN_WORD_W-1:0] o_gain_wdata,
+    input  logic                         i_gain_rdone,
+    input  logic       [GAIN_WORD_W-1:0] i_gain_rdata,
+    input  logic                         i_gain_ce,
+    input  logic                         i_gain_ue,
+    output logic                         o_golden_we,
+    output logic                         o_golden_rd,
+    output logic       [            1:0] o_golden_idx,
+    output logic       [       FE_W-1:0] o_golden_wdata,
+    input  logic                         i_golden_rdone,
+    input  logic       [       FE_W-1:0] i_golden_rdata,
+    input  logic                         i_golden_ce,
+    input  logic                         i_golden_ue,
     output logic                         o_tmr_mismatch
 );
 
   localparam int TIMER_W = $clog2(MEM_TIMEOUT + 1);
-  localparam int GAIN_IDX_W = 2;
+  localparam int TABLE_IDX_W = 2;
   localparam int MEM_STATUS_W = 5;
 
   typedef logic [MEM_TARGET_W-1:0] target_t;
   typedef logic [MEM_ADDR_FIELD_W-1:0] mem_addr_t;
+  typedef logic [MEM_TARGET_KIND_W-1:0] kind_t;
+
+  // Memory command and status
+  typedef struct packed {
+    logic                   busy;
+    logic [TIMER_W-1:0]     timer;
+    logic                   read_pending;
+    kind_t                  kind;
+    logic [TABLE_IDX_W-1:0] table_idx;
+    logic                   table_we;
+    logic                   table_rd;
+    logic                   done;
+    logic                   refused;
+    logic                   ce;
+    logic                   ue;
+  } mem_ctl_t;
 
   // ACCESS GATE
   logic host_wr;
@@ -60,6 +98,7 @@ module rp_regfile
   assign host_rd = i_bus_rd & o_ready;
 
   assign o_reg_wr = host_wr;
+  assign o_reg_rd = host_rd;
   assign o_reg_addr = i_bus_addr;
   assign o_reg_wdata = i_bus_wdata;
 
@@ -73,6 +112,36 @@ module rp_regfile
 
   // verilator lint_off PINCONNECTEMPTY
   // Only the voted value of the triplicated registers is used, except for the command copies.
+
+  // COMMAND PULSES
+  // A soft reset written together with a self-test command takes the self-test command away.
+  logic       sel_cmd;
+  logic [1:0] pulse_nxt;
+  logic [1:0] pulse;
+  logic       pulse_mismatch;
+
+  assign sel_cmd = host_wr && (i_bus_addr == ADDR_CMD);
+  assign pulse_nxt = {
+    sel_cmd & i_bus_wdata[CMD_SELFTEST] & ~i_bus_wdata[CMD_SOFT_RESET],
+    sel_cmd & i_bus_wdata[CMD_SOFT_RESET]
+  };
+
+  rp_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE('0)
+  ) u_pulse (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (pulse_nxt),
+      .o_q       (pulse),
+      .o_copy    (),
+      .o_mismatch(pulse_mismatch)
+  );
+
+  assign o_soft_reset = pulse[0];
+  assign o_selftest_cmd = pulse[1];
+  assign o_selftest_refused_clr = sel_status_clr & i_bus_wdata[STATUS_SELFTEST_REFUSED];
 
   // TARGET AND ADDRESS
   target_t   target;
@@ -109,12 +178,22 @@ module rp_regfile
   // STAGING BYTES
   // The staging bytes stay triplicated up to the encoder because a byte loaded over a slow
   // I2C transfer would otherwise carry an upset into a valid codeword.
-  logic [MEM_DATA_BYTES-1:0][REG_DATA_W-1:0] staging;
-  logic [MEM_DATA_BYTES-1:0] staging_mismatch;
-  logic load_rdata;
-  logic [MEM_DATA_BYTES-1:0][REG_DATA_W-1:0] rdata_bytes;
+  mem_ctl_t                                      ctl;
+  logic                                          load_rdata;
+  logic     [    MEM_DATA_W-1:0]                 read_word;
+  logic     [MEM_DATA_BYTES-1:0][REG_DATA_W-1:0] staging;
+  logic     [MEM_DATA_BYTES-1:0]                 staging_mismatch;
+  logic     [MEM_DATA_BYTES-1:0][REG_DATA_W-1:0] rdata_bytes;
 
-  assign rdata_bytes = (MEM_DATA_W)'(i_mem_rdata);
+  always_comb begin
+    unique case (ctl.kind)
+      MEM_KIND_GAIN: read_word = MEM_DATA_W'(i_gain_rdata);
+      MEM_KIND_GOLDEN: read_word = MEM_DATA_W'(i_golden_rdata);
+      default: read_word = MEM_DATA_W'(i_mem_rdata);
+    endcase
+  end
+
+  assign rdata_bytes = read_word;
 
   for (genvar b = 0; b < MEM_DATA_BYTES; b++) begin : g_staging
     logic byte_we;
@@ -162,35 +241,25 @@ module rp_regfile
   assign wgt_code   = MEM_W'({wgt_check, staging_flat[WGT_DATA_W-1:0]});
 
   // COMMAND DECODE
-  logic                         cmd_wr;
-  logic                         cmd_write;
-  logic                         cmd_read;
-  logic [MEM_TARGET_KIND_W-1:0] kind;
-  logic                         kind_tile;
-  logic                         kind_gain;
-  logic                         busy_r;
-  logic                         cmd_ok;
-  logic                         tile_start;
-  logic                         gain_start;
+  logic  cmd_wr;
+  logic  cmd_write;
+  logic  cmd_read;
+  kind_t kind;
+  logic  kind_tile;
+  logic  table_addr_ok;
+  logic  cmd_ok;
+  logic  tile_start;
+  logic  table_start;
 
   assign cmd_wr = host_wr && (i_bus_addr == ADDR_MEM_CMD);
   assign cmd_write = cmd_wr & i_bus_wdata[MEM_CMD_WRITE];
   assign cmd_read = cmd_wr & i_bus_wdata[MEM_CMD_READ];
   assign kind = target[MEM_TARGET_KIND_LSB+:MEM_TARGET_KIND_W];
   assign kind_tile = (kind == MEM_KIND_SCHED) || (kind == MEM_KIND_WGT);
-  assign kind_gain = (kind == MEM_KIND_GAIN);
-
-  // The gain table has no read port here, so a gain read is refused.
-  always_comb begin
-    cmd_ok = 1'b0;
-    if (!busy_r && i_mem_allow && (cmd_write ^ cmd_read)) begin
-      if (kind_tile) cmd_ok = 1'b1;
-      if (kind_gain && cmd_write && (32'(mem_addr) < FE_WORDS)) cmd_ok = 1'b1;
-    end
-  end
-
+  assign table_addr_ok = (32'(mem_addr) < FE_WORDS);
+  assign cmd_ok = !ctl.busy && i_mem_allow && (cmd_write ^ cmd_read) && (kind_tile || table_addr_ok);
   assign tile_start = cmd_ok & kind_tile;
-  assign gain_start = cmd_ok & kind_gain;
+  assign table_start = cmd_ok & ~kind_tile;
 
   // TILE COMMAND
   mem_cmd_t cmd;
@@ -225,63 +294,108 @@ module rp_regfile
       .o_mismatch(cmd_mismatch)
   );
 
-  // verilator lint_on PINCONNECTEMPTY
-
   // RESPONSE
-  logic [TIMER_W-1:0] timer_r;
-  logic               read_pending_r;
-  logic               done_r;
-  logic               refused_r;
-  logic               ce_r;
-  logic               ue_r;
-  logic [  MEM_W-1:0] wdata_r;
-  logic               gain_we_r;
-  logic               timed_out;
+  // A table write completes in the command cycle; a table read answers two cycles later.
+  mem_ctl_t ctl_nxt;
+  logic     ctl_mismatch;
+  logic     resp_done;
+  logic     resp_refused;
+  logic     resp_ce;
+  logic     resp_ue;
+  logic     timed_out;
 
-  assign timed_out  = busy_r && (timer_r == TIMER_W'(MEM_TIMEOUT));
-  assign load_rdata = busy_r & read_pending_r & i_mem_done;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r         <= 1'b0;
-      timer_r        <= '0;
-      read_pending_r <= 1'b0;
-      done_r         <= 1'b0;
-      refused_r      <= 1'b0;
-      ce_r           <= 1'b0;
-      ue_r           <= 1'b0;
-      wdata_r        <= '0;
-      gain_we_r      <= 1'b0;
-    end else begin
-      gain_we_r <= gain_start;
-      if (cmd_wr) begin
-        done_r    <= gain_start;
-        refused_r <= ~cmd_ok;
-        ce_r      <= 1'b0;
-        ue_r      <= 1'b0;
+  always_comb begin
+    unique case (ctl.kind)
+      MEM_KIND_GAIN: begin
+        resp_done = i_gain_rdone;
+        resp_ce   = i_gain_ce;
+        resp_ue   = i_gain_ue;
       end
-      if (tile_start) begin
-        busy_r         <= 1'b1;
-        timer_r        <= '0;
-        read_pending_r <= cmd_read;
-        wdata_r        <= (kind == MEM_KIND_WGT) ? wgt_code : sched_code;
-      end else if (busy_r) begin
-        timer_r <= timer_r + 1'b1;
-        if (i_mem_done || i_mem_refused || timed_out) begin
-          busy_r    <= 1'b0;
-          done_r    <= i_mem_done;
-          refused_r <= ~i_mem_done;
-          ce_r      <= i_mem_done & i_mem_ce;
-          ue_r      <= i_mem_done & i_mem_ue;
-        end
+      MEM_KIND_GOLDEN: begin
+        resp_done = i_golden_rdone;
+        resp_ce   = i_golden_ce;
+        resp_ue   = i_golden_ue;
+      end
+      default: begin
+        resp_done = i_mem_done;
+        resp_ce   = i_mem_ce;
+        resp_ue   = i_mem_ue;
+      end
+    endcase
+  end
+
+  assign resp_refused = i_mem_refused & ((ctl.kind == MEM_KIND_SCHED) | (ctl.kind == MEM_KIND_WGT));
+  assign timed_out = ctl.busy && (ctl.timer == TIMER_W'(MEM_TIMEOUT));
+  assign load_rdata = ctl.busy & ctl.read_pending & resp_done;
+
+  always_comb begin
+    ctl_nxt          = ctl;
+    ctl_nxt.table_we = 1'b0;
+    ctl_nxt.table_rd = 1'b0;
+    if (cmd_wr) begin
+      ctl_nxt.done    = table_start & cmd_write;
+      ctl_nxt.refused = ~cmd_ok;
+      ctl_nxt.ce      = 1'b0;
+      ctl_nxt.ue      = 1'b0;
+    end
+    if (cmd_ok) begin
+      ctl_nxt.kind      = kind;
+      ctl_nxt.table_idx = mem_addr[TABLE_IDX_W-1:0];
+      if (table_start && cmd_write) begin
+        ctl_nxt.table_we = 1'b1;
+      end else begin
+        ctl_nxt.busy         = 1'b1;
+        ctl_nxt.timer        = '0;
+        ctl_nxt.read_pending = cmd_read;
+        ctl_nxt.table_rd     = table_start;
+      end
+    end else if (ctl.busy) begin
+      ctl_nxt.timer = ctl.timer + 1'b1;
+      if (resp_done || resp_refused || timed_out) begin
+        ctl_nxt.busy    = 1'b0;
+        ctl_nxt.done    = resp_done;
+        ctl_nxt.refused = ~resp_done;
+        ctl_nxt.ce      = resp_done & resp_ce;
+        ctl_nxt.ue      = resp_done & resp_ue;
       end
     end
   end
 
-  assign o_mem_wdata  = wdata_r;
-  assign o_gain_we    = gain_we_r;
-  assign o_gain_idx   = mem_addr[GAIN_IDX_W-1:0];
-  assign o_gain_wdata = staging_flat[GAIN_WORD_W-1:0];
+  rp_tmr_reg #(
+      .WIDTH      ($bits(mem_ctl_t)),
+      .RESET_VALUE('0)
+  ) u_ctl (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (ctl_nxt),
+      .o_q       (ctl),
+      .o_copy    (),
+      .o_mismatch(ctl_mismatch)
+  );
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  // The codeword is data with its own check bits, so it is not triplicated.
+  logic [MEM_W-1:0] wdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdata_r <= '0;
+    end else if (tile_start) begin
+      wdata_r <= (kind == MEM_KIND_WGT) ? wgt_code : sched_code;
+    end
+  end
+
+  assign o_mem_wdata    = wdata_r;
+  assign o_gain_we      = ctl.table_we & (ctl.kind == MEM_KIND_GAIN);
+  assign o_gain_rd      = ctl.table_rd & (ctl.kind == MEM_KIND_GAIN);
+  assign o_gain_idx     = ctl.table_idx;
+  assign o_gain_wdata   = staging_flat[GAIN_WORD_W-1:0];
+  assign o_golden_we    = ctl.table_we & (ctl.kind == MEM_KIND_GOLDEN);
+  assign o_golden_rd    = ctl.table_rd & (ctl.kind == MEM_KIND_GOLDEN);
+  assign o_golden_idx   = ctl.table_idx;
+  assign o_golden_wdata = staging_flat[FE_W-1:0];
 
   // READ MUX
   logic      [          MEM_STATUS_W-1:0] mem_status;
@@ -293,11 +407,11 @@ module rp_regfile
 
   always_comb begin
     mem_status                               = '0;
-    mem_status[MEM_STATUS_BUSY]              = busy_r;
-    mem_status[MEM_STATUS_DONE]              = done_r;
-    mem_status[MEM_STATUS_REFUSED]           = refused_r;
-    mem_status[MEM_STATUS_CE]                = ce_r;
-    mem_status[MEM_STATUS_UE]                = ue_r;
+    mem_status[MEM_STATUS_BUSY]              = ctl.busy;
+    mem_status[MEM_STATUS_DONE]              = ctl.done;
+    mem_status[MEM_STATUS_REFUSED]           = ctl.refused;
+    mem_status[MEM_STATUS_CE]                = ctl.ce;
+    mem_status[MEM_STATUS_UE]                = ctl.ue;
 
     status                                   = '0;
     status[STATUS_STATE_LSB+:STATUS_STATE_W] = i_state;
@@ -305,6 +419,7 @@ module rp_regfile
     status[STATUS_ALARM]                     = i_alarm;
     status[STATUS_REFUSED]                   = i_refused_sticky;
     status[STATUS_STUCK]                     = i_stuck_sticky;
+    status[STATUS_SELFTEST_REFUSED]          = i_selftest_refused_sticky;
   end
 
   assign in_staging  = (i_bus_addr >= ADDR_MEM_DATA_FIRST) && (i_bus_addr <= ADDR_MEM_DATA_LAST);
@@ -322,7 +437,9 @@ module rp_regfile
       default: begin
         if (i_cfg_rhit) rdata = i_cfg_rdata;
         if (i_mon_rhit) rdata = i_mon_rdata;
+        if (i_selftest_rhit) rdata = i_selftest_rdata;
         if (in_staging) rdata = staging[staging_idx];
+        if (i_var_rhit) rdata = i_var_rdata;
       end
     endcase
   end
@@ -335,8 +452,9 @@ module rp_regfile
     end
   end
 
-  assign o_bus_rdata    = rdata_r;
-  assign o_tmr_mismatch = target_mismatch | addr_mismatch | (|staging_mismatch) | cmd_mismatch;
+  assign o_bus_rdata = rdata_r;
+  assign o_tmr_mismatch = target_mismatch | addr_mismatch | (|staging_mismatch) | cmd_mismatch |
+      pulse_mismatch | ctl_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -347,10 +465,17 @@ module rp_regfile
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd.req |=> !cmd.req);
 
   a_start_only_in_config :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tile_start | gain_start) |-> i_mem_allow);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tile_start | table_start) |-> i_mem_allow);
 
   a_no_start_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !tile_start);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl.busy |-> !(tile_start | table_start));
+
+  a_table_strobes_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_gain_we | o_gain_rd | o_golden_we | o_golden_rd) |=> !(o_gain_we | o_gain_rd | o_golden_we | o_golden_rd));
+
+  a_pulses_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_soft_reset |=> !o_soft_reset);
 `endif
 
 endmodule

@@ -6,6 +6,7 @@ module rp_sequencer
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_soft_reset,
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t i_cfg,  // latent_signed is read by the egress only
     /* verilator lint_on UNUSEDSIGNAL */
@@ -13,6 +14,7 @@ module rp_sequencer
     input logic i_accept,
     input tag_t i_tag,
     input logic i_tag_gap,
+    input logic i_selftest,
     /* verilator lint_off UNUSEDSIGNAL */
     input logic i_missing,  // an empty slot is written on every boundary without i_accept
     /* verilator lint_on UNUSEDSIGNAL */
@@ -190,7 +192,7 @@ module rp_sequencer
   logic late_cap;
 
   assign counting   = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
-  assign start      = (state == SEQ_ARMED) & i_accept;
+  assign start      = (state == SEQ_ARMED) & i_accept & ~i_soft_reset;
   assign boundary   = counting & (phase == '0);
   assign period_end = (phase == i_cfg.ii - 1'b1);
   assign run_cur    = run_flags[0];
@@ -212,7 +214,7 @@ module rp_sequencer
                     ((state == SEQ_STOPPING) | ((state == SEQ_DRAIN) & ~any_valid));
 
   always_comb begin
-    if ((state == SEQ_INIT) || (state == SEQ_CONFIG)) begin
+    if ((state == SEQ_INIT) || (state == SEQ_CONFIG) || i_soft_reset) begin
       phase_nxt = '0;
     end else if (start) begin
       phase_nxt = ii_t'(1);
@@ -226,7 +228,7 @@ module rp_sequencer
   always_comb begin
     period_nxt  = period;
     elapsed_nxt = elapsed;
-    if (start) begin
+    if (start || i_soft_reset) begin
       period_nxt  = '0;
       elapsed_nxt = '0;
     end else if (period_end) begin
@@ -242,7 +244,7 @@ module rp_sequencer
   // in old phase 1 moves the phase, so a capture due in old phase 2 is carried by late_cap.
   always_comb begin
     run_flags_nxt = {1'b0, run_flags[1:0]};
-    if ((state == SEQ_INIT) || (state == SEQ_CONFIG)) begin
+    if ((state == SEQ_INIT) || (state == SEQ_CONFIG) || i_soft_reset) begin
       run_flags_nxt = '0;
     end else if (start) begin
       run_flags_nxt = {cap1_wrap & (cap1_phase == phase + 1'b1) & prev_ran, 2'b01};
@@ -293,13 +295,24 @@ module rp_sequencer
       end
       default: state_nxt = SEQ_INIT;
     endcase
+
+    // soft reset
+    if (i_soft_reset) begin
+      unique case (state)
+        SEQ_ARMED, SEQ_RUN, SEQ_DRAIN: state_nxt = SEQ_ARMED;
+        SEQ_STOPPING: state_nxt = SEQ_CONFIG;
+        default: state_nxt = state;
+      endcase
+    end
   end
 
   assign o_state     = state;
-  assign o_expect    = (state == SEQ_RUN) & (phase == '0);
+  assign o_expect    = (state == SEQ_RUN) & (phase == '0) & ~i_soft_reset;
   assign o_mem_allow = (state == SEQ_CONFIG);
 
   // SYNC COPIES
+  // A soft reset stops the tiles in the cycle it arrives, wherever they are in the period.
+  logic     soft_stop;
   logic     sync_start_nxt;
   logic     sync_stop_nxt;
   logic     sync_period_nxt;
@@ -307,9 +320,10 @@ module rp_sequencer
   tmr_bit_t sync_stop_r;
   tmr_bit_t sync_period_r;
 
+  assign soft_stop       = i_soft_reset & counting;
   assign sync_start_nxt  = start;
-  assign sync_stop_nxt   = stop_now;
-  assign sync_period_nxt = start | (boundary & run_cur & ~stop_now);
+  assign sync_stop_nxt   = (stop_now & ~i_soft_reset) | soft_stop;
+  assign sync_period_nxt = start | (boundary & run_cur & ~stop_now & ~i_soft_reset);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,20 +337,21 @@ module rp_sequencer
     end
   end
 
-  assign o_sync_start  = sync_start_r;
-  assign o_sync_stop   = sync_stop_r;
+  assign o_sync_start = sync_start_r;
+  assign o_sync_stop = sync_stop_r;
   assign o_sync_period = sync_period_r;
 
   // EGRESS CAPTURE
-  assign o_eg_cap[0]   = (phase == cap0_phase) & (cap0_wrap ? prev_ran : run_cur);
-  assign o_eg_cap[1]   = ((phase == cap1_phase) & (cap1_wrap ? prev_ran : run_cur)) | late_cap;
+  assign o_eg_cap[0] = (phase == cap0_phase) & (cap0_wrap ? prev_ran : run_cur) & ~i_soft_reset;
+  assign o_eg_cap[1] = (((phase == cap1_phase) & (cap1_wrap ? prev_ran : run_cur)) | late_cap) &
+      ~i_soft_reset;
 
   // TOKEN READ
   token_idx_t read_idx;
   logic       tok_rd;
 
   assign read_idx = period - read_back;
-  assign tok_rd   = counting & (phase == read_phase) & (elapsed >= read_back);
+  assign tok_rd   = counting & (phase == read_phase) & (elapsed >= read_back) & ~i_soft_reset;
 
   // The frame is in flight up to and including its read cycle, so an alarm or a stop in
   // that cycle reaches the token directly.
@@ -355,7 +370,7 @@ module rp_sequencer
   assign write_idx                = start ? '0 : period;
   assign new_token.valid          = i_accept;
   assign new_token.tag            = i_tag;
-  assign new_token.flags.selftest = 1'b0;
+  assign new_token.flags.selftest = i_accept & i_selftest;
   assign new_token.flags.tag_gap  = i_accept & i_tag_gap;
   assign new_token.flags.ecc      = 1'b0;
   assign new_token.flags.invalid  = 1'b0;
@@ -391,6 +406,8 @@ module rp_sequencer
         tokens_nxt[i].flags.ecc = tokens_nxt[i].flags.ecc | tokens_nxt[i].valid;
       end
     end
+
+    if (i_soft_reset) tokens_nxt = '0;
   end
 
   // ASSERTIONS
@@ -428,7 +445,14 @@ module rp_sequencer
       !(state inside {SEQ_INIT, SEQ_CONFIG}) |-> (phase < i_cfg.ii));
 
   a_expect_classified :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expect |-> (i_accept ^ i_missing));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expect |-> (i_accept | i_missing));
+
+  a_selftest_with_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_selftest |-> i_accept && o_expect);
+
+  a_soft_reset_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_soft_reset && !o_tmr_mismatch |=> !any_valid && (run_flags == '0));
 
   a_accept_when_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

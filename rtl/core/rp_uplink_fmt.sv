@@ -4,6 +4,7 @@ module rp_uplink_fmt
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    input  logic                         i_soft_reset,
     input  logic                         i_frame_valid,
     input  latent_frame_t                i_frame,
     output logic          [UPLINK_W-1:0] o_up_data,
@@ -59,7 +60,7 @@ module rp_uplink_fmt
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_soft_reset) begin
       pending_r <= '0;
       count_r   <= '0;
       data_r    <= '0;
@@ -87,7 +88,7 @@ module rp_uplink_fmt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_up_first |-> o_up_valid);
 
   a_packet_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
       o_up_first |=> (o_up_valid && !o_up_first) [* LATENT_WORDS]);
 `endif
 

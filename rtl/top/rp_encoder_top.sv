@@ -33,30 +33,40 @@ module rp_encoder_top
   );
 
   // CORE
-  // The raw-word tap serves the trigger variant only.
+  // The raw-word tap and the variant register bus serve the trigger variant only. Reads of
+  // the variant addresses return 0 here.
   /* verilator lint_off PINCONNECTEMPTY */
   logic          frame_valid;
   latent_frame_t frame;
+  logic          soft_reset;
 
   rp_core #(
       .II_MIN (II_MIN),
       .VARIANT(1'b0)
   ) u_core (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_fe_cells   (i_fe_cells),
-      .i_fe_strobe  (i_fe_strobe),
-      .i_fe_tag     (i_fe_tag),
-      .i_scl        (i_scl),
-      .i_sda        (i_sda),
-      .o_sda_oe     (o_sda_oe),
-      .i_i2c_addr   (i_i2c_addr),
-      .o_frame_valid(frame_valid),
-      .o_frame      (frame),
-      .o_raw_valid  (),
-      .o_raw_word   (),
-      .o_raw_idx    (),
-      .o_alarm      (o_alarm)
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_fe_cells     (i_fe_cells),
+      .i_fe_strobe    (i_fe_strobe),
+      .i_fe_tag       (i_fe_tag),
+      .i_scl          (i_scl),
+      .i_sda          (i_sda),
+      .o_sda_oe       (o_sda_oe),
+      .i_i2c_addr     (i_i2c_addr),
+      .o_frame_valid  (frame_valid),
+      .o_frame        (frame),
+      .o_raw_valid    (),
+      .o_raw_word     (),
+      .o_raw_idx      (),
+      .o_soft_reset   (soft_reset),
+      .o_latent_signed(),
+      .o_var_wr       (),
+      .o_var_rd       (),
+      .o_var_addr     (),
+      .o_var_wdata    (),
+      .i_var_rdata    ('0),
+      .i_var_rhit     (1'b0),
+      .o_alarm        (o_alarm)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -64,6 +74,7 @@ module rp_encoder_top
   rp_uplink_fmt u_uplink_fmt (
       .i_clk        (i_clk),
       .i_rst_n      (rst_n),
+      .i_soft_reset (soft_reset),
       .i_frame_valid(frame_valid),
       .i_frame      (frame),
       .o_up_data    (o_up_data),

@@ -19,7 +19,7 @@ module tb_cfg;
   initial clk = 1'b0;
 
   // Checks step the read address in 1-unit slots inside the low half of the clock.
-  always #50 clk = ~clk;
+  always #100 clk = ~clk;
 
   // STIMULUS
   logic wr = 1'b0;
@@ -31,6 +31,9 @@ module tb_cfg;
   logic alarm_clr = 1'b0;
   logic refused_set = 1'b0;
   logic refused_clr = 1'b0;
+  logic [2:0] frame_events = '0;  // self-test pass, self-test fail, displaced
+  logic soft_reset = 1'b0;
+  logic [15:0] signature;
 
   // DUT OUTPUTS
   reg_data_t cfg_rdata;
@@ -55,34 +58,43 @@ module tb_cfg;
       .o_rhit        (cfg_rhit),
       .o_refused     (cfg_refused),
       .o_cfg         (cfg),
+      .o_signature   (signature),
       .o_tmr_mismatch(cfg_mismatch)
   );
 
   // The store's mismatch and refusal feed the monitor as they do in the core.
   rp_upset_mon u_mon (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_missing        (events[CNT_MISSING]),
-      .i_dropped        (events[CNT_DROPPED]),
-      .i_tag_error      (events[CNT_TAG_ERRORS]),
-      .i_lockstep_err   (events[CNT_LOCKSTEP_ERRORS]),
-      .i_control_upset  (events[CNT_CONTROL_UPSETS]),
-      .i_config_upset   (events[CNT_CONFIG_UPSETS] | cfg_mismatch),
-      .i_ecc_corrected  (events[CNT_ECC_CORRECTED]),
-      .i_ecc_uncorrected(events[CNT_ECC_UNCORRECTED]),
-      .i_alarm_set      (alarm_set),
-      .i_alarm_clr      (alarm_clr),
-      .i_refused_set    (refused_set | cfg_refused),
-      .i_refused_clr    (refused_clr),
-      .i_stuck_set      (1'b0),
-      .i_stuck_clr      (1'b0),
-      .i_addr           (addr),
-      .o_rdata          (mon_rdata),
-      .o_rhit           (mon_rhit),
-      .o_alarm          (alarm),
-      .o_refused_sticky (refused_sticky),
-      .o_stuck_sticky   (),
-      .o_tmr_mismatch   (mon_mismatch)
+      .i_clk                    (clk),
+      .i_rst_n                  (rst_n),
+      .i_soft_reset             (soft_reset),
+      .i_missing                (events[CNT_MISSING]),
+      .i_dropped                (events[CNT_DROPPED]),
+      .i_tag_error              (events[CNT_TAG_ERRORS]),
+      .i_displaced              (frame_events[2]),
+      .i_selftest_pass          (frame_events[0]),
+      .i_selftest_fail          (frame_events[1]),
+      .i_lockstep_err           (events[CNT_LOCKSTEP_ERRORS]),
+      .i_control_upset          (events[CNT_CONTROL_UPSETS]),
+      .i_config_upset           (events[CNT_CONFIG_UPSETS] | cfg_mismatch),
+      .i_ecc_corrected          (events[CNT_ECC_CORRECTED]),
+      .i_ecc_uncorrected        (events[CNT_ECC_UNCORRECTED]),
+      .i_alarm_set              (alarm_set),
+      .i_alarm_clr              (alarm_clr),
+      .i_refused_set            (refused_set | cfg_refused),
+      .i_refused_clr            (refused_clr),
+      .i_stuck_set              (1'b0),
+      .i_stuck_clr              (1'b0),
+      .i_selftest_refused_set   (1'b0),
+      .i_selftest_refused_clr   (1'b0),
+      .i_rd                     (1'b0),
+      .i_addr                   (addr),
+      .o_rdata                  (mon_rdata),
+      .o_rhit                   (mon_rhit),
+      .o_alarm                  (alarm),
+      .o_refused_sticky         (refused_sticky),
+      .o_stuck_sticky           (),
+      .o_selftest_refused_sticky(),
+      .o_tmr_mismatch           (mon_mismatch)
   );
 
   // REFERENCE MODEL
@@ -92,6 +104,8 @@ module tb_cfg;
   int unsigned m_periods;
   int unsigned m_step;
   int unsigned m_count[COUNTERS];
+  int unsigned m_frame_count[3];
+  int unsigned m_sig;
   bit m_alarm;
   bit m_refused;
   bit m_refused_pulse;
@@ -118,6 +132,8 @@ module tb_cfg;
     m_periods = 0;
     m_step = 0;
     foreach (m_count[k]) m_count[k] = 0;
+    foreach (m_frame_count[k]) m_frame_count[k] = 0;
+    m_sig = 0;
     m_alarm = 0;
     m_refused = 0;
     m_refused_pulse = 0;
@@ -151,6 +167,8 @@ module tb_cfg;
           'h08: m_ii = wdata;
           'h09: m_periods = wdata;
           'h0A: m_step = wdata;
+          'h0C: m_sig = (m_sig & 'hFF00) | wdata;
+          'h0D: m_sig = (m_sig & 'h00FF) | (wdata << 8);
           default: ;
         endcase
       end
@@ -164,6 +182,15 @@ module tb_cfg;
     extra_control_upset = 0;
     for (int k = 0; k < COUNTERS; k++) begin
       if (ev[k] && m_count[k] < 'hFFFF) m_count[k]++;
+    end
+    for (int k = 0; k < 3; k++) begin
+      if (frame_events[k] && m_frame_count[k] < 'hFFFF) m_frame_count[k]++;
+    end
+    if (soft_reset) begin
+      m_count[CNT_MISSING] = 0;
+      m_count[CNT_DROPPED] = 0;
+      m_count[CNT_TAG_ERRORS] = 0;
+      foreach (m_frame_count[k]) m_frame_count[k] = 0;
     end
 
     if (alarm_set) m_alarm = 1;
@@ -187,6 +214,8 @@ module tb_cfg;
     alarm_clr = 1'b0;
     refused_set = 1'b0;
     refused_clr = 1'b0;
+    frame_events = '0;
+    soft_reset = 1'b0;
   endtask
 
   // CHECKS
@@ -211,6 +240,13 @@ module tb_cfg;
     addr = 'h0A;
     #1 check_eq("EGRESS_STEP read", cfg_rdata, m_step);
     check_eq("EGRESS_STEP hit", cfg_rhit, 1);
+    check_eq("o_signature", signature, m_sig);
+    addr = 'h0C;
+    #1 check_eq("SIGNATURE low read", cfg_rdata, m_sig & 'hFF);
+    check_eq("SIGNATURE low hit", cfg_rhit, 1);
+    addr = 'h0D;
+    #1 check_eq("SIGNATURE high read", cfg_rdata, m_sig >> 8);
+    check_eq("SIGNATURE high hit", cfg_rhit, 1);
     foreach (NOT_CFG[i]) begin
       addr = NOT_CFG[i];
       #1 check_eq($sformatf("no store hit at 0x%04h", NOT_CFG[i]), cfg_rhit, 0);
@@ -232,6 +268,22 @@ module tb_cfg;
       #1 check_eq($sformatf("counter %0d high byte", k), mon_rdata, m_count[k] >> 8);
       check_eq($sformatf("counter %0d high hit", k), mon_rhit, 1);
     end
+    for (int k = 0; k < 3; k++) begin
+      addr = reg_addr_t'('h50 + 2 * k);
+      #1
+      check_eq(
+          $sformatf("frame-path counter %0d low byte", k), mon_rdata, m_frame_count[k] & 'hFF);
+      check_eq($sformatf("frame-path counter %0d low hit", k), mon_rhit, 1);
+      addr = reg_addr_t'('h51 + 2 * k);
+      #1
+      check_eq(
+          $sformatf("frame-path counter %0d high byte", k), mon_rdata, m_frame_count[k] >> 8);
+      check_eq($sformatf("frame-path counter %0d high hit", k), mon_rhit, 1);
+    end
+    addr = 'h4F;
+    #1 check_eq("no monitor hit at 0x004F", mon_rhit, 0);
+    addr = 'h56;
+    #1 check_eq("no monitor hit at 0x0056", mon_rhit, 0);
     addr = 'h0F;
     #1 check_eq("no monitor hit at 0x000F", mon_rhit, 0);
     addr = 'h20;
@@ -470,10 +522,14 @@ module tb_cfg;
   task automatic test_count_random();
     for (int n = 0; n < RANDOM_CYCLES; n++) begin
       for (int k = 0; k < COUNTERS; k++) events[k] = ($urandom_range(k + 1) == 0);
+      for (int k = 0; k < 3; k++) frame_events[k] = ($urandom_range(k + 2) == 0);
+      soft_reset = ($urandom_range(499) == 0);
       tick();
-      if (n % 97 == 0) check_mon();
+      if (n % 97 == 0 || soft_reset) check_mon();
     end
     events = '0;
+    frame_events = '0;
+    soft_reset = 1'b0;
     tick();
     check_mon();
   endtask

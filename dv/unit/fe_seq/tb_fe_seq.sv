@@ -23,6 +23,7 @@ module tb_fe_seq;
   logic                        init_done;
   cfg_t                        cfg;
   logic                        alarm;
+  logic                        soft_reset;
   logic                        gain_we;
   logic       [           1:0] gain_idx;
   gain_word_t                  gain_wdata;
@@ -53,6 +54,12 @@ module tb_fe_seq;
   token_t                      token;
   logic                        mem_allow;
   logic                        seq_mismatch;
+  logic                        golden_slot;
+  logic                        displaced;
+  logic                        golden_rd;
+  logic       [           1:0] golden_idx;
+  logic                        gain_rdone;
+  gain_word_t                  gain_rdata;
 
   initial begin
     clk = 1'b0;
@@ -62,11 +69,13 @@ module tb_fe_seq;
   rp_fe_port u_fe (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_soft_reset  (soft_reset),
       .i_fe_cells    (fe_cells),
       .i_fe_strobe   (fe_strobe),
       .i_fe_tag      (fe_tag),
       .i_state       (state),
       .i_expect      (expect_frame),
+      .i_golden_take (1'b0),
       .o_accept      (accept),
       .o_tag         (acc_tag),
       .o_tag_gap     (tag_gap),
@@ -74,14 +83,22 @@ module tb_fe_seq;
       .o_offphase    (offphase),
       .o_inframe     (inframe),
       .o_dropped     (dropped),
+      .o_golden_slot (golden_slot),
+      .o_displaced   (displaced),
+      .o_golden_rd   (golden_rd),
+      .o_golden_idx  (golden_idx),
+      .i_golden_word ('0),
       .o_edge_valid  (edge_valid),
       .o_edge_data   (edge_data),
       .o_raw_valid   (raw_valid),
       .o_raw_word    (raw_word),
       .o_raw_idx     (raw_idx),
       .i_gain_we     (gain_we),
+      .i_gain_rd     (1'b0),
       .i_gain_idx    (gain_idx),
       .i_gain_wdata  (gain_wdata),
+      .o_gain_rdone  (gain_rdone),
+      .o_gain_rdata  (gain_rdata),
       .o_gain_ce     (gain_ce),
       .o_gain_ue     (gain_ue),
       .o_tmr_mismatch(fe_mismatch)
@@ -90,11 +107,13 @@ module tb_fe_seq;
   rp_sequencer u_seq (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_soft_reset  (soft_reset),
       .i_cfg         (cfg),
       .i_init_done   (init_done),
       .i_accept      (accept),
       .i_tag         (acc_tag),
       .i_tag_gap     (tag_gap),
+      .i_selftest    (golden_slot),
       .i_missing     (missing),
       .i_offphase    (offphase),
       .i_inframe     (inframe),
@@ -181,6 +200,7 @@ module tb_fe_seq;
   logic       [      FE_W-1:0] pin_cells           [int];
   int                          strobe_plan         [int];
   bit                          alarm_plan          [int];
+  bit                          soft_plan           [int];
 
   // model of the gain table data as the decoder returns it
   gain_word_t                  gain_eff            [FE_WORDS];
@@ -221,6 +241,8 @@ module tb_fe_seq;
   int                          n_gain_ue = 0;
   int                          n_starts = 0;
   int                          n_quick_relock = 0;
+  int                          n_soft = 0;
+  int                          n_soft_first = 0;
 
   function automatic void fail(input string msg);
     $display("FAIL cycle %0d: %s", cyc, msg);
@@ -257,6 +279,62 @@ module tb_fe_seq;
     cap1_plan[c+START_LAT+m_es]   = 1;
   endfunction
 
+  // The first strobe classified after a soft reset
+  function automatic bit acc_after_soft(input bit s, input tag_t tg);
+    return s && (m_state == SEQ_ARMED) && (tg != 0);
+  endfunction
+
+  // SOFT-RESET STEP
+  // Nothing is classified, read or captured; the strobe sampled in this cycle is lost, the
+  // tiles are stopped if they count, and every frame in flight is dropped.
+  task automatic soft_step(input int c);
+    bit counting;
+    counting = m_state inside {SEQ_RUN, SEQ_DRAIN, SEQ_STOPPING};
+    if (state !== m_state) fail($sformatf("state %s, model %s", state.name(), m_state.name()));
+    if (expect_frame || accept || missing || inframe || offphase || dropped || tok_rd)
+      fail("frame path active in the soft-reset cycle");
+    if (eg_cap !== 2'b00) fail("capture in the soft-reset cycle");
+    if (raw_valid) fail("raw word in the soft-reset cycle");
+    if (sync_plan.exists(c)) begin
+      sync_t sy;
+      sy = sync_plan[c];
+      if (sync_start !== {3{sy.start}} || sync_stop !== {3{sy.stop}} ||
+          sync_period !== {3{sy.period}})
+        fail("syncs in the soft-reset cycle");
+      n_stop += sy.stop;
+    end
+    if (edge_plan.exists(c)) begin
+      n_edge++;
+      if (edge_valid !== '1 || edge_data !== edge_plan[c])
+        fail("edge word in the soft-reset cycle");
+    end else if (edge_valid !== '0) begin
+      fail("edge links driven in the soft-reset cycle");
+    end
+    n_soft++;
+
+    // drop what is in flight
+    frames.delete();
+    rd_plan.delete();
+    foreach (cap0_plan[k]) if (k >= c) cap0_plan.delete(k);
+    foreach (cap1_plan[k]) if (k >= c) cap1_plan.delete(k);
+    foreach (sync_plan[k]) if (k > c) sync_plan.delete(k);
+    foreach (edge_plan[k]) if (k > c) edge_plan.delete(k);
+    foreach (raw_plan[k]) if (k >= c) raw_plan.delete(k);
+    m_last_acc = -100;
+    if (counting) begin
+      sync_t sy;
+      sy = '{start: 0, stop: 1, period: 0};
+      sync_plan[c+1] = sy;
+      m_tiles = 0;
+    end
+    exit_ok_prev = 0;
+    case (m_state)
+      SEQ_ARMED, SEQ_RUN, SEQ_DRAIN: m_state = SEQ_ARMED;
+      SEQ_STOPPING: m_state = SEQ_CONFIG;
+      default: ;
+    endcase
+  endtask
+
   // MODEL STEP
   // Classifies the strobe seen one cycle earlier and plans the outputs that follow from it.
   task automatic model_step(input int c);
@@ -275,9 +353,14 @@ module tb_fe_seq;
     seq_state_e nxt;
     sync_t sy;
 
+    if (soft_plan.exists(c)) begin
+      soft_step(c);
+      return;
+    end
     s = pin_strobe.exists(c - 1) ? pin_strobe[c-1] : 1'b0;
     tg = pin_tag.exists(c - 1) ? pin_tag[c-1] : '0;
     counting = m_state inside {SEQ_RUN, SEQ_DRAIN, SEQ_STOPPING};
+    if (soft_plan.exists(c - 1) && acc_after_soft(s, tg)) n_soft_first++;
     boundary = counting && (c > m_t0) && ((c - m_t0) % m_ii == 0);
     m_expect = (m_state == SEQ_RUN) && boundary;
     acc = s && ((m_state == SEQ_ARMED) || m_expect);
@@ -496,6 +579,7 @@ module tb_fe_seq;
     fe_tag <= strobe_plan.exists(cyc) ? tag_t'(strobe_plan[cyc]) : tag_t'($urandom);
     for (int j = 0; j < FE_CELLS; j++) fe_cells[j*CELL_W+:CELL_W] <= CELL_W'($urandom);
     alarm <= alarm_plan.exists(cyc);
+    soft_reset <= soft_plan.exists(cyc);
   end
 
   // SCENARIO HELPERS
@@ -577,6 +661,7 @@ module tb_fe_seq;
     cfg = '0;
     cfg.ii = ii_t'(32);
     alarm = 1'b0;
+    soft_reset = 1'b0;
     gain_we = 1'b0;
     gain_idx = '0;
     gain_wdata = '0;
@@ -755,15 +840,78 @@ module tb_fe_seq;
       if (n_gain_ce - ce_before != 1) fail("scrub correction not reported once");
     end
 
+    // SOFT RESET
+    // alone in CONFIG, then in ARMED, where a strobe at the pins in the soft-reset cycle is
+    // the first one classified after it and starts the array
+    stop_run(10);
+    soft_plan[cyc+3] = 1;
+    wait_cycle(cyc + 8);
+    if (state != SEQ_CONFIG) fail("soft reset left CONFIG");
+    configure(32, 1, 20);
+    c0 = cyc + 6;
+    soft_plan[c0] = 1;
+    strobe_plan[c0-1] = 0;  // classified in the soft-reset cycle, lost uncounted
+    strobe_plan[c0] = 90;
+    plan_frames(c0 + 32, 32, '{91, 92});
+    reads_before = n_reads;
+    c1 = n_dropped;
+    wait_cycle(c0 + 4 * 32);
+    if (n_dropped != c1) fail("strobe of the soft-reset cycle counted");
+    if (n_reads - reads_before != 3) fail("frames after a soft reset in ARMED not all read");
+    if (!tok_seen.exists(90) || tok_seen[90].flags.tag_gap) fail("first frame after soft reset");
+
+    // mid-traffic at II 16 with six periods to egress: seven frames in flight are dropped
+    stop_run(400);
+    configure(16, 6, 13);
+    c0   = cyc + 4;
+    tags = {};
+    for (int n = 0; n < 10; n++) tags.push_back(20 + n);
+    plan_frames(c0, 16, tags);
+    soft_plan[c0+9*16+7] = 1;
+    // first-cycle access: strobe at the pins in the soft-reset cycle, then a run at II 16
+    tags = {};
+    for (int n = 0; n < 12; n++) tags.push_back(40 + n);
+    plan_frames(c0 + 9 * 16 + 7, 16, tags);
+    reads_before = n_reads;
+    wait_cycle(c0 + 9 * 16 + 8);
+    if (state != SEQ_ARMED) fail("soft reset in RUN did not go to ARMED");
+    if (n_reads - reads_before != 3) fail("frames read before the soft reset");
+    wait_cycle(c0 + 9 * 16 + 7 + 20 * 16);
+    if (n_reads - reads_before != 15) fail($sformatf("%0d frames read", n_reads - reads_before));
+    if (tok_seen.exists(29) || tok_seen.exists(26)) fail("frame in flight read after soft reset");
+
+    // in DRAIN and in STOPPING; strobe 60 is off-phase, 61 relocks and 99 drains again
+    c0 = cyc + 3;
+    plan_frames(c0, 16, '{60, 61, 62});
+    strobe_plan[c0+2*16+7] = 99;
+    soft_plan[c0+2*16+12]  = 1;
+    wait_cycle(c0 + 2 * 16 + 11);
+    if (state != SEQ_DRAIN) fail("no DRAIN before the soft reset");
+    wait_cycle(c0 + 2 * 16 + 14);
+    if (state != SEQ_ARMED) fail("soft reset in DRAIN did not go to ARMED");
+    c0 = cyc + 3;
+    plan_frames(c0, 16, '{70, 71, 72, 73, 74});
+    wait_cycle(c0 + 4 * 16 + 2);
+    @(negedge clk);
+    cfg.run_req <= 1'b0;
+    wait_state(SEQ_STOPPING, 3);
+    soft_plan[cyc+2] = 1;
+    wait_cycle(cyc + 4);
+    if (state != SEQ_CONFIG) fail("soft reset in STOPPING did not go to CONFIG");
+    if (n_soft != 5 || n_soft_first != 2)
+      fail($sformatf("%0d soft resets, %0d first-cycle starts", n_soft, n_soft_first));
+
     // summary
     wait_cycle(cyc + 5);
     if (n_reads_ecc == 0) fail("no token carried the ECC flag");
     if (n_quick_relock != 1) fail("no relock in the first ARMED cycle");
-    if (n_starts != 10) fail($sformatf("%0d starts", n_starts));
+    if (n_starts != 15) fail($sformatf("%0d starts", n_starts));
     $display("frames accepted %0d, tokens read %0d (invalid %0d, ecc %0d), edge words %0d",
              n_accept, n_reads, n_reads_invalid, n_reads_ecc, n_edge);
     $display("missing %0d, tag gaps %0d, off-phase %0d, in-frame %0d, dropped %0d, stops %0d",
              n_missing, n_gap, n_offphase, n_inframe, n_dropped, n_stop);
+    $display("soft resets %0d, starts in the first cycle after one %0d, starts %0d", n_soft,
+             n_soft_first, n_starts);
     if (errors == 0) begin
       $display("PASS");
       $finish;

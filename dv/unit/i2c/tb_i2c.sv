@@ -76,6 +76,27 @@ module tb_i2c;
   logic [1:0] gain_idx;
   logic [GAIN_WORD_W-1:0] gain_wdata;
   logic regfile_mismatch;
+  logic reg_rd;
+  logic soft_reset;
+  logic selftest_cmd;
+  logic selftest_refused_set;
+  logic selftest_refused_clr;
+  logic selftest_refused_sticky;
+  logic gain_rd;
+  logic gain_rdone;
+  logic [GAIN_WORD_W-1:0] gain_rdata;
+  logic golden_we;
+  logic golden_rd;
+  logic [1:0] golden_idx;
+  logic [FE_W-1:0] golden_wdata;
+  logic golden_rdone;
+  logic [FE_W-1:0] golden_rdata;
+  logic [15:0] signature;
+  logic missing_event;
+  reg_data_t var_rdata;
+  logic var_rhit;
+  reg_data_t st_rdata;
+  logic st_rhit;
 
   rp_i2c_target u_i2c (
       .i_clk         (clk),
@@ -96,41 +117,63 @@ module tb_i2c;
   rp_regfile #(
       .VARIANT(VARIANT)
   ) u_regfile (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_bus_wr        (bus_wr),
-      .i_bus_rd        (bus_rd),
-      .i_bus_addr      (bus_addr),
-      .i_bus_wdata     (bus_wdata),
-      .o_bus_rdata     (bus_rdata),
-      .o_ready         (ready),
-      .i_state         (state),
-      .i_init_done     (init_done),
-      .i_mem_allow     (state == SEQ_CONFIG),
-      .o_reg_wr        (reg_wr),
-      .o_reg_addr      (reg_addr),
-      .o_reg_wdata     (reg_wdata),
-      .i_cfg_rdata     (cfg_rdata),
-      .i_cfg_rhit      (cfg_rhit),
-      .i_mon_rdata     (mon_rdata),
-      .i_mon_rhit      (mon_rhit),
-      .i_alarm         (alarm),
-      .i_refused_sticky(refused_sticky),
-      .i_stuck_sticky  (stuck_sticky),
-      .o_alarm_clr     (alarm_clr),
-      .o_refused_clr   (refused_clr),
-      .o_stuck_clr     (stuck_clr),
-      .o_mem_cmd       (mem_cmd),
-      .o_mem_wdata     (mem_wdata),
-      .i_mem_done      (mem_done),
-      .i_mem_refused   (mem_refused),
-      .i_mem_rdata     (mem_rdata),
-      .i_mem_ce        (mem_ce),
-      .i_mem_ue        (mem_ue),
-      .o_gain_we       (gain_we),
-      .o_gain_idx      (gain_idx),
-      .o_gain_wdata    (gain_wdata),
-      .o_tmr_mismatch  (regfile_mismatch)
+      .i_clk                    (clk),
+      .i_rst_n                  (rst_n),
+      .i_bus_wr                 (bus_wr),
+      .i_bus_rd                 (bus_rd),
+      .i_bus_addr               (bus_addr),
+      .i_bus_wdata              (bus_wdata),
+      .o_bus_rdata              (bus_rdata),
+      .o_ready                  (ready),
+      .i_state                  (state),
+      .i_init_done              (init_done),
+      .i_mem_allow              (state == SEQ_CONFIG),
+      .o_reg_wr                 (reg_wr),
+      .o_reg_rd                 (reg_rd),
+      .o_reg_addr               (reg_addr),
+      .o_reg_wdata              (reg_wdata),
+      .i_cfg_rdata              (cfg_rdata),
+      .i_cfg_rhit               (cfg_rhit),
+      .i_mon_rdata              (mon_rdata),
+      .i_mon_rhit               (mon_rhit),
+      .i_selftest_rdata         (st_rdata),
+      .i_selftest_rhit          (st_rhit),
+      .i_var_rdata              (var_rdata),
+      .i_var_rhit               (var_rhit),
+      .i_alarm                  (alarm),
+      .i_refused_sticky         (refused_sticky),
+      .i_stuck_sticky           (stuck_sticky),
+      .i_selftest_refused_sticky(selftest_refused_sticky),
+      .o_alarm_clr              (alarm_clr),
+      .o_refused_clr            (refused_clr),
+      .o_stuck_clr              (stuck_clr),
+      .o_selftest_refused_clr   (selftest_refused_clr),
+      .o_soft_reset             (soft_reset),
+      .o_selftest_cmd           (selftest_cmd),
+      .o_mem_cmd                (mem_cmd),
+      .o_mem_wdata              (mem_wdata),
+      .i_mem_done               (mem_done),
+      .i_mem_refused            (mem_refused),
+      .i_mem_rdata              (mem_rdata),
+      .i_mem_ce                 (mem_ce),
+      .i_mem_ue                 (mem_ue),
+      .o_gain_we                (gain_we),
+      .o_gain_rd                (gain_rd),
+      .o_gain_idx               (gain_idx),
+      .o_gain_wdata             (gain_wdata),
+      .i_gain_rdone             (gain_rdone),
+      .i_gain_rdata             (gain_rdata),
+      .i_gain_ce                (1'b0),
+      .i_gain_ue                (1'b0),
+      .o_golden_we              (golden_we),
+      .o_golden_rd              (golden_rd),
+      .o_golden_idx             (golden_idx),
+      .o_golden_wdata           (golden_wdata),
+      .i_golden_rdone           (golden_rdone),
+      .i_golden_rdata           (golden_rdata),
+      .i_golden_ce              (1'b0),
+      .i_golden_ue              (golden_rdone & inject_ue),
+      .o_tmr_mismatch           (regfile_mismatch)
   );
 
   rp_cfg_store u_cfg (
@@ -144,33 +187,42 @@ module tb_i2c;
       .o_rhit        (cfg_rhit),
       .o_refused     (cfg_refused),
       .o_cfg         (cfg),
+      .o_signature   (signature),
       .o_tmr_mismatch(cfg_mismatch)
   );
 
   rp_upset_mon u_mon (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_missing        (1'b0),
-      .i_dropped        (1'b0),
-      .i_tag_error      (1'b0),
-      .i_lockstep_err   (1'b0),
-      .i_control_upset  (i2c_mismatch | regfile_mismatch),
-      .i_config_upset   (cfg_mismatch),
-      .i_ecc_corrected  (1'b0),
-      .i_ecc_uncorrected(1'b0),
-      .i_alarm_set      (1'b0),
-      .i_alarm_clr      (alarm_clr),
-      .i_refused_set    (cfg_refused),
-      .i_refused_clr    (refused_clr),
-      .i_stuck_set      (stuck_set),
-      .i_stuck_clr      (stuck_clr),
-      .i_addr           (reg_addr),
-      .o_rdata          (mon_rdata),
-      .o_rhit           (mon_rhit),
-      .o_alarm          (alarm),
-      .o_refused_sticky (refused_sticky),
-      .o_stuck_sticky   (stuck_sticky),
-      .o_tmr_mismatch   (mon_mismatch)
+      .i_clk                    (clk),
+      .i_rst_n                  (rst_n),
+      .i_soft_reset             (soft_reset),
+      .i_missing                (missing_event),
+      .i_dropped                (1'b0),
+      .i_tag_error              (1'b0),
+      .i_displaced              (1'b0),
+      .i_selftest_pass          (1'b0),
+      .i_selftest_fail          (1'b0),
+      .i_lockstep_err           (1'b0),
+      .i_control_upset          (i2c_mismatch | regfile_mismatch),
+      .i_config_upset           (cfg_mismatch),
+      .i_ecc_corrected          (1'b0),
+      .i_ecc_uncorrected        (1'b0),
+      .i_alarm_set              (1'b0),
+      .i_alarm_clr              (alarm_clr),
+      .i_refused_set            (cfg_refused),
+      .i_refused_clr            (refused_clr),
+      .i_stuck_set              (stuck_set),
+      .i_stuck_clr              (stuck_clr),
+      .i_selftest_refused_set   (selftest_refused_set),
+      .i_selftest_refused_clr   (selftest_refused_clr),
+      .i_rd                     (reg_rd),
+      .i_addr                   (reg_addr),
+      .o_rdata                  (mon_rdata),
+      .o_rhit                   (mon_rhit),
+      .o_alarm                  (alarm),
+      .o_refused_sticky         (refused_sticky),
+      .o_stuck_sticky           (stuck_sticky),
+      .o_selftest_refused_sticky(selftest_refused_sticky),
+      .o_tmr_mismatch           (mon_mismatch)
   );
 
   int errors = 0;
@@ -196,6 +248,7 @@ module tb_i2c;
     logic [7:0] check;
     logic overall;
     int positions[57];
+    logic [MEM_W-1:0] code;
     r = 1;
     while ((1 << r) < data_w + r + 1) r++;
     pos = 3;
@@ -212,8 +265,10 @@ module tb_i2c;
     for (int i = 0; i < data_w; i++) overall ^= data[i];
     for (int j = 0; j < r; j++) overall ^= check[j];
     check[r] = overall;
-    if (data_w == 57) return {check[6:0], data[56:0]};
-    return {9'b0, check[6:0], data[47:0]};
+    code = '0;
+    for (int i = 0; i < data_w; i++) code[i] = data[i];
+    for (int j = 0; j <= r; j++) code[data_w+j] = check[j];
+    return code;
   endfunction
 
   // TILE MEMORY MODEL
@@ -233,7 +288,8 @@ module tb_i2c;
   always @(posedge clk) begin
     cycles_since_reset <= rst_n ? cycles_since_reset + 1 : 0;
     if (cycles_since_reset < QUIET_CYCLES &&
-        (bus_wr || bus_rd || gain_we || mem_cmd[0].req || mem_cmd[1].req || mem_cmd[2].req))
+        (bus_wr || bus_rd || gain_we || gain_rd || golden_we || golden_rd || soft_reset ||
+         selftest_cmd || mem_cmd[0].req || mem_cmd[1].req || mem_cmd[2].req))
       fail("strobe during or right after reset");
   end
 
@@ -256,7 +312,7 @@ module tb_i2c;
           tile_mem[mem_cmd[0].tile][mem_cmd[0].mem][mem_cmd[0].addr] <= mem_wdata;
         end else begin
           word = tile_mem[mem_cmd[0].tile][mem_cmd[0].mem][mem_cmd[0].addr];
-          resp_data[0] <= word & (mem_cmd[0].mem ? MEM_W'({48{1'b1}}) : MEM_W'({57{1'b1}}));
+          resp_data[0] <= word & (mem_cmd[0].mem ? MEM_W'({53{1'b1}}) : MEM_W'({57{1'b1}}));
         end
       end
     end
@@ -268,17 +324,46 @@ module tb_i2c;
   assign mem_ce      = mem_done & inject_ce;
   assign mem_ue      = 1'b0;
 
-  // GAIN TABLE MODEL
+  // GAIN TABLE AND GOLDEN FRAME MODELS
+  // Both answer a read one cycle after the strobe, as the front end and the self-test do.
   logic [GAIN_WORD_W-1:0] gain_table[FE_WORDS];
+  logic [FE_W-1:0] golden_table[FE_WORDS];
   int gain_writes;
+  int golden_writes;
+  int table_reads;
+  bit inject_ue = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n) gain_writes = 0;
+    if (!rst_n) begin
+      gain_writes   = 0;
+      golden_writes = 0;
+      table_reads   = 0;
+    end
+    gain_rdone   <= rst_n && gain_rd;
+    golden_rdone <= rst_n && golden_rd;
     if (rst_n && gain_we) begin
       gain_table[gain_idx] <= gain_wdata;
       gain_writes++;
     end
+    if (rst_n && golden_we) begin
+      golden_table[golden_idx] <= golden_wdata;
+      golden_writes++;
+    end
+    if (rst_n && gain_rd) begin
+      gain_rdata <= gain_table[gain_idx];
+      table_reads++;
+    end
+    if (rst_n && golden_rd) begin
+      golden_rdata <= golden_table[golden_idx];
+      table_reads++;
+    end
   end
+
+  // VARIANT AND SELF-TEST READ MODELS
+  assign var_rhit  = (reg_addr >= ADDR_VAR_FIRST) && (reg_addr <= ADDR_VAR_LAST);
+  assign var_rdata = var_rhit ? (reg_addr[7:0] ^ 8'h5A) : '0;
+  assign st_rhit   = (reg_addr == ADDR_SELFTEST_STATUS);
+  assign st_rdata  = st_rhit ? 8'h0C : '0;
 
   // verilator lint_on BLKSEQ
 
@@ -302,7 +387,7 @@ module tb_i2c;
 
   function automatic byte unsigned status_byte();
     return byte'(state) | (init_done << 3) | (alarm << 4) | (refused_sticky << 5) |
-        (stuck_sticky << 6);
+        (stuck_sticky << 6) | (selftest_refused_sticky << 7);
   endfunction
 
   // TESTS
@@ -390,7 +475,7 @@ module tb_i2c;
     logic [MEM_W-1:0] expected_code;
     int mem_addr;
     string what;
-    data_w = weight ? 48 : 57;
+    data_w = weight ? 53 : 57;
     data   = 57'({$urandom(), $urandom()});
     data &= (57'(1) << data_w) - 1;
     mem_addr = $urandom_range(63);
@@ -398,12 +483,12 @@ module tb_i2c;
     for (int i = 0; i < 8; i++) bytes.push_back(data[8*i+:8]);
     for (int i = 0; i < 8; i++) zeros.push_back(8'h00);
 
-    // Staging bytes above a weight word must not reach the codeword
+    // Staging bits above the data width must not reach the codeword
     loaded = bytes;
-    if (weight) begin
-      loaded[6] = byte'($urandom_range(1, 255));
-      loaded[7] = byte'($urandom_range(1, 255));
-    end
+    for (int b = data_w; b < 64; b++) loaded[b/8][b%8] = 1'($urandom());
+    for (int i = 8; i < MEM_DATA_BYTES; i++) loaded.push_back(byte'($urandom()));
+    for (int i = 8; i < MEM_DATA_BYTES; i++) bytes.push_back(8'h00);
+    for (int i = 8; i < MEM_DATA_BYTES; i++) zeros.push_back(8'h5A);
     host_write(ADDR_MEM_TARGET, '{byte'(tile | (weight << 4)), byte'(mem_addr)}, {what, " select"});
     host_write(ADDR_MEM_DATA_FIRST, loaded, {what, " staging"});
     mem_command(8'h01, 8'h02, {what, " write"});
@@ -449,24 +534,73 @@ module tb_i2c;
     check_eq("control upsets counted", u_mon.g_cnt[CNT_CONTROL_UPSETS].u_count.o_q, 2);
   endtask
 
+  localparam int GAIN_BYTES = GAIN_WORD_W / 8;
+
   task automatic test_gain();
     byte unsigned bytes[$];
+    byte unsigned expected[$];
+    byte unsigned zeros[$];
     logic [GAIN_WORD_W-1:0] word;
     int count_before;
     for (int i = 0; i < MEM_DATA_BYTES; i++) bytes.push_back(byte'($urandom()));
-    for (int i = 0; i < MEM_DATA_BYTES; i++) word[8*i+:8] = bytes[i];
+    for (int i = 0; i < GAIN_BYTES; i++) word[8*i+:8] = bytes[i];
+    for (int i = 0; i < MEM_DATA_BYTES; i++) expected.push_back(i < GAIN_BYTES ? bytes[i] : 8'h00);
+    for (int i = 0; i < MEM_DATA_BYTES; i++) zeros.push_back(8'hA5);
     count_before = gain_writes;
     host_write(ADDR_MEM_TARGET, '{8'h20, 8'h02}, "gain select");
     host_write(ADDR_MEM_DATA_FIRST, bytes, "gain staging");
     mem_command(8'h01, 8'h02, "gain write");
     check_eq("one gain write", gain_writes, count_before + 1);
-    for (int i = 0; i < MEM_DATA_BYTES; i++) begin
+    for (int i = 0; i < GAIN_BYTES; i++) begin
       check_eq($sformatf("gain word 2 byte %0d", i), gain_table[2][8*i+:8], word[8*i+:8]);
     end
-    mem_command(8'h02, 8'h04, "gain read refused");
+
+    // Read-back loads 144 bits and zeros the two staging bytes above them
+    host_write(ADDR_MEM_DATA_FIRST, zeros, "gain clear staging");
+    mem_command(8'h02, 8'h02, "gain read");
+    host_read_check(ADDR_MEM_DATA_FIRST, expected, "gain read data");
+
     host_write(ADDR_MEM_ADDR, '{8'h04}, "gain index 4");
     mem_command(8'h01, 8'h04, "gain index 4 refused");
+    mem_command(8'h02, 8'h04, "gain read index 4 refused");
     check_eq("no gain write on refusal", gain_writes, count_before + 1);
+  endtask
+
+  task automatic test_golden();
+    byte unsigned bytes[$];
+    byte unsigned zeros[$];
+    logic [FE_W-1:0] word;
+    int count_before;
+    int gain_before;
+    int reads_before;
+    gain_before = gain_writes;
+    for (int i = 0; i < MEM_DATA_BYTES; i++) bytes.push_back(byte'($urandom()));
+    for (int i = 0; i < MEM_DATA_BYTES; i++) word[8*i+:8] = bytes[i];
+    for (int i = 0; i < MEM_DATA_BYTES; i++) zeros.push_back(8'h00);
+    count_before = golden_writes;
+    host_write(ADDR_MEM_TARGET, '{8'h30, 8'h03}, "golden select");
+    host_write(ADDR_MEM_DATA_FIRST, bytes, "golden staging");
+    mem_command(8'h01, 8'h02, "golden write");
+    check_eq("one golden write", golden_writes, count_before + 1);
+    check_eq("golden word 3", golden_table[3], word);
+    check_eq("no gain write for the golden kind", gain_writes, gain_before);
+    host_write(ADDR_MEM_DATA_FIRST, zeros, "golden clear staging");
+    reads_before = table_reads;
+    mem_command(8'h02, 8'h02, "golden read");
+    check_eq("one table read", table_reads, reads_before + 1);
+    host_read_check(ADDR_MEM_DATA_FIRST, bytes, "golden read data");
+    inject_ue = 1'b1;
+    mem_command(8'h02, 8'h12, "golden read with uncorrectable error");
+    inject_ue = 1'b0;
+    host_write(ADDR_MEM_ADDR, '{8'h04}, "golden index 4");
+    mem_command(8'h01, 8'h04, "golden index 4 refused");
+    check_eq("no golden write on refusal", golden_writes, count_before + 1);
+    state = SEQ_RUN;
+    host_write(ADDR_MEM_ADDR, '{8'h01}, "golden index 1");
+    mem_command(8'h01, 8'h04, "golden write in RUN refused");
+    mem_command(8'h02, 8'h04, "golden read in RUN refused");
+    state = SEQ_CONFIG;
+    check_eq("no golden write in RUN", golden_writes, count_before + 1);
   endtask
 
   task automatic test_mem_refusals();
@@ -481,8 +615,6 @@ module tb_i2c;
     mem_command(8'h01, 8'h04, "command refused by tile");
     tile_refuse = 1'b0;
     mem_command(8'h03, 8'h04, "write and read together");
-    host_write(ADDR_MEM_TARGET, '{8'h30}, "reserved kind");
-    mem_command(8'h01, 8'h04, "reserved kind refused");
     host_write(ADDR_MEM_TARGET, '{8'h03}, "schedule again");
     inject_ce = 1'b1;
     mem_command(8'h02, 8'h0A, "read with corrected error");
@@ -497,9 +629,136 @@ module tb_i2c;
     u_master.half = 20;
   endtask
 
+  // COMMAND PULSES
+  int soft_reset_pulses = 0;
+  int selftest_pulses = 0;
+  int long_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && soft_reset) soft_reset_pulses++;
+    if (rst_n && selftest_cmd) selftest_pulses++;
+    if (rst_n && $past(soft_reset) && soft_reset) long_pulses++;
+    if (rst_n && $past(selftest_cmd) && selftest_cmd) long_pulses++;
+  end
+
+  task automatic test_commands();
+    host_write(ADDR_CMD, '{8'h01}, "soft reset command");
+    check_eq("one soft-reset pulse", soft_reset_pulses, 1);
+    check_eq("no self-test pulse", selftest_pulses, 0);
+    host_write(ADDR_CMD, '{8'h02}, "self-test command");
+    check_eq("one self-test pulse", selftest_pulses, 1);
+    host_write(ADDR_CMD, '{8'h03}, "both command bits");
+    check_eq("soft reset of both bits", soft_reset_pulses, 2);
+    check_eq("self-test dropped with soft reset", selftest_pulses, 1);
+    host_write(ADDR_CMD, '{8'h00}, "empty command");
+    check_eq("pulses of one cycle", long_pulses, 0);
+    check_eq("no pulse on an empty command", soft_reset_pulses + selftest_pulses, 3);
+    host_read_check(ADDR_CMD, '{8'h00}, "CMD reads 0");
+    check_eq("run request kept by a soft reset", cfg.ii, 40);
+  endtask
+
+  task automatic test_selftest_sticky();
+    @(negedge clk);
+    selftest_refused_set = 1'b1;
+    @(negedge clk);
+    selftest_refused_set = 1'b0;
+    host_read_check(ADDR_STATUS, '{status_byte()}, "STATUS after a refused self-test");
+    check_eq("STATUS bit 7", u_master.data_buf[0][7], 1);
+    host_write(ADDR_STATUS_CLR, '{8'h70}, "STATUS_CLR of the other bits");
+    check_eq("self-test refusal kept", selftest_refused_sticky, 1);
+    host_write(ADDR_STATUS_CLR, '{8'h80}, "STATUS_CLR bit 7");
+    check_eq("self-test refusal cleared", selftest_refused_sticky, 0);
+  endtask
+
+  task automatic test_signature_and_variant();
+    host_write(ADDR_SIGNATURE_LO, '{8'h34, 8'h12}, "SIGNATURE write");
+    check_eq("SIGNATURE value", signature, 16'h1234);
+    host_read_check(ADDR_SIGNATURE_LO, '{8'h34, 8'h12, 8'h0C}, "SIGNATURE and SELFTEST_STATUS");
+    host_read_check(ADDR_VAR_FIRST, '{8'h5A, 8'h5B, 8'h58}, "variant bus read");
+    host_read_check(ADDR_VAR_LAST, '{8'hA5}, "variant bus last address");
+    host_read_check(ADDR_VAR_LAST + 1, '{8'h00}, "above the variant bus");
+  endtask
+
+  task automatic missing_events(input int n);
+    @(negedge clk);
+    missing_event = 1'b1;
+    repeat (n) @(negedge clk);
+    missing_event = 1'b0;
+  endtask
+
+  task automatic test_atomic_counter();
+    missing_events(16'h01FF);
+    host_read_check(ADDR_CNT_MISSING, '{8'hFF}, "low byte alone");
+    missing_events(1);
+    check_eq("counter moved on", u_mon.count[CNT_MISSING], 16'h0200);
+    host_read_check(ADDR_CNT_MISSING + 1, '{8'h01}, "high byte from the snapshot");
+
+    // The read-ahead of that transfer read the low byte of DROPPED and took the snapshot
+    host_read_check(ADDR_CNT_MISSING + 1, '{8'h02}, "live high byte after the read-ahead");
+
+    // The count crosses 0x02FF to 0x0300 between the two bytes of one read
+    missing_events(16'h00FF);
+    fork
+      host_read_check(ADDR_CNT_MISSING, '{8'hFF, 8'h02}, "two-byte read across a carry");
+      begin
+        wait (reg_rd && reg_addr == ADDR_CNT_MISSING);
+        missing_events(1);
+      end
+    join
+    check_eq("carry happened during the read", u_mon.count[CNT_MISSING], 16'h0300);
+    host_read_check(ADDR_CNT_MISSING, '{8'h00, 8'h03}, "two-byte read after the carry");
+    host_read_check(ADDR_CNT_DROPPED + 1, '{8'h00}, "other counter high byte");
+    host_write(ADDR_CMD, '{8'h01}, "soft reset clears the frame-path counters");
+    check_eq("MISSING cleared", u_mon.count[CNT_MISSING], 0);
+    host_read_check(ADDR_CNT_MISSING + 1, '{8'h00}, "high byte after soft reset");
+  endtask
+
+  // TMR OF THE BUS STATE MACHINE
+  localparam logic [23:0] TX_UPSET_MASK = 24'h800FF8;  // filtered SCL, SDA enable, transmit byte
+  task automatic test_i2c_upsets();
+    int upsets_before;
+    upsets_before = u_mon.count[CNT_CONTROL_UPSETS];
+    fork
+      host_write(ADDR_EGRESS_STEP, '{8'd9}, "write under a state upset");
+      begin
+        wait (int'(u_i2c.state_r) == 3 && u_i2c.bit_cnt_r == 4'd3);
+        @(negedge clk);
+        u_i2c.u_ctl.copy2_r = ~u_i2c.u_ctl.copy2_r;
+        #1 check_eq("state upset: mismatch", i2c_mismatch, 1);
+      end
+    join
+    check_eq("write completed under a state upset", cfg.egress_step, 9);
+    fork
+      host_read_check(ADDR_II, '{8'd40, 8'd6, 8'd9}, "read under a transmit upset");
+      begin
+        wait (int'(u_i2c.state_r) == 5 && u_i2c.bit_cnt_r == 4'd2);  // sending a data byte
+        @(negedge clk);
+        u_i2c.u_ctl.copy0_r = u_i2c.u_ctl.copy0_r ^ TX_UPSET_MASK;
+        #1 check_eq("transmit upset: mismatch", i2c_mismatch, 1);
+      end
+    join
+    check_eq("state upsets counted", u_mon.count[CNT_CONTROL_UPSETS], upsets_before + 2);
+  endtask
+
+  task automatic test_mem_status_upset();
+    host_write(ADDR_MEM_TARGET, '{8'h05, 8'h07}, "status upset select");
+    fork
+      host_write(ADDR_MEM_CMD, '{8'h02}, "read under a status upset");
+      begin
+        wait (u_regfile.ctl.busy);
+        @(negedge clk);
+        u_regfile.u_ctl.copy1_r = ~u_regfile.u_ctl.copy1_r;
+        #1 check_eq("status upset: mismatch", regfile_mismatch, 1);
+      end
+    join
+    host_read_check(ADDR_MEM_STATUS, '{8'h02}, "command done under a status upset");
+  endtask
+
   // SEQUENCE
   initial begin
     stuck_set = 1'b0;
+    selftest_refused_set = 1'b0;
+    missing_event = 1'b0;
     void'($urandom(SEED));
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -519,8 +778,15 @@ module tb_i2c;
     end
     test_staging_upset();
     test_gain();
+    test_golden();
     test_mem_refusals();
     test_standard_mode();
+    test_commands();
+    test_selftest_sticky();
+    test_signature_and_variant();
+    test_atomic_counter();
+    test_i2c_upsets();
+    test_mem_status_upset();
     check_eq("no monitor upset", mon_mismatch, 0);
 
     if (errors == 0) begin
@@ -533,8 +799,8 @@ module tb_i2c;
   end
 
   initial begin
-    // about seven times the length of a passing run
-    #20us;
+    // about five times the length of a passing run
+    #40us;
     $display("FAIL tb_i2c time-out");
     $fatal(1, "tb_i2c time-out");
   end

@@ -17,10 +17,12 @@ module tb_uplink;
   logic          [    31:0] up_data;
   logic                     up_valid;
   logic                     up_first;
+  logic                     soft_reset;
 
   rp_egress u_egress (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_soft_reset  (soft_reset),
       .i_egress_valid(egress_valid),
       .i_egress_data (egress_data),
       .i_eg_cap      (eg_cap),
@@ -33,6 +35,7 @@ module tb_uplink;
   rp_uplink_fmt u_uplink (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_soft_reset (soft_reset),
       .i_frame_valid(frame_valid),
       .i_frame      (frame),
       .o_up_data    (up_data),
@@ -90,8 +93,36 @@ module tb_uplink;
   logic   [LATENTS-1:0][7:0] pending_latents;
   int                        frames_sent = 0;
   int                        empty_slots = 0;
+  int                        soft_resets = 0;
+  int                        packets_cut = 0;
+  int                        frames_dropped = 0;
+
+  // A soft reset in cycle now clears the uplink at the end of the cycle, so no word of a
+  // packet leaves after it, and drops the frame whose captures or read it meets.
+  task automatic apply_soft_reset(input int now);
+    int kept;
+    bit first_removed;
+    kept = 0;
+    first_removed = 1;
+    soft_resets++;
+    while (expected.size() > kept) begin
+      if (expected[kept].cycle > now) begin
+        if (first_removed && !expected[kept].first) packets_cut++;
+        first_removed = 0;
+        expected.delete(kept);
+      end else begin
+        kept++;
+      end
+    end
+    if (now >= next_capture && now <= read_cycle && pending_token.valid) begin
+      pending_token.valid = 1'b0;
+      frames_dropped++;
+    end
+  endtask
 
   task automatic drive(input int now);
+    soft_reset = ($urandom_range(119) == 0);
+    if (soft_reset) apply_soft_reset(now);
     egress_valid = 4'($urandom());
     for (int r = 0; r < ROWS; r++) egress_data[r] = link_t'($urandom());
     eg_cap = '0;
@@ -147,11 +178,13 @@ module tb_uplink;
   initial begin
     void'($urandom(32'd815));
     rst_n               = 1'b0;
+    soft_reset          = 1'b0;
     next_capture        = 20;
     read_cycle          = 20 + CAPTURE_TO_READ;
     pending_token       = token_t'($urandom());
     pending_token.valid = 1'b1;
     drive(0);
+    soft_reset = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -170,6 +203,10 @@ module tb_uplink;
     end
 
     if (packets < FRAMES / 2) fail($sformatf("only %0d packets", packets));
+    if (packets_cut == 0 || frames_dropped == 0)
+      fail("no packet cut or frame dropped by a soft reset");
+    $display("soft resets %0d, packets cut %0d, frames dropped %0d", soft_resets, packets_cut,
+             frames_dropped);
     if (errors == 0) begin
       $display("PASS tb_uplink: %0d packets, %0d empty slots, %0d words", packets, empty_slots,
                words_seen);

@@ -1,0 +1,11 @@
+rtl/pkg/rp_pkg.sv
+rtl/pkg/rp_reg_pkg.sv
+rtl/common/rp_tmr_reg.sv
+rtl/common/rp_secded_enc.sv
+rtl/common/rp_secded_dec.sv
+rtl/core/rp_fe_port.sv
+rtl/core/rp_sequencer.sv
+rtl/core/rp_selftest.sv
+rtl/core/rp_egress.sv
+rtl/core/rp_upset_mon.sv
+dv/unit/selftest/tb_selftest.sv

@@ -1,0 +1,316 @@
+// Golden-frame store and the self-test that checks the latent signature of the golden frame.
+module rp_selftest
+  import rp_pkg::*;
+  import rp_reg_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_soft_reset,
+    input logic i_start,
+    input seq_state_e i_state,
+    input logic [15:0] i_signature,
+    output logic o_take,  // the next frame slot goes to the golden frame
+    input logic i_slot,  // the golden frame took its slot
+    input logic i_word_rd,
+    input logic [1:0] i_word_idx,
+    output logic [FE_W-1:0] o_word,  // corrected, same cycle as i_word_rd
+    input logic i_frame_valid,
+    input logic i_frame_selftest,
+    input logic [LATENTS-1:0][ACT_W-1:0] i_frame_latent,
+    input logic i_host_we,
+    input logic i_host_rd,
+    input logic [1:0] i_host_idx,
+    input logic [FE_W-1:0] i_host_wdata,
+    output logic o_host_rdone,
+    output logic [FE_W-1:0] o_host_rdata,
+    output logic o_ce,
+    output logic o_ue,
+    output logic o_refused,
+    output logic o_pass,
+    output logic o_fail,
+    input reg_addr_t i_addr,
+    output reg_data_t o_rdata,
+    output logic o_rhit,
+    output logic o_tmr_mismatch
+);
+
+  localparam int GOLDEN_ECC_W = ecc_width(FE_W);
+  localparam int GOLDEN_CODE_W = FE_W + GOLDEN_ECC_W;
+  localparam int WORD_IDX_W = 2;
+  localparam int SCRUB_W = 8;
+  localparam int SIGNATURE_W = 16;
+  localparam int SIGNATURE_BYTES = LATENTS;
+
+  typedef logic [WORD_IDX_W-1:0] word_idx_t;
+  typedef logic [SIGNATURE_W-1:0] signature_t;
+
+  typedef struct packed {
+    logic pending;
+    logic in_flight;
+    logic done;
+    logic pass;
+    logic fail;
+    logic golden_ue;
+  } test_state_t;
+
+  // SCRUB TIMER
+  logic      [SCRUB_W-1:0] scrub_timer_r;
+  logic                    scrub_pending_r;
+  word_idx_t               scrub_idx_r;
+  logic                    scrub_go;
+
+  assign scrub_go = scrub_pending_r & ~i_word_rd & ~i_host_rd;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_timer_r   <= '0;
+      scrub_pending_r <= 1'b0;
+      scrub_idx_r     <= '0;
+    end else begin
+      scrub_timer_r <= scrub_timer_r + 1'b1;
+      if (scrub_timer_r == '1) begin
+        scrub_pending_r <= 1'b1;
+      end else if (scrub_go) begin
+        scrub_pending_r <= 1'b0;
+      end
+      if (scrub_go) begin
+        scrub_idx_r <= scrub_idx_r + 1'b1;
+      end
+    end
+  end
+
+  // GOLDEN WORD DECODE
+  // The frame read has the decoder first; a host read only happens while no frame runs.
+  logic      [GOLDEN_CODE_W-1:0] golden_code_r[0:FE_WORDS-1];
+  logic      [GOLDEN_CODE_W-1:0] dec_code;
+  logic      [         FE_W-1:0] dec_data;
+  logic      [GOLDEN_CODE_W-1:0] dec_fix_mask;
+  logic      [ GOLDEN_ECC_W-1:0] wr_check;
+  word_idx_t                     dec_idx;
+  logic                          dec_active;
+  logic                          dec_single;
+  logic                          dec_double;
+  logic                          write_back;
+
+  always_comb begin
+    dec_idx = scrub_idx_r;
+    if (i_host_rd) dec_idx = i_host_idx;
+    if (i_word_rd) dec_idx = i_word_idx;
+  end
+
+  assign dec_code   = golden_code_r[dec_idx];
+  assign dec_active = i_word_rd | i_host_rd | scrub_go;
+
+  rp_secded_dec #(
+      .DATA_W(FE_W)
+  ) u_golden_dec (
+      .i_data    (dec_code[FE_W-1:0]),
+      .i_check   (dec_code[GOLDEN_CODE_W-1:FE_W]),
+      .o_data    (dec_data),
+      .o_single  (dec_single),
+      .o_double  (dec_double),
+      .o_fix_mask(dec_fix_mask)
+  );
+
+  rp_secded_enc #(
+      .DATA_W(FE_W)
+  ) u_golden_enc (
+      .i_data (i_host_wdata),
+      .o_check(wr_check)
+  );
+
+  assign o_word = dec_data;
+
+  // GOLDEN WORD WRITE
+  // A host write to the word being corrected carries newer data, so it cancels the write-back.
+  assign write_back = dec_active & dec_single & ~(i_host_we & (i_host_idx == dec_idx));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int w = 0; w < FE_WORDS; w++) begin
+        golden_code_r[w] <= '0;
+      end
+    end else begin
+      for (int w = 0; w < FE_WORDS; w++) begin
+        if (i_host_we && (i_host_idx == word_idx_t'(w))) begin
+          golden_code_r[w] <= {wr_check, i_host_wdata};
+        end else if (write_back && (dec_idx == word_idx_t'(w))) begin
+          golden_code_r[w] <= dec_code ^ dec_fix_mask;
+        end
+      end
+    end
+  end
+
+  // HOST READ AND EVENTS
+  logic            host_rdone_r;
+  logic [FE_W-1:0] host_rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_rdone_r <= 1'b0;
+      o_ce         <= 1'b0;
+      o_ue         <= 1'b0;
+    end else begin
+      host_rdone_r <= i_host_rd;
+      o_ce         <= dec_active & dec_single;
+      o_ue         <= dec_active & dec_double;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_host_rd) host_rdata_r <= dec_data;
+  end
+
+  assign o_host_rdone = host_rdone_r;
+  assign o_host_rdata = host_rdata_r;
+
+  // SIGNATURE STAGE
+  // The latents are registered first and the CRC of all 16 bytes is taken in the next cycle.
+  logic                                 check_valid_r;
+  logic        [LATENTS-1:0][ACT_W-1:0] check_latent_r;
+  signature_t                           crc;
+  logic                                 check_frame;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // Only the voted value of the triplicated registers is used.
+  test_state_t                          test;
+  test_state_t                          test_nxt;
+  logic                                 test_mismatch;
+
+  assign check_frame = i_frame_valid & i_frame_selftest & test.in_flight & ~i_soft_reset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= 1'b0;
+    end else begin
+      check_valid_r <= check_frame;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (check_frame) check_latent_r <= i_frame_latent;
+  end
+
+  always_comb begin
+    crc = SIGNATURE_CRC_INIT;
+    for (int b = 0; b < SIGNATURE_BYTES; b++) begin
+      for (int i = ACT_W - 1; i >= 0; i--) begin
+        if (crc[SIGNATURE_W-1] ^ check_latent_r[b][i]) begin
+          crc = {crc[SIGNATURE_W-2:0], 1'b0} ^ SIGNATURE_CRC_POLY;
+        end else begin
+          crc = {crc[SIGNATURE_W-2:0], 1'b0};
+        end
+      end
+    end
+  end
+
+  // TEST STATE
+  logic       busy;
+  logic       accept_start;
+  logic       finish;
+  logic       match;
+  signature_t seen;
+  logic       seen_mismatch;
+
+  assign busy         = test.pending | test.in_flight;
+  assign accept_start = i_start & (i_state == SEQ_RUN) & ~busy & ~i_soft_reset;
+  assign finish       = check_valid_r & test.in_flight & ~i_soft_reset;
+  assign match        = (crc == i_signature) & ~test.golden_ue;
+
+  always_comb begin
+    test_nxt = test;
+    if (i_word_rd && dec_double) test_nxt.golden_ue = 1'b1;
+    if (test.pending && i_slot) begin
+      test_nxt.pending   = 1'b0;
+      test_nxt.in_flight = 1'b1;
+    end else if (test.pending && (i_state != SEQ_RUN)) begin
+      test_nxt.pending = 1'b0;
+    end
+    if (finish) begin
+      test_nxt.in_flight = 1'b0;
+      test_nxt.done      = 1'b1;
+      test_nxt.pass      = match;
+      test_nxt.fail      = ~match;
+    end
+    if (accept_start) begin
+      test_nxt = '0;
+      test_nxt.pending = 1'b1;
+    end
+    if (i_soft_reset) test_nxt = '0;
+  end
+
+  rp_tmr_reg #(
+      .WIDTH      ($bits(test_state_t)),
+      .RESET_VALUE('0)
+  ) u_test (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (test_nxt),
+      .o_q       (test),
+      .o_copy    (),
+      .o_mismatch(test_mismatch)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH      (SIGNATURE_W),
+      .RESET_VALUE('0)
+  ) u_seen (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (finish),
+      .i_d       (crc),
+      .o_q       (seen),
+      .o_copy    (),
+      .o_mismatch(seen_mismatch)
+  );
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign o_take         = test.pending;
+  assign o_refused      = i_start & ~accept_start & ~i_soft_reset;
+  assign o_pass         = finish & match;
+  assign o_fail         = finish & ~match;
+  assign o_tmr_mismatch = test_mismatch | seen_mismatch;
+
+  // READ MUX
+  reg_data_t status;
+
+  always_comb begin
+    status                       = '0;
+    status[SELFTEST_STATUS_BUSY] = busy;
+    status[SELFTEST_STATUS_DONE] = test.done;
+    status[SELFTEST_STATUS_PASS] = test.pass;
+    status[SELFTEST_STATUS_FAIL] = test.fail;
+  end
+
+  always_comb begin
+    o_rhit  = 1'b1;
+    o_rdata = '0;
+    unique case (i_addr)
+      ADDR_SELFTEST_STATUS: o_rdata = status;
+      ADDR_SIGNATURE_SEEN_LO: o_rdata = seen[REG_DATA_W-1:0];
+      ADDR_SIGNATURE_SEEN_HI: o_rdata = seen[SIGNATURE_W-1:REG_DATA_W];
+      default: o_rhit = 1'b0;
+    endcase
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_word_rd && i_host_rd));
+
+  a_slot_needs_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot |-> test.pending);
+
+  a_one_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(test.pending && test.in_flight));
+
+  a_result_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(test.pass && test.fail));
+
+  a_events_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ce && o_ue));
+`endif
+
+endmodule
