@@ -43,17 +43,22 @@ First review
      - At II 32 the next frame's first dense MAC clears bank B before a partner two hops
        away has delivered its partial, so one latent is wrong in every frame.
      - high
-     - A group reducer with its own bank read path captures each group within four cycles,
-       and partial sends read only the capture registers. The mapper checks every bank and
-       capture lifetime against II.
-     - ``mapper`` (checker refuses an overlapping lifetime), ``top_dense_random``
+     - Group accumulation sums each lane group straight into its capture register, so the
+       dense layer needs no second bank, and partial sends read only the captures through the
+       output buffer. The mapper's checker books every accumulator, capture and buffer
+       lifetime modulo II.
+     - ``mapper`` (the checker refuses a capture cleared before its read),
+       ``top_dense_random``, ``top_refnet_ii64`` and ``top_refnet_ii48`` (two frames in
+       flight); the II 32 mapping does not exist yet (``mapper_refnet_ii32``)
    * - DR4
      - At II 16 with the largest egress offset and the readout stalled, a 24-slot raw store
        has no slot for the next frame and drops or overwrites one silently.
      - high
      - 32 slots, and a frame that finds no slot or a full derandomizer is flagged and
        counted.
-     - not covered: the trigger variant is not built
+     - ``raw_pipe`` (derandomizer full at II 16 with the readout held off, frames left
+       without a slot), ``trig_derand_full`` (every overflow flag checked against the model);
+       no II 16 case with the largest egress offset exists at the top level
    * - DR5
      - A scrub read of word X finds a single error, a configuration write to X follows, and
        the pending write-back later restores the old word over the new one.
@@ -75,31 +80,35 @@ First review
      - high
      - The pending record and the address and enable of the memory write path are
        triplicated.
-     - ``top_upset_campaign`` (random single-copy upsets of the pending, watch, block and
-       check records among the other triplicated registers, every frame bit-exact); no
-       directed upset of the pending address at the moment of its rewrite
+     - ``top_upset_campaign`` (random single-copy upsets of the pending, watch and check
+       records among the other triplicated registers, every frame bit-exact),
+       ``top_upset_pending`` (an upset of one copy of the pending address at the moment of
+       its rewrite)
    * - DR8
      - At full frame rate the golden frame either replaces an accepted frame or waits
        forever for an empty slot.
      - high
      - Self-test only in ``RUN``. The golden frame takes the next slot and that slot's
        strobe is counted as displaced.
-     - not covered: self-test is not built
+     - ``selftest`` (accepted in ``RUN`` only, displaced count, refused while busy),
+       ``top_selftest`` (every accepted frame has one output at full rate, refused command in
+       ``CONFIG``)
    * - DR9
      - A soft reset during a readout cuts a packet, and the receiver cannot find the start
        of the next one.
      - medium
      - Readout words carry first-word and last-word markers, and a cut packet is not
        resumed.
-     - not covered: the readout is not built
+     - ``raw_pipe`` (soft resets in mid-packet, each followed by a whole packet),
+       ``trig_soft_reset``
    * - DR10
      - The golden frame is read only on self-test, so single upsets pile up into an
        uncorrectable word.
      - medium
      - The configuration tables are scrubbed in the background and corrected words are
        written back.
-     - ``fe_seq`` (gain table correction, write-back and background scrub); the golden
-       table is not built
+     - ``fe_seq`` (gain table correction, write-back and background scrub), ``selftest``
+       (golden table single and double errors, scrub write-back)
    * - DR11
      - A count from IHP cell areas gives 2.6 mm2 for the encoder against 2.0 mm2.
      - high
@@ -144,14 +153,17 @@ Second review
      - high
      - The prescale counter advances on every accepted frame, whatever its score, and a
        passing frame is kept when the counter is at zero.
-     - not covered: the scorer is not built; the rule is in the test plan
+     - ``scorer`` (prescale sequence with a failing frame in the middle), ``trig_prescale``
    * - R3
      - A self-test frame gets a trigger decision but no raw-store entry, so a raw pipe that
        matches decisions to stored frames in order is off by one from then on.
      - high
      - A self-test decision has trigger bit 0 and touches neither the prescale nor the raw
-       store. Each token carries its raw-slot number and a stored bit.
-     - not covered: the trigger variant and self-test are not built
+       store. The raw pipe keeps the slot and a stored bit of every accepted front-end frame in
+       arrival order, and each front-end decision takes the oldest record, so a frame that was
+       not stored still consumes its own record.
+     - ``raw_pipe`` and ``scorer`` (self-test and invalid frames among front-end frames); a
+       self-test slot is not exercised at the top level of the trigger variant
    * - R4
      - A bit of the I2C staging registers flips during a slow load, the encoder computes
        correct check bits for the wrong data, and the wrong weight is never flagged.

@@ -71,9 +71,10 @@ the address, in the next cycle the SRAM data is decoded and the corrected word i
 registered (decode stage), and in the execution cycle ``E`` the registered control fields
 drive the crossbar and the lanes. The control fields of the decode register are triplicated;
 the weights and requant coefficients are single. The multiply stage registers the products
-at the end of ``E``, the accumulate stage updates the bank at the end of ``E+1``, and the
-requantizer registers its product at the end of ``E`` and its result at the end of ``E+1``.
-The control that travels with the accumulate and requant stages is triplicated.
+at the end of ``E``, the accumulate stage updates the lane accumulators or the captures at
+the end of ``E+1``, and the requantizer registers its product at the end of ``E`` and writes
+its result into the output buffer at the end of ``E+1``. The control that travels with the
+accumulate and requant stages is triplicated.
 
 The read address of step ``s`` wraps at II by compare. In the slot of step II-1 the SRAMs
 are free for maintenance and the decode register loads an idle word.
@@ -83,6 +84,60 @@ the single-error flags, address and bit index of every read one cycle after the 
 the pending correction, rewrite watch and stuck-bit block are updated from it. This keeps the
 SRAM access and the SECDED decode alone in their cycle, which the slow corner needs because
 the macro's clock-to-output is about half the period there.
+
+Compute block
+^^^^^^^^^^^^^
+
+``rp_tile_compute`` works on the step in execution with two registered stages behind the
+decode register. In ``E`` the lanes pick their operands and multiply, the requantizer picks its
+source and multiplies it by ``rq_mult``, and the partner and capture-send operations act. In
+``E+1`` the products are accumulated and the requant product is shifted, rounded and saturated.
+A capture send lands in the output buffer at the end of ``E`` and a requant byte at the end of
+``E+1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Logic
+     - Written at the end of the stage
+   * - ``E``
+     - operand select and eight 9x6 multiplies, requant source select (8 lanes, 2 captures)
+       and a 24x13 multiply, partner load or partner add, capture send
+     - lane products (14 bits each), requant product (37 bits) with ``rq_shift`` and
+       ``rq_relu``, partner register, capture on a partner add, buffer word on a send
+   * - ``E+1``
+     - lane accumulate or the 16-bit group sums added into the captures, guard and sticky
+       shift, clamp, round half to even, ReLU or signed saturation
+     - lane accumulators or captures, one output buffer byte
+
+The control that acts after ``E`` travels in two ``rp_tmr_reg`` instances: ``u_acc_ctrl``
+holds the accumulate enable, group and clear, and ``u_rq_ctrl`` holds the requant valid bit and
+``rq_dst``. Their mismatch flags are OR-ed into ``o_tmr_mismatch``. Fields that act in ``E`` are
+used straight from the decode register of the tile memory, which is triplicated already. The
+datapath is single: products, lane accumulators, captures, partner, requant product and
+coefficients, and the output buffer.
+
+We made these choices for area:
+
+* One bank of eight 24-bit lane accumulators behind one clock gate. The second bank, the serial
+  reducer and its bank read mux are gone.
+* The group sum is 16 bits wide, which is exact for four 14-bit products. It is sign-extended
+  into the 24-bit capture adder, which the partner add shares through a mux. The group
+  accumulate has priority, so a partner add in the same cycle is lost.
+* The requant product register keeps the full 37 bits of ``RQ_PROD_W``. We do not clamp it
+  before the register, because an exact clamp depends on ``rq_shift`` and would lengthen the
+  multiply stage, which has no margin left.
+* There is no requant result register. The saturated byte goes straight into the buffer byte
+  named by ``rq_dst``.
+* The output buffer is eight byte registers, each behind a clock gate. A byte is written when a
+  send names its word or a requant names the byte, and the requant byte wins when both arrive in
+  one cycle.
+
+``o_cout`` is a 4:1 mux of the buffer words on ``ob_sel`` and feeds crossbar source 5
+directly, so a word read in ``E`` crosses the mux, the crossbar and the link within the cycle.
+This path has one 4:1 mux more than the old path from the compute output register, and it has
+not been timed yet.
 
 Lockstep
 ^^^^^^^^
@@ -126,7 +181,7 @@ triplicated register.
    * - ``i_cout``
      - in
      - ``link_t``
-     - compute output register
+     - output buffer word ``ob_sel`` (crossbar source 5)
    * - ``o_in``
      - out
      - ``link_t [3:0]``
@@ -169,7 +224,7 @@ triplicated register.
    * - ``o_cout``
      - out
      - ``link_t``
-     - compute output register
+     - output buffer word ``ob_sel`` (crossbar source 5, combinational)
    * - ``o_tmr_mismatch``
      - out
      - ``logic``

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draws one-line RTL faults into the mutant table and runs them against their tests.
-#   mutants.sh draw N SEED     add N rows drawn with shuf over the unit files
+#   mutants.sh draw N SEED [RE] add N rows drawn with shuf over the unit files
+#                              (only those matching the regular expression RE)
 #   mutants.sh run all|ci OUT  apply each row to a copy of the tree and run its test
 #                              (a row whose test is "eqy" needs a proof of equivalence)
 set -uo pipefail
@@ -27,6 +28,12 @@ declare -A unit_test=(
   [rtl/array/rp_array.sv]=array
   [rtl/core/rp_egress.sv]=uplink
   [rtl/core/rp_uplink_fmt.sv]=uplink
+  [rtl/core/rp_scorer.sv]=scorer
+  [rtl/core/rp_raw_pipe.sv]=raw_pipe
+  [rtl/core/rp_raw_store.sv]=raw_pipe
+  [rtl/core/rp_raw_readout.sv]=raw_pipe
+  [rtl/core/rp_raw_queue.sv]=raw_pipe
+  [rtl/core/rp_selftest.sv]=selftest
 )
 
 # OPERATORS, tried in this order on a drawn line
@@ -49,11 +56,12 @@ operators=(
 control_words='state|valid|req|run|sync|phase|step|count|cnt|pending|busy|allow|accept|tok|en\b|_en|wr|we\b|_we|done|stop|start|ptr|idx|sel'
 
 draw() {
-  local count=$1 seed=$2
+  local count=$1 seed=$2 only=${3:-.}
   local cand
   cand=$(mktemp)
-  for file in "${!unit_test[@]}"; do
+  for file in $(printf '%s\n' "${!unit_test[@]}" | sort); do
     [ -f "$file" ] || continue
+    [[ "$file" =~ $only ]] || continue
     # Candidate lines: logic statements between the first port list and the assertions.
     awk -v f="$file" '
       /ASSERTIONS/ { stop = 1 }
@@ -97,7 +105,7 @@ one() {
   local tree="$out/$id" result="$out/$id.result" log="$out/$id.log"
   rm -rf "$tree"
   mkdir -p "$tree"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$tree" -xf -
+  tar --exclude="./build" --exclude="./build_*" --exclude="./.git" -cf - . | tar -C "$tree" -xf -
   local target="$tree/$file"
   local current
   current=$(sed -n "${line}p" "$target" | sed 's/^\s*//')
@@ -189,7 +197,7 @@ run() {
 }
 
 case "$cmd" in
-  draw) draw "${2:-30}" "${3:-1}" ;;
+  draw) draw "${2:-30}" "${3:-1}" "${4:-.}" ;;
   run) run "${2:-all}" "${3:-build/mutants}" ;;
   *) echo "usage: mutants.sh draw N SEED | run all|ci OUT"; exit 2 ;;
 esac

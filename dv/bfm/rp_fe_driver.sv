@@ -16,6 +16,7 @@ module rp_fe_driver
   int frames;
   int skipped;
   int dropped;
+  int fill = -1;  // every cell takes this value when not negative
 
   initial begin
     state = 1;
@@ -54,7 +55,7 @@ module rp_fe_driver
   endtask
 
   function automatic void random_cells(output int cells[CELLS]);
-    foreach (cells[i]) cells[i] = int'(draw() % (1 << CELL_W));
+    foreach (cells[i]) cells[i] = fill >= 0 ? fill : int'(draw() % (1 << CELL_W));
   endfunction
 
   function automatic logic [FE_W-1:0] word_of(int cells[CELLS], int k);
@@ -105,9 +106,24 @@ module rp_fe_driver
     next_slot += ii;
   endtask
 
-  task automatic run(int count);
+  // Frames run in this one process, so the frame code is built once whatever the number of callers
+  int requested;
+
+  initial begin
     rp_frame handle;
-    repeat (count) frame(handle);
+    requested = 0;
+    forever begin
+      wait (requested > 0);
+      while (requested > 0) begin
+        frame(handle);
+        requested--;
+      end
+    end
+  end
+
+  task automatic run(int count);
+    requested = count;
+    wait (requested == 0);
   endtask
 
   task automatic missing();
@@ -121,6 +137,19 @@ module rp_fe_driver
 
     random_cells(cells);
     wait_cycle(next_slot - 1);
+    drive_words(cells, tag);
+    idle_after();
+    tag++;
+    dropped++;
+    next_slot += ii;
+  endtask
+
+  // Off-phase by OFFSET cycles, leaving the slot of the frame empty
+  task automatic offphase(int offset);
+    int cells[CELLS];
+
+    random_cells(cells);
+    wait_cycle(next_slot + offset);
     drive_words(cells, tag);
     idle_after();
     tag++;

@@ -20,8 +20,11 @@ module rp_i2c_master (
     o_sda = 1'b1;
   end
 
+  bit negedge_drive = 1'b0;  // change the lines at falling clock edges, away from the target's sampling edge
+
   task automatic wait_cycles(input int n);
-    repeat (n) @(posedge i_clk);
+    if (negedge_drive) repeat (n) @(negedge i_clk);
+    else repeat (n) @(posedge i_clk);
   endtask
 
   // BUS CONDITIONS

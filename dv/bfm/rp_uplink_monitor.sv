@@ -13,6 +13,9 @@ module rp_uplink_monitor
   logic [31:0] words[PACKET_WORDS];
   int count;
   int packets;
+  int cut_packets;
+  int cut_words;  // words of the last cut packet
+  bit expect_cut;  // a reset is due to cut the packet in progress
   longint last_valid;
 
   initial begin
@@ -22,6 +25,10 @@ module rp_uplink_monitor
   end
 
   function automatic void flush();
+    if (count != 0) begin
+      cut_packets++;
+      cut_words = count;
+    end
     count = 0;
   endfunction
 
@@ -30,17 +37,22 @@ module rp_uplink_monitor
     if (i_up_valid) last_valid = i_cycle;
 
     if (i_up_valid && i_up_first) begin
-      sb.check(count == 0, $sformatf("header at cycle %0d inside a packet of %0d words", i_cycle, count));
+      if (count != 0) sb.framing($sformatf("header at cycle %0d inside a packet of %0d words", i_cycle, count), i_cycle);
       words[0] = i_up_data;
       count = 1;
     end else if (i_up_valid) begin
-      if (count == 0) sb.check(0, $sformatf("uplink word %h at cycle %0d without a header", i_up_data, i_cycle));
+      if (count == 0) sb.framing($sformatf("uplink word %h at cycle %0d without a header", i_up_data, i_cycle), i_cycle);
       else begin
         words[count] = i_up_data;
         count++;
       end
+    end else if (count != 0 && expect_cut) begin
+      cut_packets++;
+      cut_words = count;
+      $display("packet cut after %0d words at cycle %0d", count, i_cycle);
+      count = 0;
     end else if (count != 0) begin
-      sb.check(0, $sformatf("packet broken off after %0d words at cycle %0d", count, i_cycle));
+      sb.framing($sformatf("packet broken off after %0d words at cycle %0d", count, i_cycle), i_cycle);
       count = 0;
     end
 

@@ -531,21 +531,21 @@ class MappingError(Exception):
     pass
 
 
-def map_refnet(network, ii):
+def map_refnet(network, ii, **options):
     try:
         import rp_sched
     except ImportError as error:
         raise MappingError(f"the reference network needs the scheduler rp_sched ({error})") from error
     if not hasattr(rp_sched, "map_refnet"):
         raise MappingError("the scheduler rp_sched has no map_refnet")
-    return rp_sched.map_refnet(network, ii)
+    return rp_sched.map_refnet(network, ii, **options)
 
 
-def map_network(network, ii, egress_time=None):
+def map_network(network, ii, egress_time=None, **options):
     """Map a network onto the array, then check every booking."""
     import rp_structured
     if rp_structured.is_refnet(network):
-        program = map_refnet(network, ii)
+        program = map_refnet(network, ii, **options)
     elif rp_structured.is_local64(network):
         if egress_time is None:
             program = rp_structured.map_local64(network, ii)

@@ -6,4 +6,5 @@ rtl/pkg/rp_reg_pkg.sv
 dv/tb/rp_scoreboard.sv
 dv/bfm/rp_fe_driver.sv
 dv/bfm/rp_uplink_monitor.sv
+dv/bfm/rp_i2c_master.sv
 dv/tb/tb_encoder.sv

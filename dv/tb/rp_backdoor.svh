@@ -2,6 +2,7 @@
 `define RP_BD_CFG `RP_BD_CORE.u_cfg_store
 `define RP_BD_GAIN `RP_BD_CORE.u_fe_port.gain_code_r
 `define RP_BD_STATE `RP_BD_CORE.u_sequencer.o_state
+`define RP_BD_SOFT_RESET `RP_BD_CORE.o_soft_reset
 `define RP_BD_MEM(row, col) `RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem
 
 // Counter array of rp_upset_mon, indexed by rp_reg_pkg::CNT_*
@@ -87,6 +88,10 @@ endfunction
 // SEQUENCER AND COUNTERS
 function automatic logic [2:0] bd_state();
   return `RP_BD_STATE;
+endfunction
+
+function automatic bit bd_soft_reset();
+  return `RP_BD_SOFT_RESET;
 endfunction
 
 function automatic int bd_counter(int index);

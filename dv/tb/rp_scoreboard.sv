@@ -6,12 +6,14 @@ package rp_scoreboard_pkg;
   import "DPI-C" function void rp_model_frame(input int cells[CELLS], output int latents[LATENTS]);
   import "DPI-C" function int rp_model_layers();
   import "DPI-C" function int rp_model_relu(input int layer, input int channel);
+  import "DPI-C" function int rp_model_signature(input int latents[LATENTS]);
 
   localparam logic [7:0] HEADER_MARK = 8'hA5;
   localparam int FLAG_INVALID = 0;
   localparam int FLAG_ECC = 1;
   localparam int FLAG_TAG_GAP = 2;
   localparam int FLAG_SELFTEST = 3;
+  localparam int UPSET_SLACK = 2;  // cycles before a strobe in which a datapath upset may still reach its frame
 
   class rp_frame;
     int unsigned seq;
@@ -45,9 +47,28 @@ package rp_scoreboard_pkg;
     int packets;
     int accepted;
     int ecc_flagged;
+    int latency_min;
+    int latency_max;
+
+    // SELF-TEST
+    bit golden_armed;
+    logic [ACT_W-1:0] golden_latent[LATENTS];
+    longint golden_from;  // earliest strobe the golden frame may displace
+    longint golden_to;
+    int golden_packets;
+    int golden_seq;
+
+    // DATAPATH UPSETS, each allowed to corrupt one frame in flight
+    longint upset_at[$];
+    int upset_frame[$];  // sequence number of the frame it corrupted, -1 for none yet
+    int corrupted;
+    int framing_errors;
 
     function new();
       latency = -1;
+      latency_min = -1;
+      latency_max = -1;
+      golden_seq = -1;
       first_after_arm = 1;
     endfunction
 
@@ -126,8 +147,65 @@ package rp_scoreboard_pkg;
         longint e = ecc_exec[i];
         if (e == f.strobe) result = result == 1 ? 1 : -1;
         else if (e > f.strobe && e <= f.strobe + cap1_offset) result = 1;
+        // The step after the last egress step is read for execution before the frame's flags
+        // are read, and the specification does not settle whether it flags the frame.
+        else if (e == f.strobe + cap1_offset + 1) result = result == 1 ? 1 : -1;
       end
       return result;
+    endfunction
+
+    // SELF-TEST
+    // The next self-test packet replaces the frame of one strobe in [from, to]
+    function void expect_golden(int cells[CELLS], longint from, longint to);
+      int latents[LATENTS];
+      rp_model_frame(cells, latents);
+      foreach (latents[n]) golden_latent[n] = latents[n][ACT_W-1:0];
+      golden_armed = 1;
+      golden_from = from;
+      golden_to = to;
+    endfunction
+
+    function int golden_signature();
+      int latents[LATENTS];
+      foreach (latents[n]) latents[n] = int'(golden_latent[n]);
+      return rp_model_signature(latents);
+    endfunction
+
+    // DATAPATH UPSET TOLERANCE
+    function longint lifetime_end(rp_frame f);
+      return f.strobe + cap1_offset + ALARM_LAT + 1 + 4;
+    endfunction
+
+    function void add_datapath_upset(longint cycle);
+      upset_at.push_back(cycle);
+      upset_frame.push_back(-1);
+    endfunction
+
+    // Claims the upset that can explain a corrupted frame, or returns 0 when none can
+    function bit tolerate(rp_frame f, string what);
+      foreach (upset_at[i])
+        if (upset_at[i] >= f.strobe - UPSET_SLACK && upset_at[i] <= lifetime_end(f)) begin
+          if (upset_frame[i] == int'(f.seq)) return 1;
+          if (upset_frame[i] < 0) begin
+            upset_frame[i] = f.seq;
+            corrupted++;
+            $display("frame %0d tag %0d (strobe cycle %0d) corrupted by the datapath upset at cycle %0d: %s", f.seq,
+                     f.tag, f.strobe, upset_at[i], what);
+            return 1;
+          end
+        end
+      return 0;
+    endfunction
+
+    // Broken uplink framing is allowed only just after a datapath upset
+    function void framing(string what, longint cycle);
+      foreach (upset_at[i])
+        if (cycle >= upset_at[i] && cycle <= upset_at[i] + latency_formula + FE_WORDS + ii) begin
+          framing_errors++;
+          $display("uplink framing after the datapath upset at cycle %0d: %s", upset_at[i], what);
+          return;
+        end
+      check(0, what);
     endfunction
 
     // UPLINK PACKETS
@@ -146,12 +224,12 @@ package rp_scoreboard_pkg;
       int ecc;
       int seen_latency;
       bit latents_ok;
+      bit golden;
       string text;
+      string errors[$];
 
       packets++;
       if (flags[FLAG_ECC]) ecc_flagged++;
-      check(words[0][31:24] == HEADER_MARK, $sformatf("header marker %h at cycle %0d", words[0][31:24], last_cycle - 4));
-      check(words[0][15:4] == '0, $sformatf("header reserved bits %h at cycle %0d", words[0][15:4], last_cycle - 4));
 
       foreach (pending[i])
         if (pending[i].tag == tag) begin
@@ -159,24 +237,35 @@ package rp_scoreboard_pkg;
           break;
         end
       if (index < 0) begin
-        check(0, $sformatf("unexpected packet tag %0d flags %b at cycle %0d", tag, flags, last_cycle - 4));
+        text = $sformatf("unexpected packet tag %0d flags %b at cycle %0d", tag, flags, last_cycle - 4);
+        if (pending.size() > 0 && tolerate(pending[0], text)) void'(pending.pop_front());
+        else check(0, text);
         return;
       end
-      check(index == 0, $sformatf("packet tag %0d overtakes %0d older frame(s)", tag, index));
       f = pending[index];
-      pending.delete(index);
+
+      // The golden frame takes the place of one front-end frame and keeps its tag
+      golden = flags[FLAG_SELFTEST] && golden_armed && f.strobe >= golden_from && f.strobe <= golden_to;
+      if (golden) begin
+        golden_armed = 0;
+        golden_packets++;
+        golden_seq = f.seq;
+        f.flags[FLAG_SELFTEST] = 1;
+        f.latent = golden_latent;
+        $display("self-test packet tag %0d in the slot of strobe cycle %0d", tag, f.strobe);
+      end
+
+      if (words[0][31:24] != HEADER_MARK) errors.push_back($sformatf("header marker %h", words[0][31:24]));
+      if (words[0][15:4] != '0) errors.push_back($sformatf("header reserved bits %h", words[0][15:4]));
+      if (index != 0) errors.push_back($sformatf("packet overtakes %0d older frame(s)", index));
 
       care = f.care;
       expect_flags = f.flags;
       ecc = ecc_expected(f);
       if (ecc < 0) care[FLAG_ECC] = 0;
       else expect_flags[FLAG_ECC] = ecc[0];
-      if (f.seq == arm_seq)
-        check((flags & care) == (expect_flags & care) && latents_match(words, f),
-              $sformatf("first frame after ARMED, tag %0d, is wrong", tag));
-      check((flags & care) == (expect_flags & care),
-            $sformatf("frame %0d tag %0d (strobe cycle %0d): flags %b, expected %b (mask %b)", f.seq, tag, f.strobe,
-                      flags, expect_flags, care));
+      if ((flags & care) != (expect_flags & care))
+        errors.push_back($sformatf("flags %b, expected %b (mask %b)", flags, expect_flags, care));
 
       // Latents of a frame hit by an uncorrectable error are not defined
       if (!(flags[FLAG_ECC] && !expect_flags[FLAG_INVALID])) begin
@@ -185,26 +274,30 @@ package rp_scoreboard_pkg;
           text = "";
           for (int n = 0; n < LATENTS; n++)
             text = {text, $sformatf(" %0d:%h/%h", n, words[1+n/4][8*(n%4)+:8], f.latent[n])};
-          $display("frame %0d tag %0d latents seen/expected:%s", f.seq, tag, text);
+          errors.push_back($sformatf("latents differ from the model, seen/expected:%s", text));
         end
-        check(latents_ok, $sformatf("frame %0d tag %0d (strobe cycle %0d): latents differ from the model", f.seq, tag,
-                                    f.strobe));
       end
 
       seen_latency = int'(last_cycle - (f.strobe + FE_WORDS - 1));
-      if (latency < 0) begin
-        latency = seen_latency;
-        check(latency == latency_formula, $sformatf("latency %0d cycles, schedule gives %0d", latency, latency_formula));
-      end else
-        check(seen_latency == latency, $sformatf("frame %0d tag %0d: latency %0d cycles, earlier frames %0d", f.seq,
-                                                 tag, seen_latency, latency));
+      if (latency < 0) latency = seen_latency;
+      if (seen_latency != latency_formula)
+        errors.push_back($sformatf("latency %0d cycles, schedule gives %0d", seen_latency, latency_formula));
+      if (latency_min < 0 || seen_latency < latency_min) latency_min = seen_latency;
+      if (seen_latency > latency_max) latency_max = seen_latency;
+
+      pending.delete(index);
+      text = $sformatf("frame %0d tag %0d (strobe cycle %0d%s)", f.seq, tag, f.strobe,
+                       f.seq == arm_seq ? ", first after ARMED" : "");
+      if (errors.size() == 0) check(1, text);
+      else if (!tolerate(f, errors[0])) foreach (errors[i]) check(0, {text, ": ", errors[i]});
     endfunction
 
     // Frames whose packet is overdue are missing
     function void tick(longint cycle);
       while (pending.size() > 0 && cycle > pending[0].strobe + FE_WORDS - 1 + timeout) begin
-        check(0, $sformatf("missing packet for frame %0d tag %0d (strobe cycle %0d)", pending[0].seq, pending[0].tag,
-                           pending[0].strobe));
+        string text = $sformatf("missing packet for frame %0d tag %0d (strobe cycle %0d)", pending[0].seq,
+                                pending[0].tag, pending[0].strobe);
+        if (!tolerate(pending[0], text)) check(0, text);
         void'(pending.pop_front());
       end
     endfunction
@@ -214,8 +307,11 @@ package rp_scoreboard_pkg;
         check(0, $sformatf("no packet for frame %0d tag %0d (strobe cycle %0d) at the end", pending[i].seq,
                            pending[i].tag, pending[i].strobe));
       pending.delete();
-      $display("%s: %0d frames accepted, %0d packets (%0d with the ECC flag), latency %0d cycles", test, accepted,
-               packets, ecc_flagged, latency);
+      $display("%s: %0d frames accepted, %0d packets (%0d with the ECC flag), latency %0d to %0d cycles", test,
+               accepted, packets, ecc_flagged, latency_min, latency_max);
+      if (upset_at.size() > 0)
+        $display("%s: %0d datapath upsets, %0d frames corrupted, %0d framing errors after them", test, upset_at.size(),
+                 corrupted, framing_errors);
       $display("%s: %0d passed, %0d failed", test, passed, failed);
       return failed;
     endfunction

@@ -31,10 +31,9 @@ int upset_count[string];
     4: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_pend) \
     5: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_scrub) \
     6: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_watch) \
-    7: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_block) \
-    8: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_chk) \
-    9: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_compute.u_acc_ctrl) \
-    default: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_compute.u_rq_valid) \
+    7: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_chk) \
+    8: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_compute.u_acc_ctrl) \
+    default: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_compute.u_rq_ctrl) \
   endcase
 
 `define RP_UP_TILE_SYNC(row, col) \
@@ -109,7 +108,7 @@ task automatic inject_upset(ref longint sram_hit[string]);
   #1;
   case (kind)
     0: begin
-      upset_tile_register(tile, $urandom_range(0, 10));
+      upset_tile_register(tile, $urandom_range(0, 9));
       upset_count["tile control"]++;
     end
     1: begin

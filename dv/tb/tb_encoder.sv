@@ -6,8 +6,15 @@ module tb_encoder;
   import rp_scoreboard_pkg::*;
 
   localparam int GAIN_CODE_W = 153;
-  localparam int MAC_EN_BIT = 41;
+  localparam int GAIN_DATA_W = GAIN_WORD_W;
   localparam int SAFE_DISTANCE = 3;  // cycles kept between a backdoor write and the event it must not race
+  localparam int LATENCY_LIMIT = 80;
+  localparam int UTILIZATION_LIMIT = 75;  // percent of the MAC slots at II 32
+  localparam int MAX_CELL = (1 << CELL_W) - 1;
+  localparam int GOLDEN_DATA_W = FE_W;
+  localparam logic [6:0] I2C_DEVICE = {I2C_ADDR_HIGH, 3'd0};
+
+`define RP_FLOP_TOP dut
 
   // CLOCK AND RESET
   logic clk = 0;
@@ -26,6 +33,11 @@ module tb_encoder;
   logic up_first;
   logic sda_oe;
   logic alarm;
+  logic scl;
+  logic master_sda;
+  logic sda_line;
+
+  assign sda_line = master_sda & ~sda_oe;
 
   rp_encoder_top dut (
     .i_clk(clk),
@@ -36,8 +48,8 @@ module tb_encoder;
     .o_up_data(up_data),
     .o_up_valid(up_valid),
     .o_up_first(up_first),
-    .i_scl(1'b1),
-    .i_sda(1'b1),
+    .i_scl(scl),
+    .i_sda(sda_line),
     .o_sda_oe(sda_oe),
     .i_i2c_addr(3'd0),
     .o_alarm(alarm)
@@ -59,7 +71,15 @@ module tb_encoder;
     .i_up_first(up_first)
   );
 
+  rp_i2c_master u_i2c (
+    .i_clk(clk),
+    .i_sda(sda_line),
+    .o_scl(scl),
+    .o_sda(master_sda)
+  );
+
   `include "rp_backdoor.svh"
+  `include "rp_flop_list.svh"
 
   // CONFIGURATION IMAGE
   logic [MEM_W-1:0] sched_image[TILES][STEPS];
@@ -71,6 +91,7 @@ module tb_encoder;
   logic [7:0] ctrl_signed;
 
   string test_name;
+  string net_path;
   int unsigned seed;
   longint max_cycles;
   longint armed_strobe;  // cycle 0 of the frame accepted in ARMED
@@ -211,6 +232,298 @@ module tb_encoder;
     else sb.check(value == expected, $sformatf("counter %s is %0d, expected %0d", name, value, expected));
   endtask
 
+  // CODEWORDS
+  // Extended Hamming code of the specification, for the words the testbench rebuilds
+  function automatic logic [255:0] secded_encode(logic [255:0] data, int width);
+    /* verilator no_inline_task */
+    logic [255:0] word = '0;
+    logic [8:0] check = '0;
+    int r = 1;
+    int position = 3;
+    while ((1 << r) < width + r + 1) r++;
+    for (int i = 0; i < width; i++) begin
+      while ((position & (position - 1)) == 0) position++;
+      for (int j = 0; j < r; j++) if (position[j]) check[j] ^= data[i];
+      position++;
+    end
+    for (int i = 0; i < width; i++) check[r] ^= data[i];
+    for (int j = 0; j < r; j++) check[r] ^= check[j];
+    for (int i = 0; i < width; i++) word[i] = data[i];
+    for (int j = 0; j <= r; j++) word[width+j] = check[j];
+    return word;
+  endfunction
+
+  function automatic sched_word_t sched_fields(int tile, int step);
+    return sched_word_t'(sched_image[tile][step][SCHED_DATA_W-1:0]);
+  endfunction
+
+  function automatic wgt_data_t wgt_fields(int tile, int step);
+    return wgt_data_t'(wgt_image[tile][step][WGT_DATA_W-1:0]);
+  endfunction
+
+  function automatic bit mac_step(int tile, int step);
+    sched_word_t word = sched_fields(tile, step);
+    return word.mac_en && word.mac_mode != MODE_ZERO;
+  endfunction
+
+  // The loaded words must be the codewords of their data
+  function automatic void check_image_codes();
+    int bad = 0;
+    for (int t = 0; t < TILES; t++)
+      for (int s = 0; s < STEPS; s++) begin
+        if (MEM_W'(secded_encode(256'(sched_image[t][s][SCHED_DATA_W-1:0]), SCHED_DATA_W)) != sched_image[t][s]) bad++;
+        if (MEM_W'(secded_encode(256'(wgt_image[t][s][WGT_DATA_W-1:0]), WGT_DATA_W)) != wgt_image[t][s]) bad++;
+      end
+    for (int k = 0; k < FE_WORDS; k++)
+      if (GAIN_CODE_W'(secded_encode(256'(gain_image[k][GAIN_DATA_W-1:0]), GAIN_DATA_W)) != gain_image[k]) bad++;
+    sb.check(bad == 0, $sformatf("%0d words of the configuration are not codewords of the check-bit rule", bad));
+  endfunction
+
+  // NETWORK FILE
+  function automatic void net_tokens(string path, ref string tokens[$]);
+    int fd = $fopen(path, "r");
+    string line;
+    string token;
+    tokens.delete();
+    if (fd == 0) $fatal(1, "FAIL: cannot open network %s", path);
+    while ($fgets(line, fd) > 0) begin
+      token = "";
+      for (int i = 0; i < line.len(); i++) begin
+        byte c = line.getc(i);
+        if (c == "#") break;
+        if (c == " " || c == "\t" || c == "\n" || c == "\r") begin
+          if (token.len() > 0) tokens.push_back(token);
+          token = "";
+        end else token = {token, string'(c)};
+      end
+      if (token.len() > 0) tokens.push_back(token);
+    end
+    $fclose(fd);
+  endfunction
+
+  // MACs of the network with padding taps, and the products with a non-zero weight on real inputs
+  function automatic void net_macs(string path, output int with_padding, output int nonzero);
+    string tokens[$];
+    int i = 0;
+    with_padding = 0;
+    nonzero = 0;
+    net_tokens(path, tokens);
+    while (i < tokens.size()) begin
+      if (tokens[i] == "layer" && tokens[i+1] == "conv3x3s2") begin
+        int in_ch = tokens[i+2].atoi();
+        int in_h = tokens[i+3].atoi();
+        int in_w = tokens[i+4].atoi();
+        int out_ch = tokens[i+5].atoi();
+        int out_h = (in_h - 1) / 2 + 1;
+        int out_w = (in_w - 1) / 2 + 1;
+        i += 7;  // past "weights"
+        with_padding += out_ch * out_h * out_w * in_ch * 9;
+        for (int k = 0; k < out_ch * in_ch * 9; k++) begin
+          int ky = (k % 9) / 3;
+          int kx = k % 3;
+          int rows = 0;
+          int columns = 0;
+          for (int o = 0; o < out_h; o++) if (2 * o - 1 + ky >= 0 && 2 * o - 1 + ky < in_h) rows++;
+          for (int o = 0; o < out_w; o++) if (2 * o - 1 + kx >= 0 && 2 * o - 1 + kx < in_w) columns++;
+          if (tokens[i+k].atoi() != 0) nonzero += rows * columns;
+        end
+        i += out_ch * in_ch * 9;
+      end else if (tokens[i] == "layer" && tokens[i+1] == "dense") begin
+        int inputs = tokens[i+2].atoi();
+        int outputs = tokens[i+3].atoi();
+        i += 5;
+        with_padding += inputs * outputs;
+        for (int k = 0; k < inputs * outputs; k++) if (tokens[i+k].atoi() != 0) nonzero++;
+        i += inputs * outputs;
+      end else i++;
+    end
+  endfunction
+
+  // Network and configuration with every gain 255 and every non-zero weight at +31 or -32
+  function automatic int saturate_weight(int value);
+    return value > 0 ? 31 : value < 0 ? -32 : 0;
+  endfunction
+
+  function automatic void write_saturated_net(string from, string to);
+    string tokens[$];
+    int fd;
+    int i = 0;
+    string section = "";
+    int left = 0;
+    net_tokens(from, tokens);
+    fd = $fopen(to, "w");
+    if (fd == 0) $fatal(1, "FAIL: cannot write %s", to);
+    while (i < tokens.size()) begin
+      string token = tokens[i];
+      if (left > 0) begin
+        if (section == "gain") token = "255";
+        else if (section == "mask") token = "0";
+        else if (section == "weights") token = $sformatf("%0d", saturate_weight(token.atoi()));
+        left--;
+      end else if (token == "gain" || token == "mask") begin
+        section = token;
+        left = CELLS;
+      end else if (token == "weights") begin
+        int back = i - 1;
+        while (tokens[back] != "layer") back--;
+        section = token;
+        if (tokens[back+1] == "dense") left = tokens[back+2].atoi() * tokens[back+3].atoi();
+        else left = tokens[back+2].atoi() * tokens[back+5].atoi() * 9;
+      end else section = "";
+      $fwrite(fd, "%s%s", token, left == 0 ? "\n" : " ");
+      i++;
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void saturate_image();
+    for (int t = 0; t < TILES; t++)
+      for (int s = 0; s < STEPS; s++) begin
+        wgt_data_t word = wgt_fields(t, s);
+        if (wgt_image[t][s] == '0) continue;
+        for (int lane = 0; lane < LANES; lane++) word.weight[lane] = WGT_W'(saturate_weight(int'($signed(word.weight[lane]))));
+        wgt_image[t][s] = MEM_W'(secded_encode(256'(word), WGT_DATA_W));
+      end
+    for (int k = 0; k < FE_WORDS; k++) begin
+      logic [GAIN_DATA_W-1:0] data = '0;
+      for (int j = 0; j < FE_CELLS; j++) data[GAIN_ENTRY_W*j+:GAIN_W] = 8'd255;
+      gain_image[k] = GAIN_CODE_W'(secded_encode(256'(data), GAIN_DATA_W));
+    end
+  endfunction
+
+  // FLOP LIST LOOKUP
+  function automatic int flop_index(string name);
+    for (int i = 0; i < FLOP_REGS; i++) if (flop_name[i] == name) return i;
+    return -1;
+  endfunction
+
+  task automatic flop_upset(int index, int bit_sel);
+    flop_force(index, bit_sel);
+    #1;
+    flop_release(index);
+  endtask
+
+  function automatic string tile_path(int tile);
+    return $sformatf("u_core.u_array.g_row[%0d].g_col[%0d].u_tile", tile / COLS, tile % COLS);
+  endfunction
+
+  // DIRECTED UPSETS BY FORCE
+  logic [255:0] force_value;
+
+`define RP_FORCE_FLIP(path, bit_sel) \
+  begin \
+    force_value = 256'(path) ^ (256'(1) << bit_sel); \
+    force path = force_value[$bits(path)-1:0]; \
+    #1 release path; \
+  end
+
+`define RP_FORCE_COPY(path, copy, bit_sel) \
+  case (copy) \
+    0: `RP_FORCE_FLIP(path.copy0_r, bit_sel) \
+    1: `RP_FORCE_FLIP(path.copy1_r, bit_sel) \
+    default: `RP_FORCE_FLIP(path.copy2_r, bit_sel) \
+  endcase
+
+  task automatic force_sequencer(int counter, int copy, int bit_sel);
+    case (counter)
+      0: `RP_FORCE_COPY(`RP_BD_CORE.u_sequencer.u_phase, copy, bit_sel)
+      1: `RP_FORCE_COPY(`RP_BD_CORE.u_sequencer.u_period, copy, bit_sel)
+      default: `RP_FORCE_COPY(`RP_BD_CORE.u_sequencer.u_elapsed, copy, bit_sel)
+    endcase
+  endtask
+
+  task automatic force_pending(int copy, int bit_sel);
+    `RP_FORCE_COPY(`RP_BD_MEM(0, 0).u_maint.u_pend, copy, bit_sel)
+  endtask
+
+  // HOST ACCESS OVER I2C
+  // Transfers run in this one process, so the bus-functional model is built once
+  bit i2c_request;
+  bit i2c_read;
+  reg_addr_t i2c_addr;
+  int i2c_count;
+
+  initial begin
+    i2c_request = 0;
+    forever begin
+      wait (i2c_request);
+      if (i2c_read) u_i2c.read_regs(I2C_DEVICE, i2c_addr, i2c_count);
+      else u_i2c.write_regs(I2C_DEVICE, i2c_addr, i2c_count);
+      i2c_request = 0;
+    end
+  end
+
+  task automatic host_transfer(bit read, reg_addr_t addr, int count);
+    i2c_read = read;
+    i2c_addr = addr;
+    i2c_count = count;
+    i2c_request = 1;
+    wait (!i2c_request);
+  endtask
+
+  task automatic host_write(reg_addr_t addr, byte unsigned data[$], string what);
+    foreach (data[i]) u_i2c.data_buf[i] = data[i];
+    host_transfer(0, addr, data.size());
+    sb.check(u_i2c.last_ack && u_i2c.data_ok, $sformatf("I2C write of %s at %h not acknowledged", what, addr));
+  endtask
+
+  task automatic host_read(reg_addr_t addr, int count, output byte unsigned data[$]);
+    data.delete();
+    host_transfer(1, addr, count);
+    sb.check(u_i2c.last_ack, $sformatf("I2C read at %h not acknowledged", addr));
+    for (int i = 0; i < count; i++) data.push_back(u_i2c.data_buf[i]);
+  endtask
+
+  task automatic host_write_byte(reg_addr_t addr, byte unsigned value, string what);
+    byte unsigned data[$];
+    data.push_back(value);
+    host_write(addr, data, what);
+  endtask
+
+  task automatic host_read_byte(reg_addr_t addr, output byte unsigned value);
+    byte unsigned data[$];
+    host_read(addr, 1, data);
+    value = data[0];
+  endtask
+
+  // Low byte first, in one transfer
+  task automatic host_read_counter(reg_addr_t addr, output int value);
+    byte unsigned data[$];
+    host_read(addr, 2, data);
+    value = {data[1], data[0]};
+  endtask
+
+  // Writes one memory word through the staging bytes and checks MEM_STATUS
+  task automatic host_write_mem(logic [1:0] kind, int tile, int addr, logic [255:0] data, int width);
+    byte unsigned bytes[$];
+    byte unsigned status;
+    for (int k = 0; k < (width + 7) / 8; k++) bytes.push_back(data[8*k+:8]);
+    host_write(ADDR_MEM_DATA_FIRST, bytes, "staging bytes");
+    bytes.delete();
+    bytes.push_back({kind, 4'(tile)});
+    bytes.push_back(8'(addr));
+    bytes.push_back(8'(1 << MEM_CMD_WRITE));
+    host_write(ADDR_MEM_TARGET, bytes, "memory command");
+    host_read_byte(ADDR_MEM_STATUS, status);
+    sb.check(status[MEM_STATUS_DONE] && !status[MEM_STATUS_REFUSED] && !status[MEM_STATUS_BUSY],
+             $sformatf("memory write kind %0d tile %0d word %0d: MEM_STATUS %b", kind, tile, addr, status));
+  endtask
+
+  task automatic host_read_mem(logic [1:0] kind, int tile, int addr, int width, output logic [255:0] data);
+    byte unsigned bytes[$];
+    byte unsigned status;
+    bytes.push_back({kind, 4'(tile)});
+    bytes.push_back(8'(addr));
+    bytes.push_back(8'(1 << MEM_CMD_READ));
+    host_write(ADDR_MEM_TARGET, bytes, "memory read command");
+    host_read_byte(ADDR_MEM_STATUS, status);
+    sb.check(status[MEM_STATUS_DONE] && !status[MEM_STATUS_REFUSED],
+             $sformatf("memory read kind %0d tile %0d word %0d: MEM_STATUS %b", kind, tile, addr, status));
+    host_read(ADDR_MEM_DATA_FIRST, MEM_DATA_BYTES, bytes);
+    data = '0;
+    foreach (bytes[k]) data[8*k+:8] = bytes[k];
+  endtask
+
   // UPLINK QUIET CHECK
   always @(negedge clk)
     if (uplink_quiet && up_valid === 1'b1) begin
@@ -270,7 +583,7 @@ module tb_encoder;
     if (sched_tile < 0) sched_tile = COLS - 1;
     for (int t = 0; t < TILES && wgt_tile < 0; t++)
       for (int s = 0; s < cfg_ii - 1 && wgt_tile < 0; s++)
-        if (sched_image[t][s][MAC_EN_BIT]) begin
+        if (mac_step(t, s)) begin
           wgt_tile = t;
           wgt_addr = s;
         end
@@ -310,26 +623,6 @@ module tb_encoder;
     drain();
   endtask
 
-  task automatic test_offphase_relock();
-    int limit;
-
-    bring_up();
-    u_fe.run(20);
-    u_fe.early();
-
-    // DRAIN ends once the frames in flight have left
-    limit = sb.timeout + 2 * cfg_ii;
-    wait_state(SEQ_ARMED, limit, "relock after off-phase strobe");
-    repeat (8) @(negedge clk);
-    sb.check(sb.pending.size() == 0, $sformatf("%0d accepted frames still without packet in ARMED", sb.pending.size()));
-    check_counter(CNT_DROPPED, 1, "DROPPED");
-
-    sb.arm();
-    armed_strobe = cycle + 3;
-    u_fe.start_at(armed_strobe);
-    u_fe.run(20);
-    drain();
-  endtask
 
   task automatic test_reconfig();
     longint avoid[$];
@@ -400,6 +693,794 @@ module tb_encoder;
 
   `include "rp_upsets.svh"
 
+  // REFERENCE NETWORK FIGURES
+  task automatic test_figures();
+    int enabled = 0;
+    int weighted = 0;
+    int with_padding;
+    int nonzero;
+    int slots = TILES * LANES * cfg_ii;
+
+    for (int t = 0; t < TILES; t++)
+      for (int s = 0; s < cfg_ii - 1; s++)
+        if (mac_step(t, s))
+          for (int lane = 0; lane < LANES; lane++) begin
+            enabled++;
+            if (wgt_fields(t, s).weight[lane] != '0) weighted++;
+          end
+    net_macs(net_path, with_padding, nonzero);
+
+    bring_up();
+    u_fe.run(300);
+    drain();
+
+    sb.check(cfg_ii == 32, $sformatf("the figures are specified at II 32, the case runs at II %0d", cfg_ii));
+    sb.check(sb.latency_max >= 0 && sb.latency_min == sb.latency_max,
+             $sformatf("latency not constant: %0d to %0d cycles", sb.latency_min, sb.latency_max));
+    sb.check(sb.latency_max <= LATENCY_LIMIT, $sformatf("latency %0d cycles, limit %0d", sb.latency_max, LATENCY_LIMIT));
+    sb.check(100 * with_padding >= UTILIZATION_LIMIT * slots,
+             $sformatf("%0d network MACs fill less than %0d%% of %0d slots", with_padding, UTILIZATION_LIMIT, slots));
+    sb.check(weighted >= nonzero, $sformatf("the schedule executes %0d MACs with a non-zero weight, the network has %0d",
+                                            weighted, nonzero));
+    $display("figures: II %0d, latency %0d cycles on every one of %0d frames (limit %0d)", cfg_ii, sb.latency_max,
+             sb.packets, LATENCY_LIMIT);
+    $display("figures: utilization %.1f%% by the requirement's count (%0d network MACs incl. padding taps over %0d slots)",
+             100.0 * with_padding / slots, with_padding, slots);
+    $display("figures: executed %0d MAC-enabled lanes (%.1f%% of the slots), %0d of them with a non-zero weight; the network has %0d non-zero products on real inputs",
+             enabled, 100.0 * enabled / slots, weighted, nonzero);
+  endtask
+
+  // Off-phase strobe OFFSET cycles after the expected one, or one cycle early for -1
+  task automatic relock_after_offphase(int offset);
+    int limit;
+
+    bring_up();
+    u_fe.run(20);
+    if (offset < 0) u_fe.early();
+    else u_fe.offphase(offset);
+
+    // DRAIN ends once the frames in flight have left
+    limit = sb.timeout + 2 * cfg_ii;
+    wait_state(SEQ_ARMED, limit, "relock after off-phase strobe");
+    repeat (8) @(negedge clk);
+    sb.check(sb.pending.size() == 0, $sformatf("%0d accepted frames still without packet in ARMED", sb.pending.size()));
+    check_counter(CNT_DROPPED, 1, "DROPPED");
+
+    sb.arm();
+    armed_strobe = cycle + 3;
+    u_fe.start_at(armed_strobe);
+    u_fe.run(20);
+    drain();
+  endtask
+
+  // Double error in the weight word of a step without MAC
+  task automatic test_ecc_nomac();
+    int tile = -1;
+    int addr = -1;
+
+    for (int t = 0; t < TILES && tile < 0; t++)
+      for (int s = FE_WORDS; s < cfg_ii - 1 && tile < 0; s++)
+        if (!mac_step(t, s) && sched_image[t][s] != '0) begin
+          tile = t;
+          addr = s;
+        end
+    sb.check(tile >= 0, "configuration has no step that routes or requantizes without MAC");
+    if (tile < 0) finish_test();
+    $display("target: weight word tile %0d addr %0d (no MAC)", tile, addr);
+
+    bring_up();
+    fork
+      u_fe.run(60);
+    join_none
+    plant_fault(tile, 1, addr, bit_flips(2, WGT_DATA_W + WGT_ECC_W), 20, 3, 1);
+    wait fork;
+    drain();
+    sb.check(sb.ecc_exec.size() >= 3, $sformatf("only %0d uncorrectable executions booked", sb.ecc_exec.size()));
+    sb.check(alarm === 1'b1, "alarm not raised by the uncorrectable weight word");
+    sb.check(bd_counter(CNT_ECC_UNCORRECTED) > 0, "no uncorrectable word counted");
+  endtask
+
+  // One copy of a sequencer counter inverted in the middle of a frame, bit by bit
+  task automatic test_seq_upset();
+    string names[3] = '{"u_phase", "u_period", "u_elapsed"};
+    int width[3];
+    int hits = 0;
+    int total = 0;
+
+    foreach (names[n]) begin
+      int index = flop_index($sformatf("u_core.u_sequencer.%s.copy0_r", names[n]));
+      sb.check(index >= 0, $sformatf("sequencer register %s is not in the flop list", names[n]));
+      width[n] = index >= 0 ? flop_width[index] : 0;
+      total += 3 * width[n];
+    end
+
+    bring_up();
+    fork
+      u_fe.run(10 + total + 10);
+      begin
+        foreach (names[n])
+          for (int copy = 0; copy < 3; copy++)
+            for (int b = 0; b < width[n]; b++) begin
+              wait_until(slot(10 + hits) + $urandom_range(1, cfg_ii - 2));
+              force_sequencer(n, copy, b);
+              hits++;
+            end
+      end
+    join
+    drain();
+    $display("%0d sequencer counter upsets, one per frame", hits);
+    sb.check(hits > 0, "no sequencer counter upset");
+    sb.check(bd_counter(CNT_CONTROL_UPSETS) > 0, "no control upset counted");
+    sb.check(alarm === 1'b0, "alarm raised by single-copy upsets");
+  endtask
+
+  // All cells at full scale, every gain 255 and every weight at +31 or -32
+  task automatic test_saturation();
+    string saturated = $sformatf("/tmp/rp_saturated_%0d_%0d.net", seed, $urandom);
+
+    write_saturated_net(net_path, saturated);
+    if (rp_model_load(saturated) != 0) $fatal(1, "FAIL: model cannot load %s", saturated);
+    saturate_image();
+    check_image_codes();
+    begin
+      int cells[CELLS];
+      int latents[LATENTS];
+      int railed = 0;
+      foreach (cells[i]) cells[i] = MAX_CELL;
+      rp_model_frame(cells, latents);
+      foreach (latents[n]) railed += ctrl_signed[CTRL_LATENT_SIGNED] ? latents[n] == 8'h7f || latents[n] == 8'h80 :
+                                                                        latents[n] == 0 || latents[n] == 8'hff;
+      $display("full-scale frame: %0d of %0d latents at a rail of the model", railed, LATENTS);
+    end
+    u_fe.fill = MAX_CELL;
+    bring_up();
+    u_fe.run(20);
+    u_fe.fill = -1;
+    u_fe.run(20);
+    drain();
+  endtask
+
+  // Reset in the middle of an uplink packet
+  task automatic test_reset_cut();
+    longint header;
+    rp_frame victim;
+
+    bring_up();
+    u_fe.run(20);
+
+    // Cut the first packet still to come after its third word
+    header = -1;
+    foreach (sb.pending[i])
+      if (header < 0 && sb.pending[i].strobe + sb.cap1_offset + ALARM_LAT + 1 > cycle + 2) begin
+        victim = sb.pending[i];
+        header = victim.strobe + sb.cap1_offset + ALARM_LAT + 1;
+      end
+    sb.check(header > 0, "no packet left to cut");
+    if (header < 0) finish_test();
+    u_up.expect_cut = 1;
+    wait_until(header + 1);
+    rst_n = 0;
+    wait_until(header + 3);
+    uplink_quiet = 1;
+    @(negedge clk);
+    $display("cycle %0d: reset cut the packet of tag %0d, %0d frames in flight", cycle, victim.tag, sb.pending.size());
+    sb.check(u_up.cut_packets == 1 && u_up.cut_words == 3,
+             $sformatf("%0d packets cut, the last after %0d words; expected one after 3", u_up.cut_packets, u_up.cut_words));
+    sb.flush();
+    u_up.flush();
+    u_up.expect_cut = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+
+    wait_state(SEQ_CONFIG, 200, "end of INIT after reset");
+    uplink_quiet = 0;
+    sb.check(quiet_violations == 0, $sformatf("%0d uplink words after reset", quiet_violations));
+    load_configuration();
+    arm();
+    u_fe.run(20);
+    drain();
+    sb.check(u_up.cut_packets == 1, $sformatf("%0d packets cut, one expected", u_up.cut_packets));
+  endtask
+
+  // Configuration over I2C, with one tile written by the host and the others by backdoor to keep the test short
+  task automatic test_i2c_config();
+    localparam int HOST_TILE = 5;
+    logic [255:0] data;
+    logic [GOLDEN_DATA_W-1:0] golden[FE_WORDS];
+    byte unsigned bytes[$];
+    byte unsigned status;
+    int words = 0;
+    int value;
+    int first_count;
+    int last_count;
+
+    u_i2c.half = 8;
+    apply_reset(4);
+    wait_state(SEQ_CONFIG, 200, "end of INIT");
+
+    // REGISTERS
+    bytes = '{8'(cfg_ii), 8'(cfg_egress_periods), 8'(cfg_egress_step)};
+    host_write(ADDR_II, bytes, "datapath registers");
+    host_read(ADDR_II, 3, bytes);
+    sb.check(bytes[0] == cfg_ii && bytes[1] == cfg_egress_periods && bytes[2] == cfg_egress_step,
+             $sformatf("datapath registers read back %0d %0d %0d", bytes[0], bytes[1], bytes[2]));
+    host_read_byte(ADDR_ID, status);
+    sb.check(status == ID_VALUE, $sformatf("ID %h", status));
+
+    // TABLES
+    for (int k = 0; k < FE_WORDS; k++) host_write_mem(MEM_KIND_GAIN, 0, k, 256'(gain_image[k][GAIN_DATA_W-1:0]), GAIN_DATA_W);
+    for (int k = 0; k < FE_WORDS; k++) begin
+      for (int j = 0; j < FE_CELLS; j++) golden[k][CELL_W*j+:CELL_W] = CELL_W'($urandom);
+      host_write_mem(MEM_KIND_GOLDEN, 0, k, 256'(golden[k]), GOLDEN_DATA_W);
+    end
+    host_read_mem(MEM_KIND_GAIN, 0, 2, GAIN_DATA_W, data);
+    sb.check(data == 256'(gain_image[2][GAIN_DATA_W-1:0]), "gain word 2 reads back different");
+    host_read_mem(MEM_KIND_GOLDEN, 0, 1, GOLDEN_DATA_W, data);
+    sb.check(data == 256'(golden[1]), "golden word 1 reads back different");
+
+    // TILE MEMORIES
+    for (int s = 0; s < STEPS; s++) begin
+      if (sched_image[HOST_TILE][s] != '0) begin
+        host_write_mem(MEM_KIND_SCHED, HOST_TILE, s, 256'(sched_image[HOST_TILE][s][SCHED_DATA_W-1:0]), SCHED_DATA_W);
+        words++;
+      end
+      if (wgt_image[HOST_TILE][s] != '0) begin
+        host_write_mem(MEM_KIND_WGT, HOST_TILE, s, 256'(wgt_image[HOST_TILE][s][WGT_DATA_W-1:0]), WGT_DATA_W);
+        words++;
+      end
+    end
+    for (int s = 0; s < STEPS; s++) begin
+      sb.check(bd_read_mem(HOST_TILE, 0, s) == sched_image[HOST_TILE][s],
+               $sformatf("schedule word %0d of tile %0d after the host write", s, HOST_TILE));
+      sb.check(bd_read_mem(HOST_TILE, 1, s) == wgt_image[HOST_TILE][s],
+               $sformatf("weight word %0d of tile %0d after the host write", s, HOST_TILE));
+    end
+    for (int s = 0; s < STEPS; s++)
+      if (sched_image[HOST_TILE][s] != '0) begin
+        host_read_mem(MEM_KIND_SCHED, HOST_TILE, s, SCHED_DATA_W, data);
+        sb.check(data == 256'(sched_image[HOST_TILE][s][SCHED_DATA_W-1:0]), $sformatf("schedule word %0d reads back different", s));
+        break;
+      end
+    $display("tile %0d: %0d words written over I2C, the other tiles by backdoor", HOST_TILE, words);
+    for (int t = 0; t < TILES; t++)
+      if (t != HOST_TILE)
+        for (int s = 0; s < STEPS; s++) begin
+          bd_write_mem(t, 0, s, sched_image[t][s]);
+          bd_write_mem(t, 1, s, wgt_image[t][s]);
+        end
+
+    // RUN
+    host_write_byte(ADDR_CTRL, ctrl_signed | 8'h01, "CTRL");
+    wait_state(SEQ_ARMED, 64, "arm over I2C");
+    sb.arm();
+    armed_strobe = cycle + 3;
+    u_fe.start_at(armed_strobe);
+    u_fe.run(20);
+    repeat (2) u_fe.missing();
+    u_fe.run(10);
+    u_fe.jump_tag(3);
+    u_fe.run(10);
+    drain();
+
+    // COUNTERS AND STATUS
+    // Every slot is empty from here on, so MISSING keeps counting
+    host_read_counter(ADDR_CNT_TAG_ERRORS, value);
+    sb.check(value == 1, $sformatf("TAG_ERRORS reads %0d, expected 1", value));
+    host_read_counter(ADDR_CNT_DROPPED, value);
+    sb.check(value == 0, $sformatf("DROPPED reads %0d, expected 0", value));
+    host_read_counter(ADDR_CNT_ECC_UNCORRECTED, value);
+    sb.check(value == 0, $sformatf("ECC_UNCORRECTED reads %0d, expected 0", value));
+    host_read_byte(ADDR_STATUS, status);
+    sb.check(status[STATUS_STATE_LSB+:STATUS_STATE_W] == SEQ_RUN && status[STATUS_INIT_DONE] && !status[STATUS_ALARM],
+             $sformatf("STATUS %b in RUN", status));
+
+    // The low byte read snapshots the high byte, so a carry between the two reads is not seen
+    while (bd_counter(CNT_MISSING) < 240) @(negedge clk);
+    first_count = bd_counter(CNT_MISSING);
+    host_read_byte(ADDR_CNT_MISSING, status);
+    last_count = bd_counter(CNT_MISSING);
+    value = -1;
+    for (int c = first_count; c <= last_count; c++) if (c % 256 == status) value = c;
+    sb.check(value >= 0, $sformatf("MISSING low byte %0d while the counter went from %0d to %0d", status, first_count, last_count));
+    while (bd_counter(CNT_MISSING) < (value / 256 + 1) * 256 + 2) @(negedge clk);
+    host_read_byte(ADDR_CNT_MISSING + 1, status);
+    sb.check(status == value / 256, $sformatf("MISSING high byte %0d after a carry, snapshot of %0d expected %0d", status,
+                                              value, value / 256));
+    $display("MISSING low byte read at %0d, high byte %0d after the carry to %0d", value, status, bd_counter(CNT_MISSING));
+
+    u_fe.start_at(slot(int'((cycle - armed_strobe) / cfg_ii) + 3));
+    u_fe.run(10);
+    drain();
+  endtask
+
+  // COMMAND TIMING AT THE I2C PINS
+  // The command of a one-byte write acts in cycle S, six cycles after the first edge that
+  // samples SCL low at the end of the eighth data bit, which is the 35th SCL high phase of
+  // the transfer. This needs the master to change its lines at falling edges.
+  localparam int CMD_SCL_HIGHS = 35;
+  localparam int CMD_ACT_EDGES = 6;
+  logic scl_seen;
+  logic sda_seen;
+  int scl_highs = -1;
+  longint command_cycle = -1;  // S of the last one-byte write
+
+  always @(posedge clk) begin
+    if (scl === 1'b1 && scl_seen === 1'b1 && sda_seen === 1'b1 && sda_line === 1'b0) scl_highs = 0;
+    else if (scl_highs >= 0 && scl === 1'b1 && scl_seen === 1'b0) scl_highs++;
+    else if (scl_highs == CMD_SCL_HIGHS && scl === 1'b0) begin
+      command_cycle = cycle + 1 + CMD_ACT_EDGES;
+      scl_highs = -1;
+    end
+    scl_seen = scl;
+    sda_seen = sda_line;
+  end
+
+  // SOFT RESET
+  longint soft_reset_at = -1;
+  int soft_resets;
+
+  always @(negedge clk)
+    if (bd_soft_reset()) begin
+      soft_reset_at = cycle;
+      soft_resets++;
+    end
+
+  // Writes a CMD bit and returns S at least three cycles before it comes
+  task automatic command(int cmd_bit, output longint acted);
+    command_cycle = -1;
+    fork
+      host_write_byte(ADDR_CMD, 8'(1 << cmd_bit), "CMD");
+    join_none
+    wait (i2c_request);
+    while (command_cycle < 0 && i2c_request) @(negedge clk);
+    sb.check(command_cycle > cycle + 2, $sformatf("CMD write: S at %0d, found at %0d", command_cycle, cycle));
+    acted = command_cycle;
+  endtask
+
+  task automatic check_pulse(longint acted, int pulses);
+    wait_until(acted + 2);
+    sb.check(soft_resets == pulses + 1 && soft_reset_at >= acted - 1 && soft_reset_at <= acted + 1,
+             $sformatf("soft reset pulse of the core at cycle %0d, S is %0d", soft_reset_at, acted));
+  endtask
+
+  task automatic check_soft_reset_state(string when);
+    check_counter(CNT_MISSING, 0, "MISSING");
+    check_counter(CNT_DROPPED, 0, "DROPPED");
+    check_counter(CNT_TAG_ERRORS, 0, "TAG_ERRORS");
+    check_counter(CNT_LOCKSTEP_ERRORS, 0, "LOCKSTEP_ERRORS");
+    for (int t = 0; t < TILES; t++)
+      for (int s = 0; s < STEPS; s++)
+        sb.check(bd_read_mem(t, 0, s) == sched_image[t][s] && bd_read_mem(t, 1, s) == wgt_image[t][s],
+                 $sformatf("%s: tile %0d word %0d changed by soft reset", when, t, s));
+    sb.check(`RP_BD_CFG.u_ii.copy0_r == cfg_ii && `RP_BD_CFG.u_egress_step.copy0_r == cfg_egress_step &&
+             `RP_BD_CFG.u_egress_periods.copy0_r == cfg_egress_periods, $sformatf("%s: datapath registers changed", when));
+  endtask
+
+  // Restarts traffic in phase with the frame of period 0, two periods ahead
+  function automatic void resume_traffic();
+    u_fe.start_at(slot(int'((cycle - armed_strobe) / cfg_ii) + 2));
+  endfunction
+
+  task automatic test_soft_reset();
+    longint acted;
+    longint started;
+    int duration;
+    int pulses;
+    int offset;
+    int cut;
+
+    u_i2c.half = 8;
+    u_i2c.negedge_drive = 1;
+    bring_up();
+    u_fe.run(10);
+    repeat (2) u_fe.missing();
+    u_fe.jump_tag(4);
+    u_fe.run(10);
+    drain();
+
+    // ALONE, with a strobe in cycle S that is accepted as period 0 without a tag gap
+    pulses = soft_resets;
+    started = cycle;
+    command(CMD_SOFT_RESET, acted);
+    duration = int'(acted - started);
+    $display("cycle %0d: soft reset with no frame in flight", acted);
+    sb.arm();
+    armed_strobe = acted;
+    u_fe.start_at(armed_strobe);
+    u_fe.jump_tag(9);
+    fork
+      u_fe.run(20);
+      begin
+        check_pulse(acted, pulses);
+        check_soft_reset_state("alone");
+      end
+    join
+    drain();
+
+    // A STROBE IN S-1 is neither accepted nor counted, and the block waits in ARMED
+    pulses = soft_resets;
+    command(CMD_SOFT_RESET, acted);
+    u_fe.stray_strobes(acted - 1, 1);
+    check_pulse(acted, pulses);
+    repeat (cfg_ii) @(negedge clk);
+    sb.check(bd_state() == SEQ_ARMED, $sformatf("state %0d after a soft reset in RUN, expected ARMED", bd_state()));
+    check_soft_reset_state("strobe in S-1");
+    arm_at(cycle + 3);
+    u_fe.run(10);
+    drain();
+
+    // MID-TRAFFIC, with S on the third word of a packet
+    pulses = soft_resets;
+    cut = u_up.cut_packets;
+    resume_traffic();
+    offset = (sb.cap1_offset + ALARM_LAT + 1 + 2) % cfg_ii;
+    fork
+      u_fe.run(60);
+      begin
+        wait_until(slot(int'((cycle - armed_strobe) / cfg_ii) + 20) + ((offset - duration) % cfg_ii + cfg_ii) % cfg_ii);
+        u_up.expect_cut = 1;
+        command(CMD_SOFT_RESET, acted);
+        sb.check((acted - armed_strobe) % cfg_ii == offset, $sformatf("S at cycle %0d of the period, aimed at %0d",
+                                                                    (acted - armed_strobe) % cfg_ii, offset));
+        wait_until(acted);
+        $display("cycle %0d: soft reset with %0d frames in flight", acted, sb.pending.size());
+        sb.check(sb.pending.size() > 0, "no frame in flight at the soft reset");
+        @(negedge clk);
+        sb.flush();
+        sb.arm();
+        u_up.flush();
+        u_up.expect_cut = 0;
+        check_pulse(acted, pulses);
+        check_counter(CNT_MISSING, 0, "MISSING");
+        repeat (4) @(negedge clk);
+        check_counter(CNT_LOCKSTEP_ERRORS, 0, "LOCKSTEP_ERRORS");
+      end
+    join
+    drain();
+    sb.check(u_up.cut_packets == cut + 1 && u_up.cut_words == 3,
+             $sformatf("%0d packets cut by the soft reset, the last after %0d words; expected one after 3",
+                       u_up.cut_packets - cut, u_up.cut_words));
+    $display("%0d soft reset pulses, %0d packets cut", soft_resets, u_up.cut_packets);
+  endtask
+
+  task automatic arm_at(longint strobe);
+    sb.arm();
+    armed_strobe = strobe;
+    u_fe.start_at(armed_strobe);
+  endtask
+
+  // SELF-TEST
+  task automatic load_golden(output int cells[CELLS]);
+    logic [GOLDEN_DATA_W-1:0] word;
+    foreach (cells[i]) cells[i] = $urandom_range(0, MAX_CELL);
+    for (int k = 0; k < FE_WORDS; k++) begin
+      for (int j = 0; j < FE_CELLS; j++) word[CELL_W*j+:CELL_W] = CELL_W'(cells[FE_CELLS*k+j]);
+      host_write_mem(MEM_KIND_GOLDEN, 0, k, 256'(word), GOLDEN_DATA_W);
+    end
+  endtask
+
+  task automatic write_signature(logic [15:0] value);
+    byte unsigned bytes[$];
+    bytes = '{value[7:0], value[15:8]};
+    host_write(ADDR_SIGNATURE_LO, bytes, "SIGNATURE");
+  endtask
+
+  // Starts a self-test in RUN and waits for its packet
+  task automatic run_selftest(int cells[CELLS], bit expect_pass, logic [15:0] expected);
+    byte unsigned status;
+    longint issued;
+    longint limit;
+    int value;
+
+    command(CMD_SELFTEST, issued);
+    sb.expect_golden(cells, issued, issued + cfg_ii - 1);
+    wait (!i2c_request);
+    limit = cycle + sb.timeout + 4 * cfg_ii;
+    while (sb.golden_armed && cycle < limit) @(negedge clk);
+    sb.check(!sb.golden_armed, $sformatf("no self-test packet within %0d cycles of the command", limit - issued));
+    repeat (cfg_ii) @(negedge clk);
+
+    host_read_byte(ADDR_SELFTEST_STATUS, status);
+    sb.check(status[SELFTEST_STATUS_DONE] && !status[SELFTEST_STATUS_BUSY] && status[SELFTEST_STATUS_PASS] == expect_pass &&
+             status[SELFTEST_STATUS_FAIL] == !expect_pass,
+             $sformatf("SELFTEST_STATUS %b, expected done and %s", status, expect_pass ? "pass" : "fail"));
+    host_read_counter(ADDR_SIGNATURE_SEEN_LO, value);
+    sb.check(value == expected, $sformatf("SIGNATURE_SEEN %h, model %h", value, expected));
+  endtask
+
+  bit traffic_stop;
+
+  task automatic test_selftest();
+    int cells[CELLS];
+    byte unsigned status;
+    logic [15:0] signature;
+    int value;
+
+    u_i2c.half = 8;
+    u_i2c.negedge_drive = 1;
+    apply_reset(4);
+    wait_state(SEQ_CONFIG, 200, "end of INIT");
+    load_configuration();
+    load_golden(cells);
+    begin
+      int latents[LATENTS];
+      rp_model_frame(cells, latents);
+      signature = 16'(rp_model_signature(latents));
+    end
+    write_signature(signature);
+    $display("golden frame signature %h", signature);
+
+    // Refused outside RUN
+    host_write_byte(ADDR_CMD, 8'(1 << CMD_SELFTEST), "self-test command in CONFIG");
+    host_read_byte(ADDR_STATUS, status);
+    sb.check(status[STATUS_SELFTEST_REFUSED], $sformatf("STATUS %b after a self-test command in CONFIG", status));
+    host_write_byte(ADDR_STATUS_CLR, 8'(1 << STATUS_SELFTEST_REFUSED), "STATUS_CLR");
+    host_read_byte(ADDR_STATUS, status);
+    sb.check(!status[STATUS_SELFTEST_REFUSED], $sformatf("STATUS %b after STATUS_CLR", status));
+
+    // At full rate the golden frame displaces one front-end frame
+    arm();
+    traffic_stop = 0;
+    fork
+      while (!traffic_stop) u_fe.run(1);
+      begin
+        wait_until(slot(10));
+        run_selftest(cells, 1, signature);
+        write_signature(~signature);
+        run_selftest(cells, 0, signature);
+        traffic_stop = 1;
+      end
+    join
+    drain();
+
+    sb.check(sb.golden_packets == 2, $sformatf("%0d self-test packets, expected 2", sb.golden_packets));
+    host_read_counter(ADDR_CNT_SELFTEST_PASS, value);
+    sb.check(value == 1, $sformatf("SELFTEST_PASS %0d, expected 1", value));
+    host_read_counter(ADDR_CNT_SELFTEST_FAIL, value);
+    sb.check(value == 1, $sformatf("SELFTEST_FAIL %0d, expected 1", value));
+    host_read_counter(ADDR_CNT_DISPLACED, value);
+    sb.check(value == 2, $sformatf("DISPLACED %0d, expected 2", value));
+    host_read_counter(ADDR_CNT_TAG_ERRORS, value);
+    sb.check(value == 0, $sformatf("TAG_ERRORS %0d, expected 0", value));
+  endtask
+
+  // FULL UPSET CAMPAIGN
+  // Classes are drawn with equal weight, and a flop within its class by bit count
+  localparam int CAMPAIGN_CLASSES = 5;
+  localparam int CLASS_SRAM_SINGLE = 3;
+  localparam int CLASS_SRAM_DOUBLE = 4;
+  localparam int TABLE_REHIT_GAP = 20000;
+  localparam int SCRUB_PASS = 256;  // maintenance slots for one pass over both memories
+
+  int campaign_count[CAMPAIGN_CLASSES];
+  longint assertions_back = -1;
+
+  // A datapath upset can break the design's own hold and range assertions for the frames in
+  // flight, so assertions are off from the upset until those frames have left.
+  always @(negedge clk)
+    if (cycle == assertions_back) $asserton;
+  string campaign_label[CAMPAIGN_CLASSES] = '{"control", "configuration", "datapath", "SRAM single", "SRAM double"};
+  int doubles_executed;
+  int doubles_scrubbed;
+  int doubles_missed;
+  bit scrub_busy;  // a double error waits for scrub
+  bit exec_double_live;
+  int exec_increments;  // ECC_UNCORRECTED counts caused by executed double errors
+
+  function automatic void draw_flop(int class_sel, output int index, output int bit_sel);
+    int pick = $urandom_range(0, FLOP_CLASS_BITS[class_sel] - 1);
+    for (int i = 0; i < FLOP_REGS; i++)
+      if (flop_class[i] == class_sel) begin
+        if (pick < flop_width[i]) begin
+          index = i;
+          bit_sel = pick;
+          return;
+        end
+        pick -= flop_width[i];
+      end
+    index = -1;
+    bit_sel = 0;
+  endfunction
+
+  // A double error in an executed word flags the frames in flight and is then repaired
+  task automatic double_executed(int tile, bit weight, int addr, logic [MEM_W-1:0] flips);
+    longint avoid[$];
+    longint plant;
+    longint clean;
+    logic [MEM_W-1:0] original;
+    int counted;
+
+    avoid.push_back(exec_cycle(0, addr) - 2);
+    plant = safe_cycle(cycle + 1, avoid);
+    clean = safe_cycle(plant + cfg_ii, avoid);
+    wait_until(plant);
+    exec_double_live = 1;
+    counted = bd_counter(CNT_ECC_UNCORRECTED);
+    original = bd_read_mem(tile, weight, addr);
+    bd_write_mem(tile, weight, addr, original ^ flips);
+    for (longint p = (plant - slot(0)) / cfg_ii - 1; p <= (clean - slot(0)) / cfg_ii + 1; p++)
+      if (exec_cycle(int'(p), addr) - 2 >= plant && exec_cycle(int'(p), addr) - 2 < clean)
+        sb.add_ecc_execution(exec_cycle(int'(p), addr));
+    wait_until(clean);
+    bd_write_mem(tile, weight, addr, original);
+    repeat (2 * SAFE_DISTANCE) @(negedge clk);
+    exec_increments += bd_counter(CNT_ECC_UNCORRECTED) - counted;
+    exec_double_live = 0;
+    doubles_executed++;
+  endtask
+
+  // A double error in a word that only scrub reads must be counted within one scrub pass
+  task automatic double_scrubbed(int tile, bit weight, int addr, logic [MEM_W-1:0] flips);
+    logic [MEM_W-1:0] original = bd_read_mem(tile, weight, addr);
+    int start = bd_counter(CNT_ECC_UNCORRECTED) - exec_increments;
+    longint limit = cycle + longint'(SCRUB_PASS + 2) * cfg_ii;
+    bit found = 0;
+
+    // Counts from executed double errors in the meantime are taken off
+    @(negedge clk);
+    bd_write_mem(tile, weight, addr, original ^ flips);
+    while (!found && cycle < limit) begin
+      @(negedge clk);
+      found = !exec_double_live && bd_counter(CNT_ECC_UNCORRECTED) - exec_increments > start;
+    end
+    if (found) doubles_scrubbed++;
+    else begin
+      doubles_missed++;
+      sb.check(0, $sformatf("double error in tile %0d %s word %0d not counted by scrub within %0d periods", tile,
+                            weight ? "weight" : "schedule", addr, SCRUB_PASS + 2));
+    end
+    bd_write_mem(tile, weight, addr, original);
+  endtask
+
+  task automatic campaign_sram(bit double_error, ref longint sram_hit[string]);
+    int tile;
+    bit weight;
+    int addr;
+    int width;
+    string key;
+    logic [MEM_W-1:0] flips;
+
+    do begin
+      tile = $urandom_range(0, TILES - 1);
+      weight = 1'($urandom_range(0, 1));
+      addr = $urandom_range(0, STEPS - 1);
+      key = $sformatf("%0d/%0d/%0d", tile, weight, addr);
+    end while ((sram_hit.exists(key) && cycle - sram_hit[key] < SRAM_REHIT_GAP) ||
+               (double_error && scrub_busy && addr >= cfg_ii - 1));
+    sram_hit[key] = cycle;
+    width = weight ? WGT_DATA_W + WGT_ECC_W : SCHED_DATA_W + SCHED_ECC_W;
+    flips = bit_flips(double_error ? 2 : 1, width);
+    $display("cycle %0d: upset tile %0d %s word %0d bits %h (%s)", cycle, tile, weight ? "weight" : "schedule", addr, flips,
+             double_error ? "SRAM double" : "SRAM single");
+    if (!double_error) begin
+      @(negedge clk);
+      bd_write_mem(tile, weight, addr, bd_read_mem(tile, weight, addr) ^ flips);
+    end else if (addr < cfg_ii - 1) double_executed(tile, weight, addr, flips);
+    else begin
+      scrub_busy = 1;
+      fork
+        begin
+          double_scrubbed(tile, weight, addr, flips);
+          scrub_busy = 0;
+        end
+      join_none
+    end
+  endtask
+
+  task automatic test_upset_full();
+    longint sram_hit[string];
+    longint table_hit[int];
+    longint stop;
+    int frames = UPSET_CYCLES / cfg_ii;
+
+    sb.check(FLOP_CLASS_BITS[FLOP_CLASS_CONTROL] > 0 && FLOP_CLASS_BITS[FLOP_CLASS_CONFIG] > 0 &&
+             FLOP_CLASS_BITS[FLOP_CLASS_DATAPATH] > 0, "a flop class of the list is empty");
+    bring_up();
+    stop = cycle + UPSET_CYCLES;
+    fork
+      u_fe.run(frames);
+      begin
+        while (cycle + UPSET_SPACING < stop) begin
+          int class_sel = $urandom_range(0, CAMPAIGN_CLASSES - 1);
+          repeat (UPSET_SPACING - 1) @(negedge clk);
+          if (class_sel <= FLOP_CLASS_DATAPATH) begin
+            int index;
+            int bit_sel;
+            // A flop table word hit twice before its scrub would hold a double error
+            do draw_flop(class_sel, index, bit_sel);
+            while (class_sel == FLOP_CLASS_CONFIG && flop_width[index] > 64 && table_hit.exists(index) &&
+                   cycle - table_hit[index] < TABLE_REHIT_GAP);
+            if (class_sel == FLOP_CLASS_CONFIG && flop_width[index] > 64) table_hit[index] = cycle;
+            @(negedge clk);
+            if (class_sel == FLOP_CLASS_DATAPATH) begin
+              sb.add_datapath_upset(cycle);
+              $assertoff;
+              assertions_back = cycle + sb.timeout + 2 * cfg_ii;
+            end
+            $display("cycle %0d: upset %s bit %0d (%s)", cycle, flop_name[index], bit_sel, campaign_label[class_sel]);
+            flop_upset(index, bit_sel);
+          end else campaign_sram(class_sel == CLASS_SRAM_DOUBLE, sram_hit);
+          campaign_count[class_sel]++;
+        end
+      end
+    join
+    wait (scrub_busy == 0);
+    drain();
+
+    sb.check(sb.corrupted <= campaign_count[FLOP_CLASS_DATAPATH],
+             $sformatf("%0d frames corrupted by %0d datapath upsets", sb.corrupted, campaign_count[FLOP_CLASS_DATAPATH]));
+    sb.check(alarm === (doubles_executed > 0), $sformatf("alarm %b after %0d executed double errors", alarm, doubles_executed));
+    for (int c = 0; c < CAMPAIGN_CLASSES; c++) $display("upsets: %0d %s", campaign_count[c], campaign_label[c]);
+    $display("double errors: %0d in executed words (%0d uncorrectable executions booked), %0d found by scrub, %0d missed",
+             doubles_executed, sb.ecc_exec.size(), doubles_scrubbed, doubles_missed);
+    $display("frames: %0d packets, %0d with the ECC flag, %0d corrupted by datapath upsets", sb.packets, sb.ecc_flagged,
+             sb.corrupted);
+    $display("flop list: %0d registers, %0d control, %0d configuration and %0d datapath bits", FLOP_REGS,
+             FLOP_CLASS_BITS[FLOP_CLASS_CONTROL], FLOP_CLASS_BITS[FLOP_CLASS_CONFIG], FLOP_CLASS_BITS[FLOP_CLASS_DATAPATH]);
+  endtask
+
+  // One copy of the pending correction record inverted around its rewrite, bit by bit
+  task automatic test_upset_pending();
+    localparam int TILE = 0;  // force_pending hits tile 0
+    int copy = $urandom_range(0, 2);
+    string name = $sformatf("%s.u_mem.u_maint.u_pend.copy%0d_r", tile_path(TILE), copy);
+    int index = flop_index(name);
+    int addr = -1;
+    int period = 8;
+    int trials = 0;
+    int repaired = 0;
+    int stray = 0;
+
+    sb.check(index >= 0, $sformatf("%s is not in the flop list", name));
+    if (index < 0) finish_test();
+    for (int s = 0; s < cfg_ii - 1 && addr < 0; s++) if (sched_image[TILE][s] != '0) addr = s;
+    sb.check(addr >= 0, $sformatf("tile %0d executes no schedule word", TILE));
+    if (addr < 0) finish_test();
+
+    bring_up();
+    fork
+      u_fe.run(8 + 3 * 7 * flop_width[index] + 8);
+      for (int b = 0; b < flop_width[index]; b++)
+        for (int offset = -4; offset <= 2; offset++) begin
+          longint avoid[$];
+          logic [MEM_W-1:0] flips = bit_flips(1, SCHED_DATA_W + SCHED_ECC_W);
+          bit clean;
+
+          // A single error found by the execution read becomes the pending correction
+          avoid.push_back(exec_cycle(0, addr) - 2);
+          wait_until(safe_cycle(slot(period), avoid));
+          if (exec_cycle(period, addr) - 2 < cycle) period++;
+          bd_write_mem(TILE, 0, addr, sched_image[TILE][addr] ^ flips);
+          wait_until(exec_cycle(period, cfg_ii - 1) - 2 + offset);
+          force_pending(copy, b);
+          trials++;
+
+          // Every other word keeps its contents, and the planted one is repaired within three periods
+          wait_until(slot(period + 3));
+          clean = 1;
+          for (int s = 0; s < STEPS; s++) begin
+            if (s != addr && bd_read_mem(TILE, 0, s) != sched_image[TILE][s]) begin
+              clean = 0;
+              sb.check(0, $sformatf("bit %0d, offset %0d: schedule word %0d changed to %h", b, offset, s, bd_read_mem(TILE, 0, s)));
+            end
+            if (bd_read_mem(TILE, 1, s) != wgt_image[TILE][s]) begin
+              clean = 0;
+              sb.check(0, $sformatf("bit %0d, offset %0d: weight word %0d changed to %h", b, offset, s, bd_read_mem(TILE, 1, s)));
+            end
+          end
+          if (!clean) stray++;
+          if (bd_read_mem(TILE, 0, addr) == sched_image[TILE][addr]) repaired++;
+          else bd_write_mem(TILE, 0, addr, sched_image[TILE][addr]);
+          period += 3;
+        end
+    join
+    drain();
+    $display("%s: %0d upsets around the rewrite of schedule word %0d, %0d repaired in time, %0d wrote another word", name,
+             trials, addr, repaired, stray);
+    sb.check(repaired == trials, $sformatf("%0d of %0d planted errors not repaired within three periods", trials - repaired, trials));
+  endtask
+
+
   // RUN AND REPORT
   task automatic finish_test();
     int failed = sb.report(test_name);
@@ -410,7 +1491,6 @@ module tb_encoder;
   endtask
 
   initial begin
-    string net;
     string cfg;
     int last;
 
@@ -418,27 +1498,39 @@ module tb_encoder;
     if (!$value$plusargs("test=%s", test_name)) test_name = "dense_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
-    if (!$value$plusargs("net=%s", net)) net = "dv/tests/cases/dense64.net";
+    if (!$value$plusargs("net=%s", net_path)) net_path = "dv/tests/cases/dense64.net";
     if (!$value$plusargs("cfg=%s", cfg)) cfg = "dv/tests/cases/dense64.cfg";
     void'($urandom(seed));
 
-    if (rp_model_load(net) != 0) $fatal(1, "FAIL: model cannot load %s", net);
+    if (rp_model_load(net_path) != 0) $fatal(1, "FAIL: model cannot load %s", net_path);
     last = rp_model_layers() - 1;
     ctrl_signed = rp_model_relu(last, 0) ? 8'h00 : 8'h02;
     read_cfg(cfg);
     sb.configure(cfg_ii, cfg_egress_periods, cfg_egress_step);
+    check_image_codes();
     u_fe.setup(seed, cfg_ii);
     $display("%s: seed %0d, II %0d, egress period %0d step %0d, net %s", test_name, seed, cfg_ii, cfg_egress_periods,
-             cfg_egress_step, net);
+             cfg_egress_step, net_path);
 
     case (test_name)
       "dense_random": test_dense_random();
       "ecc_double": test_ecc_double();
       "missing_and_tags": test_missing_and_tags();
-      "offphase_relock": test_offphase_relock();
+      "offphase_relock": relock_after_offphase(-1);
+      "offphase_mid": relock_after_offphase(cfg_ii / 2);
       "reconfig": test_reconfig();
       "reset_traffic": test_reset_traffic();
       "upset_campaign": test_upset_campaign();
+      "figures": test_figures();
+      "ecc_nomac": test_ecc_nomac();
+      "seq_upset": test_seq_upset();
+      "saturation": test_saturation();
+      "reset_cut": test_reset_cut();
+      "i2c_config": test_i2c_config();
+      "upset_full": test_upset_full();
+      "upset_pending": test_upset_pending();
+      "selftest": test_selftest();
+      "soft_reset": test_soft_reset();
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();
