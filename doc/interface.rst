@@ -175,8 +175,10 @@ Flags
 * invalid: the frame was in flight when a configure request stopped the array, or an
   in-frame strobe cut into its input words;
 * ECC alarm: an uncorrectable error was read for execution anywhere in the array
-  (schedule or weight word of any step) while the frame
-  was in flight, up to and including its last egress step;
+  (schedule or weight word of any step) while the frame was in flight. An error in any step
+  up to and including the frame's last egress step always sets it. An error in the step
+  right after the last egress step is read while the flags are being formed and can set it
+  as well, so a checker must accept either value for that one step;
 * tag gap: see `Frame alignment`_;
 * self-test: the slot carried the golden frame (see `Self-test`_).
 

@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # Solves the scheduled test cases again and compares them with the committed images.
+# A multi-worker CP-SAT run does not repeat bit for bit, so a fresh image must reach the
+# committed II and egress time and reproduce the reference latents, not equal the file.
 set -euo pipefail
 out=${1:-build/schedules}
 mkdir -p "$out"
@@ -18,11 +20,15 @@ PY
   then
     echo "schedules: $name did not map"
     status=1
-  elif ! cmp -s "$out/$name.cfg" "dv/tests/cases/$name.cfg"; then
-    echo "schedules: $name differs from the committed image"
+  elif ! diff <(grep '^reg ' "$out/$name.cfg") <(grep '^reg ' "dv/tests/cases/$name.cfg") >/dev/null; then
+    echo "schedules: $name reaches another II, egress time or link delay than the committed image"
+    status=1
+  elif ! python3 dv/mapper/rp_arraysim.py "$out/$name.cfg" --net dv/tests/cases/refnet.net \
+      --frames 16 --seed 7 >"$out/$name.sim.txt"; then
+    echo "schedules: $name does not reproduce the reference latents"
     status=1
   else
-    echo "schedules: $name matches the committed image"
+    echo "schedules: $name reaches the committed egress time and reproduces the reference"
   fi
 done
 exit $status

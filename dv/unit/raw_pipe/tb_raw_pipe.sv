@@ -526,7 +526,21 @@ module tb_raw_pipe;
     end
   endtask
 
+  // Addresses of the scorer and of the core must not be claimed
+  task automatic check_foreign_addresses();
+    reg_data_t data;
+    logic      hit;
+    reg_addr_t foreign[5] = '{
+        ADDR_SCORE_MEAN_FIRST, ADDR_THRESHOLD, ADDR_PRESCALE, ADDR_CNT_RAW_UNCORRECTED + 2, ADDR_ID
+    };
+    foreach (foreign[k]) begin
+      read_reg(foreign[k], data, hit);
+      if (hit) fail($sformatf("address %h claimed by the raw pipe", foreign[k]));
+    end
+  endtask
+
   task automatic check_counters();
+    check_foreign_addresses();
     check_counter(ADDR_CNT_TRIGGERS, cnt_triggers, "CNT_TRIGGERS");
     check_counter(ADDR_CNT_PASSED, cnt_passed, "CNT_PASSED");
     check_counter(ADDR_CNT_OVERFLOW, cnt_overflow, "CNT_OVERFLOW");
