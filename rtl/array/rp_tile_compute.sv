@@ -27,6 +27,7 @@ module rp_tile_compute
   localparam logic signed [ROUND_W-1:0] BYTE_MAX = 127;
   localparam logic signed [ROUND_W-1:0] BYTE_MIN = -128;
   localparam int WORD_BYTES = LINK_W / ACT_W;
+  localparam int BOOTH_DIGITS = WGT_W / 2;
 
   // quad operand pairs (A, B) by mac_sel
   // verilog_format: off
@@ -99,9 +100,30 @@ module rp_tile_compute
   prod_t [LANES-1:0] prod_nxt;
   prod_t [LANES-1:0] prod_r;
 
+  // Radix-4 Booth on the weight, written out by hand, because the Booth mapping of the
+  // synthesis script gives a larger multiplier at this size.
+  function automatic prod_t lane_product(input act_t operand, input logic [WGT_W-1:0] weight);
+    logic [WGT_W:0] coded;
+    prod_t partial;
+    prod_t sum;
+    coded = {weight, 1'b0};
+    sum   = '0;
+    for (int k = 0; k < BOOTH_DIGITS; k++) begin
+      case (coded[2*k+:3])
+        3'b001, 3'b010: partial = prod_t'(operand);
+        3'b011:         partial = prod_t'(operand) << 1;
+        3'b100:         partial = -(prod_t'(operand) << 1);
+        3'b101, 3'b110: partial = -prod_t'(operand);
+        default:        partial = '0;
+      endcase
+      sum += partial << (2 * k);
+    end
+    return sum;
+  endfunction
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      prod_nxt[l] = PROD_W'($signed({1'b0, lane_operand[l]}) * $signed(i_wgt[l]));
+      prod_nxt[l] = lane_product(lane_operand[l], i_wgt[l]);
     end
   end
 
@@ -274,12 +296,17 @@ module rp_tile_compute
   );
 
   // REQUANT SHIFT, ROUND AND SATURATE
-  // Each level carries the last bit shifted out (guard) and the OR of the bits below it
-  // (sticky). This avoids a wide mask for the tie test.
-  rq_prod_t [RQ_SHIFT_W:0] shift_level;
+  // The shift runs from its largest step down, and each step keeps only the bits that can
+  // still reach the clamped floor. The bits it drops are compared with the sign into an
+  // overflow flag. Each step also carries the last bit shifted out (guard) and the OR of the
+  // bits below it (sticky).
+  localparam int WINDOW_W = CLAMP_W + (1 << RQ_SHIFT_W) - 1;  // floor bits a shift can reach
+
+  logic [RQ_SHIFT_W:0][WINDOW_W-1:0] shift_level;
+  logic [RQ_SHIFT_W:0] over_level;
   logic [RQ_SHIFT_W:0] guard_level;
   logic [RQ_SHIFT_W:0] sticky_level;
-  rq_prod_t rq_floor;
+  logic [CLAMP_W-1:0] rq_floor;
   logic rq_round_up;
   logic rq_sign;
   logic rq_fits;
@@ -287,35 +314,45 @@ module rp_tile_compute
   logic signed [ROUND_W-1:0] rq_rounded;
   act_t rq_result;
 
-  assign shift_level[0]  = rq_prod_r;
+  assign rq_sign         = rq_prod_r[RQ_PROD_W-1];
+  assign shift_level[0]  = WINDOW_W'(rq_prod_r);
+  assign over_level[0]   = 1'b0;
   assign guard_level[0]  = 1'b0;
   assign sticky_level[0] = 1'b0;
 
   for (genvar k = 0; k < RQ_SHIFT_W; k++) begin : g_shift
-    localparam int DISTANCE = 1 << k;
-    rq_prod_t shifted;
+    localparam int DISTANCE = 1 << (RQ_SHIFT_W - 1 - k);
+    localparam int IN_W = CLAMP_W + 2 * DISTANCE - 1;  // bits live before this step
+    localparam int OUT_W = CLAMP_W + DISTANCE - 1;  // bits live after it
+    logic [IN_W-1:0] live;
+    logic [OUT_W-1:0] shifted;
     logic below_guard;
+    logic dropped_over;
+
+    assign live = shift_level[k][IN_W-1:0];
 
     if (DISTANCE > 1) begin : g_below
-      assign below_guard = |shift_level[k][DISTANCE-2:0];
+      assign below_guard = |live[DISTANCE-2:0];
     end else begin : g_none
       assign below_guard = 1'b0;
     end
 
-    assign shifted = $signed(shift_level[k]) >>> DISTANCE;
-    assign shift_level[k+1] = rq_shift_r[k] ? shifted : shift_level[k];
-    assign guard_level[k+1] = rq_shift_r[k] ? shift_level[k][DISTANCE-1] : guard_level[k];
-    assign sticky_level[k+1] = sticky_level[k] | (rq_shift_r[k] & (guard_level[k] | below_guard));
+    assign shifted = live[IN_W-1:DISTANCE];
+    assign dropped_over = |(live[IN_W-1:OUT_W] ^{DISTANCE{rq_sign}});
+    assign shift_level[k+1] = WINDOW_W'(rq_shift_r[RQ_SHIFT_W-1-k] ? shifted : live[OUT_W-1:0]);
+    assign over_level[k+1] = over_level[k] | (~rq_shift_r[RQ_SHIFT_W-1-k] & dropped_over);
+    assign guard_level[k+1] = rq_shift_r[RQ_SHIFT_W-1-k] ? live[DISTANCE-1] : guard_level[k];
+    assign sticky_level[k+1] = sticky_level[k]
+        | (rq_shift_r[RQ_SHIFT_W-1-k] & (guard_level[k] | below_guard));
   end
 
-  assign rq_floor = shift_level[RQ_SHIFT_W];
+  assign rq_floor = shift_level[RQ_SHIFT_W][CLAMP_W-1:0];
   assign rq_round_up = guard_level[RQ_SHIFT_W] & (sticky_level[RQ_SHIFT_W] | rq_floor[0]);
 
   // Clamp the floor before rounding to keep the adder narrow. A value outside the clamp
   // range saturates whether or not it is rounded.
-  assign rq_sign = rq_floor[RQ_PROD_W-1];
-  assign rq_fits = (&rq_floor[RQ_PROD_W-1:CLAMP_W-1]) | ~(|rq_floor[RQ_PROD_W-1:CLAMP_W-1]);
-  assign rq_clamped = rq_fits ? rq_floor[CLAMP_W-1:0] : {rq_sign, {(CLAMP_W - 1) {~rq_sign}}};
+  assign rq_fits = ~over_level[RQ_SHIFT_W] & (rq_floor[CLAMP_W-1] == rq_sign);
+  assign rq_clamped = rq_fits ? rq_floor : {rq_sign, {(CLAMP_W - 1) {~rq_sign}}};
   assign rq_rounded = ROUND_W'(rq_clamped) + ROUND_W'({1'b0, rq_round_up});
 
   always_comb begin
@@ -394,6 +431,10 @@ module rp_tile_compute
                           i_ctrl.route_c};
 
   // ASSERTIONS
+  if (WGT_W % 2 != 0) begin : g_weight_width_check
+    $error("rp_tile_compute: the lane Booth coding needs an even weight width");
+  end
+
 `ifndef SYNTHESIS
   // Cleared by a testbench that drives the forbidden partner add on purpose
   bit check_partner_collision = 1'b1;

@@ -6,6 +6,11 @@ export OPENROAD_HIERARCHICAL = 1
 export ABC_AREA              = 1
 export SYNTH_INSBUF          = 0
 
+# Multipliers are mapped as radix-4 Booth with compressor trees. Setting these arguments
+# also drops the Kogge-Stone carry map of the flow, so adders take the smaller Brent-Kung
+# map of Yosys. The tile still meets 10.4 ns before placement with it.
+export SYNTH_OPERATIONS_ARGS = -booth
+
 # SRAM MACRO
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM     = RM_IHPSG13_1P_64x64_c2_bm_bist

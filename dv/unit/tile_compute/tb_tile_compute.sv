@@ -10,6 +10,7 @@ module tb_tile_compute;
   localparam int RANDOM_CYCLES = 2000;
   localparam int unsigned SEEDS[3] = '{32'h0000_1234, 32'h00C0_FFEE, 32'h5EED_0003};
   localparam int unsigned COLLISION_SEED = 32'h0BAD_5EED;
+  localparam int SWEEP_EDGES[4] = '{128, 256, 512, 1024};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -869,6 +870,31 @@ module tb_tile_compute;
     requant_case(1023, 1, 2, 1'b0, 8'h7F, "255.75 signed");
     requant_case(-1023, 1, 2, 1'b1, 8'h00, "-255.75 relu");
     requant_case(130944, 1, 9, 1'b1, 8'd255, "255.75 shift 9 relu");
+    end_section();
+
+    // products just around the clamp and saturation bounds, at every shift
+    begin_section("requant shift sweep");
+    rng_state = SEEDS[0];
+    for (int shift = 0; shift < 32; shift++) begin
+      foreach (SWEEP_EDGES[e]) begin
+        for (int side = -1; side <= 1; side += 2) begin
+          for (int offset = -1; offset <= 1; offset++) begin
+            longint target;
+            longint x;
+            int mult;
+            bit relu;
+            mult = 1 + pick(4095);
+            relu = pick(2) != 0;
+            target = side * ((2 * longint'(SWEEP_EDGES[e]) + offset) <<< shift) / 2;
+            x = target / mult;
+            if (x > 8388607) x = 8388607;
+            if (x < -8388608) x = -8388608;
+            requant_case(int'(x), mult, shift, relu, requant(value24_t'(x), mult, shift, relu),
+                         $sformatf("sweep shift %0d x %0d mult %0d", shift, x, mult));
+          end
+        end
+      end
+    end
     end_section();
   endtask
 
