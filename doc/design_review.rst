@@ -4,6 +4,8 @@ Design review
 The architecture was reviewed before design by reviewers who had no part in it and who
 read only the requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second review of the plan, by reading only, added six cases.
+A third review read the revised reference mapping and area sections against the figures of
+the first build.
 Every finding below is folded into the design or the specification. The last column names
 the test or run that covers it, or says plainly that nothing covers it yet.
 
@@ -114,17 +116,18 @@ First review
      - high
      - Clock-gated banks and link registers, a serial group reducer, a 12-bit requant
        multiplier, bit-mask corrections, triplication only where control is used.
-     - ``make synth``: 3.13 mm2 of standard cells for the encoder, 0.175 mm2 per tile
-       (``make synth-tile``); the target is missed and listed in the known issues
+     - ``make synth`` and ``make synth-tile`` (see RV1); the target is missed and listed
+       in the known issues
    * - DR12
      - The start-matching delay, the alarm latency and shared requant slots add about 10
        cycles to the first latency table.
      - medium
      - Revised budget of about 75 cycles against 80 for the encoder and 81 against 96 for
        the trigger.
-     - ``top_dense_random`` measures 39 cycles on every frame of the one-layer network;
-       the reference network maps at II 64 only (69 cycles, ``top_refnet_ii64``) and the
-       II 32 case ``mapper_refnet_ii32`` fails
+     - ``top_dense_random`` measures 33 cycles on every frame of the one-layer network,
+       ``top_refnet_ii48`` 60 and ``top_refnet_ii64`` 59 cycles on the reference network,
+       and ``trig_refnet_ii48`` a trigger latency of 77 cycles; no II 32 mapping exists
+       (``mapper_refnet_ii32`` fails)
 
 Second review
 -------------
@@ -187,3 +190,66 @@ Second review
      - The slot after a correction write is always a scrub read. A bit whose rewrite did
        not hold is not recorded again until a full scrub pass has ended, and is reported.
      - ``tile_mem`` (a stuck bit does not stop scrub), ``i2c`` (``STATUS`` bit 6)
+
+Review of the revision after the first build
+--------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - At II 32 a frame needs 4 input steps, 9 taps, about 5 hand-over cycles and 16 to 18
+       dense steps, more than the 31 usable steps. In the first tile the next frame's input
+       parks in the W and N registers that the dense rings hold, and both phases need the
+       lanes, so frames cannot overlap and the last latent leaves near 85 cycles.
+     - high
+     - An output buffer and group accumulation in the tile, so convolution results wait as
+       bytes while the accumulators take the next frame and the dense layer needs no second
+       bank, and an exact modulo scheduler (CP-SAT) over the tile resources with the latency
+       bound as a constraint.
+     - ``mapper_refnet_ii32`` and ``top_refnet_ii32`` fail and are kept: the scheduler
+       found no II 32 mapping and did not prove that none exists (see the known issues).
+       II 48 maps at 60 cycles (``top_refnet_ii48``) and II 64 at 59 (``top_refnet_ii64``)
+   * - RV1
+     - The listed area cuts stop near 0.145 mm2 per tile and 2.5 mm2 for the encoder, and
+       16 tiles of 0.110 mm2 with a 0.240 mm2 periphery is exactly 2.00 mm2, not under.
+     - high
+     - Budget of 0.105 mm2 per tile and 0.30 mm2 for the periphery. The per-tile command
+       registers and bank B are removed, the memory controller trimmed, multipliers mapped as
+       radix-4 Booth and the requant shifter narrowed, measured after each cut.
+     - ``make synth`` and ``make synth-tile`` print the per-unit table; the target is
+       missed after two measured attempts and listed in the known issues
+   * - RV2
+     - In a disjoint-traffic shape, pair-mode output k is lanes 2k and 2k+1, which group
+       accumulation would merge, and one bank is cleared by the accumulate at step 20 before
+       the requantizer has drained it.
+     - high
+     - The shape is dropped and the mapping keeps two blocks of counter-rotating rings with
+       partner pairs. The scheduler's model is the built datapath and the array simulator
+       checks every image.
+     - ``mapper`` (committed images on the simulator), ``mapper_sched``
+   * - RV3
+     - Control bits that overflow into the weight word escape the uncorrectable-error rule:
+       at a step without a MAC, a double error in the weight word lets a bad byte select
+       write into another buffer word, and no frame is flagged.
+     - high
+     - An uncorrectable error in either word read for execution makes the whole step idle
+       and raises the alarm, whatever the step does.
+     - ``tile_mem`` (double errors in the weight word of MAC, route-only and send-only
+       steps), ``top_refnet_ecc_nomac``
+   * - RV5
+     - With the scrub pointer in the sequencer, a tile's rewrite report for period P arrives
+       after the sync for P+1 has left with the next address, so one tile skips an address
+       and the others read one twice.
+     - medium
+     - A tile rewrites in period P only a correction already pending when P's sync arrived,
+       and reports it at once.
+     - not applicable yet: the scrub pointer stays in every tile, so no report crosses the
+       sync; the rule applies when the pointer moves into the sequencer
+

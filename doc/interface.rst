@@ -1154,10 +1154,11 @@ bytes of one value are read together. A high byte read without a low byte read b
 returns the copy of the last low byte read (0 after reset). A packet cut by a soft reset is not
 counted. Other addresses from ``0x0100`` to ``0x01FF`` read 0.
 
-Not built yet
--------------
+Testbench shortcuts
+-------------------
 
-The scorer and raw-frame pipeline of the trigger variant, the golden-frame self-test and
-soft reset. The top-level testbenches load configuration registers into all three copies
-of their triplicated flops and load memories as whole codewords, to keep simulation short;
-register access over I2C is covered by the I2C unit test.
+Most top-level tests load configuration registers into all three copies of their
+triplicated flops and load memories as whole codewords, to keep simulation short. One
+top-level test (``top_i2c_config``) writes registers, the gain table, the golden frame and
+one tile's memories over I2C and reads them back. The per-link input delay registers
+(``LINK_DELAY``, ``0x0060`` to ``0x0067``) are reserved and not built.

@@ -16,21 +16,26 @@ Hierarchy
 
 .. code-block:: text
 
-   rp_encoder_top
+   rp_encoder_top / rp_trigger_top
      rp_sync (reset)
      rp_core
+       rp_i2c_target
+       rp_regfile
        rp_fe_port
+       rp_selftest       (golden table, signature)
        rp_sequencer
        rp_cfg_store      (rp_tmr_reg per register)
        rp_upset_mon
-       rp_array
+       rp_array          (read-back register, rp_secded_dec x2)
          rp_tile x16
            rp_tile_ctrl
-           rp_tile_mem    (rp_ram_sp x2, rp_secded_dec x2)
+           rp_tile_mem    (rp_ram_sp x2, rp_secded_dec x2, rp_tile_maint)
            rp_tile_switch
            rp_tile_compute
        rp_egress
-     rp_uplink_fmt
+     rp_uplink_fmt       (encoder)
+     rp_scorer           (trigger)
+     rp_raw_pipe         (trigger: rp_raw_store, rp_raw_queue x2, rp_raw_readout)
 
 Frame pipeline
 --------------
@@ -290,7 +295,8 @@ triplicated register.
    * - ``i_mem_wdata``
      - in
      - ``logic [63:0]``
-     - codeword to write
+     - codeword to write, a broadcast bus held from the command until the tile answers (a
+       two-cycle path in the constraints, because the array is stopped while it is used)
    * - ``o_ctrl``, ``o_coef``, ``o_wgt``
      - out
      - ``sched_ctrl_t``, ``rq_coef_t``, ``wgt_word_t``
@@ -298,13 +304,15 @@ triplicated register.
    * - ``o_exec_ue``, ``o_exec_ce``
      - out
      - ``logic``
-     - in the execution cycle: uncorrectable (schedule word, or weight word with
-       ``mac_en``) or corrected error on this step's words
-   * - ``o_mem_done``, ``o_mem_refused``, ``o_mem_rdata``, ``o_mem_ce``, ``o_mem_ue``
+     - in the execution cycle: uncorrectable error in either word (the step is idle) or
+       corrected error on this step's words
+   * - ``o_mem_done``, ``o_mem_refused``, ``o_mem_code``, ``o_mem_wgt``
      - out
      -
      - response to a command addressed to this tile, a fixed number of cycles after it;
-       ``o_mem_rdata`` is the corrected data of a read, zero-extended
+       ``o_mem_code`` is the raw codeword of a command read in its one response cycle and
+       zero otherwise, so ``rp_array`` can OR the tiles onto one register and correct it
+       there
    * - ``o_init_busy``
      - out
      - ``logic``

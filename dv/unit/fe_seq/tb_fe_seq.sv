@@ -795,6 +795,12 @@ module tb_fe_seq;
     wait_cycle(c0 + 9 * 64 + 20);
     stop_run(1000);
 
+    // no table event before the first planted error, the cycles after reset included
+    if (n_gain_ce != 0 || n_gain_ue != 0) begin
+      fail($sformatf("%0d corrected and %0d uncorrectable gain events with a clean table",
+                     n_gain_ce, n_gain_ue));
+    end
+
     // planted single error: corrected on the frame read and written back
     random_gains();
     begin

@@ -235,7 +235,7 @@ endmodule
 
 module tb_secded;
 
-  localparam int WIDTHS = 4;
+  localparam int WIDTHS = 5;
   localparam longint MAX_TIME = 64'd50_000_000;
 
   logic [WIDTHS-1:0] done;
@@ -260,6 +260,15 @@ module tb_secded;
       .o_done(done[1]),
       .o_checks(checks[1]),
       .o_failures(failures[1])
+  );
+
+  tb_secded_width #(
+      .DATA_W(53),
+      .SEED  (32'h0000_0053)
+  ) u_weight_ctrl (
+      .o_done(done[4]),
+      .o_checks(checks[4]),
+      .o_failures(failures[4])
   );
 
   tb_secded_width #(
@@ -297,7 +306,7 @@ module tb_secded;
     end
     $display("%0d passed, %0d failed", total_checks - total_failures, total_failures);
     if (total_failures != 0 || checks[0] == 0 || checks[1] == 0 || checks[2] == 0 ||
-        checks[3] == 0) begin
+        checks[3] == 0 || checks[4] == 0) begin
       $display("FAIL");
       $fatal(1, "tb_secded failed");
     end
