@@ -135,6 +135,11 @@ We made these choices for area:
   multiply stage, which has no margin left.
 * There is no requant result register. The saturated byte goes straight into the buffer byte
   named by ``rq_dst``.
+* The eight lane multipliers are written as radix-4 Booth (three partial products each), and
+  the synthesis script maps the requant multiplier as Booth too.
+* The requant shifter takes its largest step first and keeps only the bits that can still
+  reach the 10-bit clamp. The dropped bits are compared with the sign into an overflow flag,
+  so guard, sticky and rounding are unchanged.
 * The output buffer is eight byte registers, each behind a clock gate. A byte is written when a
   send names its word or a requant names the byte, and the requant byte wins when both arrive in
   one cycle.
@@ -153,6 +158,117 @@ the cycle in which the tile must issue the read of step 0. A running tile whose 
 would issue another step reloads to 0 and reports a lockstep error; a counter that wraps
 without a sync is reported too. A start sync sets the tile running and issues the read of
 step 0; a stop sync clears it at the same boundary, so the last period completes.
+
+Reference-network scheduler
+---------------------------
+
+The reference network is mapped by an exact modulo scheduler written with CP-SAT
+(``dv/mapper/rp_sched.py``). The spatial shape is fixed and the solver decides the timing
+and every routing choice that the shape leaves open.
+
+Shape
+^^^^^
+
+* Convolution pixel (oy, ox) is computed in tile (oy, ox). The eight filters sit on the
+  eight lanes, every non-padding tap is one broadcast MAC with lane accumulation, and eight
+  requants write the tile's eight conv outputs into its four output buffer words (word q
+  holds filters 2q and 2q+1). Padding taps are not executed.
+* The dense layer runs in two blocks of eight tiles (columns 0-1 and columns 2-3). Each
+  block turns a ring (the perimeter of its 2 x 4 tiles) in four rounds. At the start of
+  round q every tile sends its buffer word q both ways round the ring and into its own
+  compute input register. The long stream goes four hops and the short one three, so every
+  tile sees the seven other words of the round and its own, and does four quad-mode group
+  MACs per round, 16 in all, for two partial latents over the block's 64 inputs.
+* A round that meets the reserved step pauses over it. Every tile idles in that step and
+  the registers hold, so the ring needs no other change.
+* Tile (r, 0) sends its two partials to tile (r, 3), and tile (r, 1) to tile (r, 2), as
+  four words each (capture send, low 16 bits then the sign-extended top byte). The
+  receiver loads the partner register and adds into its captures, requantizes both
+  latents into one buffer word, and column 3 drives the egress, with the word of column
+  2 passing through the W register of column 3.
+
+Variables
+^^^^^^^^^
+
+* Every input word, and every partial word, is a time-expanded flow: a boolean per
+  register and step that holds the word, and a boolean per crossbar output and step that
+  drives it. The region of a word is the bounding box of its source and its consumers.
+* Each conv tap, conv requant, partner operation, latent requant, capture send, buffer
+  departure, ring round start and the egress time is a one-hot choice over a window.
+* Buffer words for partials and latents are chosen by one-hot booleans.
+
+Constraints
+^^^^^^^^^^^
+
+* A register holds a word at step t only if it held it at t - 1 or was written at t - 1.
+  A route needs the word in one of the tile's N, E, S or W registers, or, at the origin,
+  in the selected buffer word at its departure step. A tap, a partner operation or a
+  route reads a register that holds the word at that step.
+* Every resource is booked modulo II with at most one user per step: MAC slot,
+  requantizer, capture send, partner operation, each of the five crossbar outputs, each
+  input register and the compute input register (from the step a write is visible to the
+  last read), each buffer word (same rule, visibility 2 after a requant and 1 after a
+  send), ``ob_sel``, and step II - 1 takes no operation of any kind.
+* Latencies: taps before the requants (MAC 2), requants two steps before the round that
+  sends the word, partner adds after the last accumulate is visible, latent requants one
+  step after the add, the buffer word leaves two steps after its requant.
+* Lifetimes of the lane accumulators and captures are at most II, counted from the first
+  visible write to the last read.
+* The egress time is at most 70 and its step at most II - 3.
+
+Objective
+^^^^^^^^^
+
+The egress time is minimised under a deterministic time limit and a fixed seed. A run with
+several workers still does not repeat bit for bit, so the committed images record the worker
+count and ``make schedules`` compares the egress time and the simulated latents of a fresh
+solve, not the file.
+
+Results
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - II
+     - Egress time
+     - Latency
+     - Utilization (network MACs)
+     - Solve, 3 workers
+   * - 64
+     - 49
+     - 59 cycles
+     - 39.1%
+     - optimal for the model, about 420 s
+   * - 48
+     - 50
+     - 60 cycles
+     - 52.1%
+     - optimal for the model, 264 s
+   * - 32
+     - none found
+     -
+     - 78.1% if it mapped
+     - UNKNOWN
+
+At II 32 every full solve stopped with status UNKNOWN after 600 to 1,200 s, with best bounds
+of 49 to 68 against the egress bound of 70. This proves neither a mapping nor its absence.
+A relaxation that leaves out the partner exchange and the egress, with the ring ends bounded
+by what an egress at 70 allows, was feasible only with the first ring ending on its bound, so
+the tail has no room left. With per-link input delays of up to 16 steps the same relaxation
+was feasible, but the full model with those delays was again UNKNOWN. A second attempt fixed
+the rings and delays of relaxation solutions and solved the partner exchange and egress
+alone. Every such tail was infeasible within seconds, and rings chosen to suit the tail made
+the convolution and ring part infeasible. A split relaxation without link delays stopped
+UNKNOWN with a lower bound of 68 on the egress time, two steps under the bound. The binding resources are the ring registers of the corner tiles (0,3) and
+(3,0), which must pass the next frame's input words on in the step they arrive, and tile
+(3,3), whose N, W and compute input registers the ring takes whole while it also needs nine
+taps and the requant wait in the same period.
+
+The output buffer and group accumulation were built before the scheduler existed, from the
+first build's analysis that frames cannot overlap in the first tile, so the scheduler has no
+result for that tile. Neither the per-link input delay nor the row 0 egress is built,
+because no run shows that either closes the gap.
 
 Unit ports
 ----------

@@ -28,6 +28,7 @@ module rp_core
     output reg_data_t                       o_var_wdata,
     input  reg_data_t                       i_var_rdata,
     input  logic                            i_var_rhit,
+    input  logic                            i_var_tmr_mismatch,
     output logic                            o_alarm
 );
 
@@ -288,7 +289,7 @@ module rp_core
 
   assign core_tmr_mismatch = stop_seen_mismatch | selftest_tmr_mismatch;
   assign control_upset = fe_tmr_mismatch | seq_tmr_mismatch | array_tmr_mismatch |
-      i2c_tmr_mismatch | regs_tmr_mismatch | core_tmr_mismatch;
+      i2c_tmr_mismatch | regs_tmr_mismatch | core_tmr_mismatch | i_var_tmr_mismatch;
   assign ecc_corrected = array_exec_ce | array_scrub_ce | gain_ce | mem_ce | golden_ce;
   assign ecc_uncorrected = array_alarm | array_scrub_ue | gain_ue | mem_ue | golden_ue;
 

@@ -55,34 +55,36 @@ module rp_trigger_top
   reg_data_t                var_wdata;
   reg_data_t                var_rdata;
   logic                     var_rhit;
+  logic                     var_tmr_mismatch;
 
   rp_core #(
       .II_MIN (II_MIN),
       .VARIANT(1'b1)
   ) u_core (
-      .i_clk          (i_clk),
-      .i_rst_n        (rst_n),
-      .i_fe_cells     (i_fe_cells),
-      .i_fe_strobe    (i_fe_strobe),
-      .i_fe_tag       (i_fe_tag),
-      .i_scl          (i_scl),
-      .i_sda          (i_sda),
-      .o_sda_oe       (o_sda_oe),
-      .i_i2c_addr     (i_i2c_addr),
-      .o_frame_valid  (frame_valid),
-      .o_frame        (frame),
-      .o_raw_valid    (raw_valid),
-      .o_raw_word     (raw_word),
-      .o_raw_idx      (raw_idx),
-      .o_soft_reset   (soft_reset),
-      .o_latent_signed(latent_signed),
-      .o_var_wr       (var_wr),
-      .o_var_rd       (var_rd),
-      .o_var_addr     (var_addr),
-      .o_var_wdata    (var_wdata),
-      .i_var_rdata    (var_rdata),
-      .i_var_rhit     (var_rhit),
-      .o_alarm        (o_alarm)
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_fe_cells        (i_fe_cells),
+      .i_fe_strobe       (i_fe_strobe),
+      .i_fe_tag          (i_fe_tag),
+      .i_scl             (i_scl),
+      .i_sda             (i_sda),
+      .o_sda_oe          (o_sda_oe),
+      .i_i2c_addr        (i_i2c_addr),
+      .o_frame_valid     (frame_valid),
+      .o_frame           (frame),
+      .o_raw_valid       (raw_valid),
+      .o_raw_word        (raw_word),
+      .o_raw_idx         (raw_idx),
+      .o_soft_reset      (soft_reset),
+      .o_latent_signed   (latent_signed),
+      .o_var_wr          (var_wr),
+      .o_var_rd          (var_rd),
+      .o_var_addr        (var_addr),
+      .o_var_wdata       (var_wdata),
+      .i_var_rdata       (var_rdata),
+      .i_var_rhit        (var_rhit),
+      .i_var_tmr_mismatch(var_tmr_mismatch),
+      .o_alarm           (o_alarm)
   );
 
   // SCORER
@@ -95,9 +97,9 @@ module rp_trigger_top
   reg_data_t                scorer_rdata;
   logic                     scorer_rhit;
 
-  // The core has no input for upset events of the variant, so its copy disagreements are
-  // corrected by the voters but not counted.
-  /* verilator lint_off PINCONNECTEMPTY */
+  logic                     scorer_tmr_mismatch;
+  logic                     raw_tmr_mismatch;
+
   rp_scorer u_scorer (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
@@ -116,7 +118,7 @@ module rp_trigger_top
       .o_dec_score    (dec_score),
       .o_dec_tag      (dec_tag),
       .o_dec_flags    (dec_flags),
-      .o_tmr_mismatch ()
+      .o_tmr_mismatch (scorer_tmr_mismatch)
   );
 
   // RAW-FRAME PIPELINE
@@ -152,12 +154,14 @@ module rp_trigger_top
       .i_reg_addr    (var_addr),
       .o_reg_rdata   (raw_rdata),
       .o_reg_rhit    (raw_rhit),
-      .o_tmr_mismatch()
+      .o_tmr_mismatch(raw_tmr_mismatch)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Copy disagreements of the variant count as control upsets in the core
+  assign var_tmr_mismatch = scorer_tmr_mismatch | raw_tmr_mismatch;
 
   // REGISTER READ
-  assign var_rhit  = scorer_rhit | raw_rhit;
+  assign var_rhit = scorer_rhit | raw_rhit;
   assign var_rdata = scorer_rhit ? scorer_rdata : raw_rdata;
 
 endmodule

@@ -1,116 +1,162 @@
 # Rockpool-AE
 
-Rockpool-AE is a radiation-tolerant neural encoder for detector front ends. A 4x4 array of
-8-lane integer MAC tiles, connected by a Raw-style static network, compresses each 64-cell
-frame to 16 latent bytes at a latency fixed by the loaded schedule. Control state is
-triplicated with refreshing voters, and every schedule and weight word is protected by
-SECDED with correction on read and background scrub.
+Rockpool-AE is a radiation-tolerant neural encoder and anomaly trigger for detector front
+ends. A 4x4 array of 8-lane integer MAC tiles, connected by a Raw-style static network,
+compresses each 64-cell frame to 16 latent bytes at a latency fixed by the loaded schedule.
+Control state is triplicated with refreshing voters, and every schedule and weight word is
+protected by SECDED with correction on read and background scrub. Two variants share one
+core: the encoder sends the latents on a 32-bit uplink, and the trigger scores them and
+reads accepted raw frames out on a 16-bit port.
 
 ```
                  +--------------------------------- rp_core ----------------------------------+
- 160b cells ---->| rp_fe_port --8 edge links (W, N)--> rp_array 4x4 --4 east links--> rp_egress |--> rp_uplink_fmt --> 32b uplink
- strobe, tag     |  aligner,         ^   ^  sync x3, II          tiles: switch, compute,       |
-                 |  gain table       |   |                       memory, control               |
-                 |      |            | rp_sequencer <--- tokens (tag, flags) -----------------+|
- I2C pins ------>| rp_i2c_target --> rp_regfile --> rp_cfg_store (TMR), memory commands x3    |
-                 |                        rp_upset_mon (counters, alarm) ---------------------->|--> alarm
-                 +----------------------------------------------------------------------------+
+ 160b cells ---->| rp_fe_port --8 edge links (W, N)--> rp_array 4x4 --4 east links--> rp_egress |--+
+ strobe, tag     |  aligner, gain    ^   ^  sync x3, II          tiles: switch, compute,       |  |
+                 |  table, raw tap   |   |                       memory, control               |  |
+                 |  rp_selftest -----+ rp_sequencer <--- tokens (tag, flags) -----------------+|  |
+ I2C pins ------>| rp_i2c_target --> rp_regfile --> rp_cfg_store (TMR), memory commands x3    |  |
+                 |                        rp_upset_mon (counters, alarm) ---------------------->|--+--> alarm
+                 +----------------------------------------------------------------------------+  |
+   encoder: rp_uplink_fmt --> 32b uplink  <------------------------------------------------------+
+   trigger: rp_scorer --> trigger bit, tag, score, flags;  rp_raw_pipe --> 16b readout  <---------+
 ```
 
 ## Features
 
-- 16 tiles of 8 MAC lanes (8-bit unsigned activations, 6-bit signed weights, 24-bit
-  accumulators in two banks), a five-port registered crossbar per tile with 16-bit links,
-  and a 64-step schedule per tile, read two cycles ahead.
-- Per-tile group reducer with partner-partial add, and a two-stage requantizer (12-bit
-  multiplier, shift 0 to 31, round half to even, ReLU or signed saturation).
+- 16 tiles of 8 MAC lanes (8-bit unsigned activations, 6-bit signed weights, 24-bit lane
+  accumulators), a five-port registered crossbar per tile with 16-bit links, and a
+  64-step schedule per tile, read two cycles ahead.
+- Group accumulation of each four-lane group into a capture register, a partner-partial
+  add, a two-stage requantizer (12-bit multiplier, shift 0 to 31, round half to even, ReLU
+  or signed saturation), and a four-word output buffer that the crossbar reads.
 - Front-end port with strobe and tag checks, drain and relock after an off-phase strobe,
-  and a SECDED-protected gain and mask table with background scrub.
+  and a SECDED-protected gain and mask table with background scrub and read-back.
 - Frame period II from 16 to 64, one frame token per period in an 8-entry table, and an
   ECC alarm applied to every frame in flight at a fixed latency.
 - Triplicated control: tile step counters with lockstep check, decoded control fields in
   every stage that uses them, sequencer state, tokens, configuration registers, pending
-  corrections and the memory command path.
+  corrections, the memory command path and the I2C state.
 - Tile memories zeroed after reset, corrected on every read, with bit-mask write-back in the
-  reserved step and a bounded scrub pass.
-- I2C target with register file, indirect memory access and triplicated staging registers.
+  reserved step and a bounded scrub pass. An uncorrectable error in either word of a step
+  makes the step idle and raises the alarm.
+- Golden-frame self-test with a CRC-16 latent signature, soft reset, and I2C access to every
+  register, table and tile memory, with atomic 16-bit counter reads.
 - Encoder variant: header and four 32-bit latent words per frame on the uplink.
+- Trigger variant: weighted squared-distance scorer with threshold and prescale, a 32-slot
+  SECDED raw-frame store, a 16-frame derandomizer and a 16-bit valid/ready readout with
+  first and last markers. Overflow is flagged and counted.
 
 The specification is in `doc/interface.rst`, the unit structure in
-`doc/microarchitecture.rst`, and the review findings with their tests in
-`doc/design_review.rst`. Software sees the register map through `sw/rp_regs.h`.
+`doc/microarchitecture.rst`, the test plan in `doc/verification.rst`, and the review
+findings with their tests in `doc/design_review.rst`. Software sees the register map through
+`sw/rp_regs.h`.
 
 ## Build and test
 
-The tools are those of the OpenROAD-flow machine image: Verilator 5.052, slang, Yosys with
-`read_slang`, Python 3 with NumPy, and gcc.
+The tools are those of the OpenROAD-flow machine image: Verilator 5, slang, Yosys with
+`read_slang`, Python 3 with NumPy, and gcc. The test mapper's scheduler imports OR-tools
+(CP-SAT) from PyPI; `.ci/run` installs it.
 
 ```
-make lint    # Verilator -Wall and slang on the array and the encoder top
-make test    # unit tests, mapper tests, model check and top-level tests
-make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven net
-make ci      # all of the above plus the unit mutants, as CI runs it
-make synth-tile   # one tile in SG13G2 standard cells (outside CI)
-make synth        # the whole encoder (outside CI)
+make lint        # Verilator -Wall and slang on the array and both tops
+make test        # unit tests, mapper tests, model check, encoder and trigger top-level tests
+make elab        # Yosys elaboration: no latch, loop, undriven or multiply driven net
+make mutants     # every deliberate one-line fault in dv/mutants/mutants.tsv
+make ci          # lint, test, elab and the mutants marked for CI, as CI runs it
+make schedules   # solve the reference-network cases again (outside CI, minutes per case)
+make synth       # the encoder in SG13G2 standard cells with the flow's synthesis script
+make synth-tile  # one tile, the same way
 make pnr-tile ORFS_TARGET=grt   # one tile through the OpenROAD flow (outside CI)
 ```
 
-CI runs `bash .ci/run`, which checks the tools, runs `make lint`, `make elab`, `make test`
-and `make mutants-ci`, and ends with a line `N passed, N failed`.
+CI runs `bash .ci/run`, which installs and checks the tools, runs `make lint`, `make elab`,
+`make test` and `make mutants-ci`, and ends with a line `N passed, N failed`.
 
-Test schedules come from the mapper in `dv/mapper/` (test scaffolding). It maps a
-one-layer network (`local64`, `dense64`) at II 32, `local64` also at II 20 with its egress
-one period later, and the reference network at II 64, checks
-every booking, and checks its output on a cycle-level simulator of the array written from
-the specification. `dv/mapper/gen_cases.py` writes the committed cases in
-`dv/tests/cases/`. Expected latents come from the C reference model in `dv/model/`.
+Test schedules come from the mapper in `dv/mapper/` (test scaffolding). One-layer networks
+(`local64`, `dense64`) are mapped by structured patterns. The reference network is mapped
+by an exact modulo scheduler written with CP-SAT (`rp_sched.py`), which models the tile
+resources modulo II and bounds the egress time. Every mapping passes the booking checker
+and runs bit-exact on a cycle-level array simulator written from the specification before
+it is committed. `dv/mapper/gen_cases.py` writes the committed cases in
+`dv/tests/cases/`. Expected latents, scores, decisions and readout contents come from the C
+reference model in `dv/model/`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, dense 64 -> 16 at II 32, last input word to last latent word | | 39 cycles, equal on every frame | `make test` (`top_dense_random`) |
-| Latency, reference network | at most 80 cycles at II 32 | no mapping at II 32; 69 cycles at II 64 | `make test` (`top_refnet_ii64`, `mapper_refnet_ii32`) |
-| MAC-slot utilization, reference network | at least 75% at II 32 | no mapping at II 32; 36.8% of the II 64 slots | `make test` (`mapper`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.13 mm2 (32 macros: 1.62 mm2) | `make synth` |
-| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.175 mm2: compute 0.101, memory controller 0.062, switch 0.008, control 0.003 | `make synth-tile` |
-| One tile, worst setup slack at 10.4 ns after global route | 0 or more | +0.001 ns slow corner, +4.29 ns fast; hold +0.34 and +0.19 ns | `make pnr-tile ORFS_TARGET=grt` |
-| TMR copies kept through synthesis | three per register | 239 registers, three copies each | `make synth` |
-| Upset campaign, one upset every 500 cycles in control, configuration or SRAM bits | no frame corrupted | 399 upsets in 200,000 cycles, 6,250 frames bit-exact, none flagged | `make test` (`top_upset_campaign`) |
-| Mutants (deliberate one-line faults) | 30, at most two waived | 27 killed, 1 proved equivalent by eqy, 2 waived | `make mutants` |
+| Latency, reference network at II 32 | at most 80 cycles, constant | no mapping at II 32 | `make test` (`mapper_refnet_ii32`, `top_refnet_ii32`) |
+| MAC-slot utilization, reference network at II 32 | at least 75% | no mapping at II 32 | `make test` (`mapper_refnet_ii32`) |
+| Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots (3,200 network MACs; 49.1% by executed products) | `make test` (`top_refnet_ii48`) |
+| Reference network at II 64 | | 59 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
+| Scheduler solve time (3 workers) | | II 48: 264 s, II 64: about 420 s, both optimal for the model; II 32: no solution (see known issues) | `make schedules` |
+| Latency, dense 64 -> 16 at II 32 | | 33 cycles on every frame | `make test` (`top_dense_random`) |
+| Trigger latency, last input word to trigger output | at most 96 cycles | 50 cycles on every frame (dense 64 -> 16 at II 32); in general the egress time plus 27 | `make test` (`trig_random`) |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.44 mm2 after two measured attempts (first attempt 3.78 mm2 in the same flow); 32 SRAM macros, 1.62 mm2 | `make synth` |
+| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.178 mm2: compute 0.103, memory 0.062, switch 0.010, control 0.003 | `make synth-tile` |
+| Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.547 ns (sequencer phase register to the golden table) | `make synth` |
+| TMR copies kept through synthesis | three per register | 238 registers, 2,607 flops in each copy | `make synth` |
+| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (86 control, 77 configuration, 93 datapath, 62 single and 78 double SRAM) in 200,000 cycles; 6,250 frames, 12 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
+| Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows: 42 killed, 2 proved equivalent by eqy (M27, M55), 2 waived (M01, M25) | `make mutants` |
 
-`make synth` and `make synth-tile` use Yosys and ABC without buffering or sizing, so their
-timing report is not a timing figure; the tile timing comes from the OpenROAD flow, which was
-taken to global route for one tile only.
+`make synth` and `make synth-tile` run the OpenROAD flow's own synthesis script
+(`syn/orfs/synth.mk`: slang front end, area-oriented ABC with its buffering and sizing
+steps, radix-4 Booth multipliers), so their timing report is a figure before placement only.
 
 ## Known issues
 
-- The reference network does not map at II 32 (the mapper needs more than 32 steps per
-  tile for 9 convolution taps, 18 dense steps and the hand-over between them). The encoder
-  latency and utilization targets are therefore unmet, and the test `mapper_refnet_ii32`
-  fails and is kept. Best figures: 69 cycles and 36.8% at II 64.
-- Area: 3.13 mm2 of standard cells against 2.0 mm2, measured once and not yet cut. The
-  compute block alone is about 0.1 mm2 per tile, of which the eight lane multipliers and the
-  24x12 requant multiplier are about half; the memory controller adds 0.062 mm2 per tile.
-- Timing: one tile meets 96 MHz after global route with no margin left on the requant
-  path (+0.001 ns from the decode register into the requant multiplier). Detailed routing
-  and the whole encoder have not been through the OpenROAD flow.
-- Not built: the trigger variant (scorer, raw-frame pipeline and derandomizer), the
-  golden-frame self-test and soft reset. The rules the trigger variant must follow are
-  already in the specification.
-- The upset campaign covers single upsets of triplicated registers (one copy), of tile sync
-  copies and of SRAM bits. Upsets of datapath flops and double SRAM errors are not yet part
-  of it; double errors are covered by `top_ecc_double`.
-- Not yet in place: the `coverage`, `formal` and full `pnr` targets. There is no SymbiYosys
-  proof yet; the invariants are checked by concurrent assertions in simulation only.
-- The top-level tests load configuration registers and memories by backdoor; register
-  access over I2C is tested at unit level only.
-- The top-level cases use `EGRESS_PERIODS` 0 and 1 (II 20, 32 and 64), so at most two
-  frames are in flight; the sequencer test covers offsets up to 6 at unit level.
-- A reset that cuts an uplink packet in the middle is not tested.
-- The I2C bit-level state machine, its transmit shift register and `MEM_STATUS` are single
-  flops, and the two bytes of a 16-bit counter are not read atomically.
-- The gain table cannot be read back through the register file.
-- Mutants M01 and M25 are waived, with their reasons in `dv/mutants/mutants.tsv`: M01 only
-  reverses the gain-table scrub order, which is left free, and M25 reads a constant table one
-  entry past its end, which a two-state simulator cannot see.
+- The reference network does not map at II 32, so the encoder latency (80 cycles) and
+  utilization (75%) targets are unmet; `mapper_refnet_ii32` and `top_refnet_ii32` fail and
+  are kept. Two attempts with the CP-SAT scheduler ended with status UNKNOWN (no solution
+  and no proof that none exists within the bound): full solves of 600 to 1,200 s stopped
+  with best bounds of 49 to 68 against an egress bound of 70, and a relaxation without the
+  partner exchange was feasible only with the first ring ending exactly where the bound
+  leaves no room for the tail. The second attempt fixed the rings of such relaxations and
+  found every partner and egress tail infeasible, and a split relaxation without link delays
+  stopped at a lower bound of 68. The binding resources are the ring registers of the corner
+  tiles (0,3) and (3,0), which must also pass the next frame's input on in the step it
+  arrives, and tile (3,3), whose N, W and compute input registers the ring takes whole.
+  Best figures: II 48 at 60 cycles and 52.1% (`top_refnet_ii48`), II 64 at 59 cycles. The
+  next enablers are the per-link input delay (registers reserved at `0x0060`, not built)
+  and an egress through row 0; neither is shown necessary yet.
+- The scheduler was not run on the first tile as built. The output buffer and group
+  accumulation were built first, from the first build's analysis that frames cannot
+  overlap in that tile, and the scheduler models only the new datapath.
+- Area: 3.44 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), after
+  two measured attempts. One tile is 0.178 mm2 against a share of about 0.105 mm2, and the
+  periphery about 0.60 mm2 against 0.30 mm2 (front end 0.22, self-test 0.12). Next
+  candidates: scrub pointer and zeroing address in the sequencer, the command copies
+  registered once in the array, the corrected bit index from the syndrome, latch storage
+  for the gain and golden tables, a half-rate requantizer, and a shorter front-end delay
+  line.
+- Timing: the Booth mapping of this round lowered the compute slack before placement (the
+  requant product path from 4.95 to 4.49 ns). `make pnr-tile` was not run again, so the
+  earlier +0.001 ns after global route no longer describes the tile. The whole encoder has
+  not been through the OpenROAD flow, and the `pnr`, `coverage` and `formal` targets are not
+  built; there is no SymbiYosys proof.
+- A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
+  fresh solve reaches the committed II and egress time and reproduces the reference, not
+  that it equals the committed image.
+- The upset campaign with every flop (`top_upset_full`) runs on the dense 64 -> 16 case at
+  II 32, not on the reference network at II 32. It switches assertions off for a short
+  window after each datapath upset, because a link-register upset trips the switch's hold
+  assertion.
+- Flops that the flop list shows as single and not triplicated: the reset synchronizer (an
+  upset resets the block), the array alarm register and each tile's `exec_ue_r` (an upset
+  can flag a frame or set the sticky alarm), the uplink formatter's counters and valid
+  bits, and the maintenance check value. None was hit by a directed test.
+- An uncorrectable error in the step right after a frame's last egress step may set that
+  frame's ECC flag; the specification allows either value for that one step.
+- Tile memory: while a stuck bit is blocked, a rewrite of a second stuck bit is not
+  watched, so the second one is rewritten each time it is found until the pass ends. When
+  both words of a step have a single error, only the schedule error is recorded from that
+  read; the weight error is found by a later read.
+- Soft reset stops the tiles in mid-period and masks the one lockstep report this causes;
+  a real lockstep error in that same cycle is not counted.
+- Trigger variant: there is no II 16 top-level case with the largest egress offset (the
+  rule is tested at II 16 in `raw_pipe` and at II 32 at the top level); the overflow check
+  of the trigger tests accepts either decision within 8 cycles of a readout event; a
+  self-test slot is not exercised at the trigger top level; the scorer relies on frames at
+  least 16 cycles apart, checked by an assertion only. The core and the trigger variant
+  snapshot the high byte of a 16-bit counter by slightly different rules, both specified.
+- Mutants M01 and M25 are waived, with their reasons in `dv/mutants/mutants.tsv`.
