@@ -9,7 +9,7 @@ JOBS         ?= 4
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab mutants mutants-ci schedules synth synth-tile pnr-tile ci clean
+.PHONY: all lint test elab mutants mutants-ci schedules synth synth-trigger synth-tile pnr-tile ci clean
 
 all: lint test elab
 
@@ -50,6 +50,10 @@ mutants-ci:
 synth:
 	@mkdir -p $(BUILD)/synth
 	bash syn/synth.sh $(BUILD)/synth
+
+synth-trigger:
+	@mkdir -p $(BUILD)/synth
+	bash syn/synth.sh $(BUILD)/synth rp_trigger_top
 
 synth-tile:
 	@mkdir -p $(BUILD)/synth

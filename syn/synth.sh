@@ -19,6 +19,11 @@ case "$top" in
     sdc=$root/syn/orfs/encoder.sdc
     nickname=rp_encoder
     ;;
+  rp_trigger_top)
+    config=$root/syn/orfs/trigger.mk
+    sdc=$root/syn/orfs/trigger.sdc
+    nickname=rp_trigger
+    ;;
   *)
     echo "synth: no flow configuration for $top"
     exit 1

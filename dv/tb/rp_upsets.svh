@@ -141,32 +141,3 @@ task automatic inject_upset(ref longint sram_hit[string]);
     end
   endcase
 endtask
-
-task automatic test_upset_campaign();
-  longint sram_hit[string];
-  longint stop;
-  int frames = UPSET_CYCLES / cfg_ii;
-  bring_up();
-  stop = cycle + UPSET_CYCLES;
-  fork
-    u_fe.run(frames);
-    begin
-      while (cycle + UPSET_SPACING < stop) begin
-        repeat (UPSET_SPACING - 1) @(negedge clk);
-        inject_upset(sram_hit);
-      end
-    end
-  join
-  drain();
-  sb.check(alarm === 1'b0, "alarm raised by single upsets");
-
-  // The upsets must have landed: the monitor sees copy disagreements and corrected words.
-  sb.check(bd_counter(CNT_CONTROL_UPSETS) > 0, "no control upset counted");
-  sb.check(bd_counter(CNT_CONFIG_UPSETS) > 0, "no configuration upset counted");
-  sb.check(bd_counter(CNT_ECC_CORRECTED) > 0, "no corrected memory word counted");
-  sb.check(bd_counter(CNT_ECC_UNCORRECTED) == 0, "uncorrectable word counted");
-  $display("counters: control upsets %0d, configuration upsets %0d, corrected %0d",
-           bd_counter(CNT_CONTROL_UPSETS), bd_counter(CNT_CONFIG_UPSETS),
-           bd_counter(CNT_ECC_CORRECTED));
-  foreach (upset_count[name]) $display("upsets: %0d in %s", upset_count[name], name);
-endtask

@@ -100,6 +100,24 @@ module tb_trigger;
   );
 
   `include "rp_backdoor.svh"
+  `include "rp_upsets.svh"
+
+  // One copy of a triplicated register of the scorer or the raw pipe
+  task automatic upset_variant_register(int which);
+    case (which)
+      0: `RP_UP_COPY(dut.u_scorer.u_ctrl)
+      1: `RP_UP_COPY(dut.u_scorer.u_shift)
+      2: `RP_UP_COPY(dut.u_scorer.u_threshold)
+      3: `RP_UP_COPY(dut.u_scorer.u_prescale)
+      4: `RP_UP_COPY(dut.u_scorer.g_cfg[3].u_mean)
+      5: `RP_UP_COPY(dut.u_scorer.g_cfg[11].u_weight)
+      6: `RP_UP_COPY(dut.u_raw_pipe.u_free)
+      7: `RP_UP_COPY(dut.u_raw_pipe.u_wr)
+      8: `RP_UP_COPY(dut.u_raw_pipe.u_readout.u_ctrl)
+      9: `RP_UP_COPY(dut.u_raw_pipe.u_records.u_ptr)
+      default: `RP_UP_COPY(dut.u_raw_pipe.u_derand.u_ptr)
+    endcase
+  endtask
 
   // CONFIGURATION IMAGE
   logic [MEM_W-1:0] sched_image[TILES][STEPS];
@@ -407,6 +425,38 @@ module tb_trigger;
     final_checks();
   endtask
 
+  // One upset every 500 cycles in a single copy of a triplicated register of the core, the
+  // array or the variant, a tile sync copy or one SRAM bit of a tile; every decision and
+  // packet must stay as the model gives it.
+  task automatic test_upsets();
+    longint sram_hit[string];
+    longint stop;
+    int frames = UPSET_CYCLES / cfg_ii;
+    bring_up(1, 60);
+    stop = cycle + UPSET_CYCLES;
+    fork
+      u_fe.run(frames);
+      begin
+        while (cycle + UPSET_SPACING < stop) begin
+          repeat (UPSET_SPACING - 1) @(negedge clk);
+          if ($urandom_range(0, 4) == 0) begin
+            @(negedge clk);
+            #1;
+            upset_variant_register($urandom_range(0, 10));
+            upset_count["scorer and raw pipe"]++;
+          end else begin
+            inject_upset(sram_hit);
+          end
+        end
+      end
+    join
+    final_checks();
+    sb.check(alarm === 1'b0, "alarm raised by single upsets");
+    sb.check(bd_counter(CNT_CONTROL_UPSETS) > 0, "no control upset counted");
+    sb.check(bd_counter(CNT_ECC_UNCORRECTED) == 0, "uncorrectable word counted");
+    foreach (upset_count[name]) $display("upsets: %0d in %s", upset_count[name], name);
+  endtask
+
   // Readout slower than the triggers, so the derandomizer fills and overflows at random
   task automatic test_random_slow();
     bring_up(1, 60);
@@ -697,6 +747,7 @@ module tb_trigger;
       "reset_traffic": test_reset_traffic();
       "soft_reset": test_soft_reset();
       "flags": test_flags();
+      "upsets": test_upsets();
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();

@@ -160,3 +160,8 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   least 16 cycles apart, checked by an assertion only. The core and the trigger variant
   snapshot the high byte of a 16-bit counter by slightly different rules, both specified.
 - Mutants M01 and M25 are waived, with their reasons in `dv/mutants/mutants.tsv`.
+- The gain table in `rp_fe_port` and the golden table in `rp_selftest` repeat about 55 lines
+  of SECDED table logic (scrub timer, read arbitration, decode and write-back), and the two
+  top-level testbenches repeat their setup code. A shared table module was not made in
+  this round because the testbench backdoor and the generated flop list name the flops of
+  both copies.
