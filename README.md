@@ -65,6 +65,7 @@ make mutants     # every deliberate one-line fault in dv/mutants/mutants.tsv
 make ci          # lint, test, elab and the mutants marked for CI, as CI runs it
 make schedules   # solve the reference-network cases again (outside CI, minutes per case)
 make synth       # the encoder in SG13G2 standard cells with the flow's synthesis script
+make synth-trigger  # the trigger variant, the same way
 make synth-tile  # one tile, the same way
 make pnr-tile ORFS_TARGET=grt   # one tile through the OpenROAD flow (outside CI)
 ```
@@ -97,6 +98,8 @@ reference model in `dv/model/`.
 | Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.547 ns (sequencer phase register to the golden table) | `make synth` |
 | TMR copies kept through synthesis | three per register | 238 registers, 2,607 flops in each copy | `make synth` |
 | Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (86 control, 77 configuration, 93 datapath, 62 single and 78 double SRAM) in 200,000 cycles; 6,250 frames, 12 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
+| Upset campaign, trigger variant (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
+| Trigger latency, reference network at II 48 | at most 96 cycles | 77 cycles on every frame | `make test` (`trig_refnet_ii48`) |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows: 42 killed, 2 proved equivalent by eqy (M27, M55), 2 waived (M01, M25) | `make mutants` |
 
 `make synth` and `make synth-tile` run the OpenROAD flow's own synthesis script
@@ -140,7 +143,9 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - The upset campaign with every flop (`top_upset_full`) runs on the dense 64 -> 16 case at
   II 32, not on the reference network at II 32. It switches assertions off for a short
   window after each datapath upset, because a link-register upset trips the switch's hold
-  assertion.
+  assertion. The trigger variant's campaign (`trig_upsets`) hits single copies of
+  triplicated registers and single SRAM bits of the tiles only, not datapath flops, double
+  errors or the raw store.
 - Flops that the flop list shows as single and not triplicated: the reset synchronizer (an
   upset resets the block), the array alarm register and each tile's `exec_ue_r` (an upset
   can flag a frame or set the sticky alarm), the uplink formatter's counters and valid
