@@ -94,6 +94,7 @@ reference model in `dv/model/`.
 | Latency, dense 64 -> 16 at II 32 | | 33 cycles on every frame | `make test` (`top_dense_random`) |
 | Trigger latency, last input word to trigger output | at most 96 cycles | 50 cycles on every frame (dense 64 -> 16 at II 32); in general the egress time plus 27 | `make test` (`trig_random`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.44 mm2 after two measured attempts (first attempt 3.78 mm2 in the same flow); 32 SRAM macros, 1.62 mm2 | `make synth` |
+| Trigger variant standard-cell area, SRAM macros apart | | 3.73 mm2 (scorer 0.118, raw-frame pipeline 0.178); 35 SRAM macros, 1.87 mm2; worst path +0.350 ns before placement; 316 TMR registers with three copies | `make synth-trigger` |
 | One tile, standard cells | about 0.105 mm2 (share of the target) | 0.178 mm2: compute 0.103, memory 0.062, switch 0.010, control 0.003 | `make synth-tile` |
 | Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.547 ns (sequencer phase register to the golden table) | `make synth` |
 | TMR copies kept through synthesis | three per register | 238 registers, 2,607 flops in each copy | `make synth` |
