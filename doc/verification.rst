@@ -100,8 +100,8 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        after the frame's own period
    * - ``top_refnet_*``
      - ``rp_encoder_top``, reference network
-     - latency and utilization on every frame (``top_refnet_ii48``, ``top_refnet_ii64``,
-       and ``top_refnet_ii32`` once an II 32 image exists), missing strobes and tag gaps,
+     - latency on every frame (``top_refnet_ii48``, ``top_refnet_ii64``), latency and
+       utilization against the targets (``top_refnet_ii32``, once an II 32 image exists), missing strobes and tag gaps,
        an off-phase strobe in mid-frame and relock, a strobe one cycle early,
        reconfiguration with frames in flight, double errors in a weight word during compute
        and in the weight word of a step without a MAC, upsets of every bit of the

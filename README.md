@@ -88,7 +88,7 @@ reference model in `dv/model/`.
 |---|---|---|---|
 | Latency, reference network at II 32 | at most 80 cycles, constant | no mapping at II 32 | `make test` (`mapper_refnet_ii32`, `top_refnet_ii32`) |
 | MAC-slot utilization, reference network at II 32 | at least 75% | no mapping at II 32 | `make test` (`mapper_refnet_ii32`) |
-| Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots (3,200 network MACs; 49.1% by executed products) | `make test` (`top_refnet_ii48`) |
+| Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots (3,200 network MACs; 49.1% by executed products) | `make test` (`top_refnet_ii48` for the latency, `mapper` for the utilization) |
 | Reference network at II 64 | | 59 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Scheduler solve time (3 workers) | | II 48: 264 s, II 64: about 420 s, both optimal for the model; II 32: no solution (see known issues) | `make schedules` |
 | Latency, dense 64 -> 16 at II 32 | | 33 cycles on every frame | `make test` (`top_dense_random`) |
