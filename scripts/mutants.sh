@@ -199,5 +199,5 @@ run() {
 case "$cmd" in
   draw) draw "${2:-30}" "${3:-1}" "${4:-.}" ;;
   run) run "${2:-all}" "${3:-build/mutants}" ;;
-  *) echo "usage: mutants.sh draw N SEED | run all|ci OUT"; exit 2 ;;
+  *) echo "usage: mutants.sh draw N SEED [RE] | run all|ci OUT"; exit 2 ;;
 esac

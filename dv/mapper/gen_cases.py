@@ -12,7 +12,7 @@ CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", 
 
 # case, network file, description, generator, seed, II, egress time (None: earliest),
 # scheduler options. The late local64 case holds its latents into the next period, so two
-# frames are in flight. Both reference network cases come from the scheduler in rp_sched,
+# frames are in flight. The reference network cases come from the scheduler in rp_sched,
 # whose result depends on its worker count, so the count is part of the case.
 SCHED_OPTIONS = {"workers": 3, "seed": 1}
 CASE_LIST = (
