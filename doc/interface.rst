@@ -192,14 +192,41 @@ Array timing
 
 Step ``s`` of the schedule of period ``p`` executes in cycle
 ``T + p * II + START_LAT + s``, where ``T`` is cycle 0 of the frame accepted in
-``ARMED``. Word ``k`` of the frame of period ``p`` is present in the edge input registers
-during the execution of step ``k``. Step II-1 is reserved in every tile and always executes
-as idle, whatever its memory word holds.
+``ARMED``. Step II-1 is reserved in every tile and always executes as idle, whatever its
+memory word holds.
 
-Edge links: link ``r`` (0 to 3) drives the W input of the tile in row ``r``, column 0;
-link ``4+c`` drives the N input of the tile in row 0, column ``c``. Activation ``j`` of an
-input word travels on link ``j/2``, in the low byte for even ``j`` and the high byte for
-odd ``j``. The edge links are driven only for the words of accepted frames.
+Input links. The front end drives 16 input links into the edge tiles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Links
+     - Drive
+   * - 0 to 3
+     - W input of the tile in row ``r`` = link, column 0
+   * - 4 to 7
+     - N input of the tile in row 0, column ``c`` = link - 4
+   * - 8 to 11
+     - E input of the tile in row ``r`` = link - 8, column 3
+   * - 12 to 15
+     - S input of the tile in row 3, column ``c`` = link - 12
+
+Each link has its own setting in ``LINK_CFG`` (see `Registers`_): a pair ``q`` (0 to 7)
+and a word delay ``d`` (0 to 15). Link ``l`` carries activations ``2q`` (low byte) and
+``2q+1`` (high byte) of every input word of a frame, and word ``k`` of the frame of period
+``p`` is present in the link's input register during the execution of step ``k + d`` of
+period ``p``. The register loads in the cycle before that step and then holds until the
+link or the tile's crossbar loads it again. The reset setting of link ``l`` is pair
+``l mod 8`` and delay 0, so links 0 to 7 carry activation ``j`` on link ``j/2`` at step
+``k``, as in the first build.
+
+A word is never presented in the reserved step or past it. Word ``k`` of a link is
+presented only when ``k + d <= II - 2``; otherwise that word is not presented on that link
+and the register holds. A setting that drops a word is legal and is not flagged, so the
+schedule must not read such a word. The front end keeps the four words of a frame in a frame
+buffer, and with ``k + d <= II - 2`` every word has left the buffer before word ``k`` of the
+next frame is written. The links are driven only for the words of accepted frames and of the
+golden frame.
 
 Egress: the E outputs of the four tiles of column 3 are captured at steps ``EGRESS_STEP``
 and ``EGRESS_STEP+1`` of period ``p + EGRESS_PERIODS`` for the frame of period ``p``. At
@@ -545,11 +572,12 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
      - 0
      - Three 16-bit saturating counters, low byte first: ``SELFTEST_PASS``,
        ``SELFTEST_FAIL``, ``DISPLACED``.
-   * - ``0x0060`` to ``0x0067``
-     - reserved
-     - RO
-     - 0
-     - Reserved for input link delays.
+   * - ``0x0060`` to ``0x006F``
+     - ``LINK_CFG``
+     - RW
+     - link ``l``: ``{4'd0, 3'(l mod 8)}``
+     - One register per input link ``l`` = address - ``0x0060``. Bits 2:0 pair, bits 6:3
+       word delay, bit 7 reads 0 (see `Array timing`_). Datapath configuration.
 
 ``II``, ``EGRESS_PERIODS`` and ``EGRESS_STEP`` are datapath configuration. A write to
 them outside ``CONFIG``, or with a value outside its range, is refused: the register keeps
@@ -1160,5 +1188,5 @@ Testbench shortcuts
 Most top-level tests load configuration registers into all three copies of their
 triplicated flops and load memories as whole codewords, to keep simulation short. One
 top-level test (``top_i2c_config``) writes registers, the gain table, the golden frame and
-one tile's memories over I2C and reads them back. The per-link input delay registers
-(``LINK_DELAY``, ``0x0060`` to ``0x0067``) are reserved and not built.
+one tile's memories over I2C and reads them back. The input link setting registers
+(``LINK_CFG``, ``0x0060`` to ``0x006F``) are not built yet.

@@ -26,9 +26,14 @@
 #define RP_SIGNATURE_CRC_POLY       0x1021u
 #define RP_SIGNATURE_CRC_INIT       0xFFFFu
 
-/* Input link delays, W links of rows 0 to 3, then N links of columns 0 to 3 */
-#define RP_ADDR_LINK_DELAY_FIRST    0x0060u
-#define RP_ADDR_LINK_DELAY_LAST     0x0067u
+/* Input link settings: W links of rows 0 to 3, N links of columns 0 to 3, E links of
+   rows 0 to 3, S links of columns 0 to 3 */
+#define RP_ADDR_LINK_CFG_FIRST      0x0060u
+#define RP_ADDR_LINK_CFG_LAST       0x006Fu
+#define RP_LINK_CFG_PAIR_LSB        0u
+#define RP_LINK_CFG_PAIR_MASK       0x07u
+#define RP_LINK_CFG_DELAY_LSB       3u
+#define RP_LINK_CFG_DELAY_MASK      0x78u
 
 /* Trigger variant */
 #define RP_ADDR_SCORE_MEAN_FIRST    0x0100u

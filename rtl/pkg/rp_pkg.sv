@@ -16,7 +16,14 @@ package rp_pkg;
   localparam int DIR_E = 1;
   localparam int DIR_S = 2;
   localparam int DIR_W = 3;
-  localparam int EDGE_LINKS = ROWS + COLS;  // W of column 0, then N of row 0
+  // Input links: W of column 0 (rows), N of row 0 (columns), E of column 3 (rows),
+  // S of row 3 (columns)
+  localparam int IN_LINKS = 2 * (ROWS + COLS);
+  localparam int EDGE_LINKS = ROWS + COLS;  // W and N links only
+  localparam int LINK_W_FIRST = 0;
+  localparam int LINK_N_FIRST = ROWS;
+  localparam int LINK_E_FIRST = ROWS + COLS;
+  localparam int LINK_S_FIRST = 2 * ROWS + COLS;
 
   // ARITHMETIC
   localparam int ACT_W = 8;
@@ -39,6 +46,9 @@ package rp_pkg;
   localparam int GAIN_FRAC = 8;  // activation = round(cell * gain / 2**GAIN_FRAC)
   localparam int GAIN_ENTRY_W = GAIN_W + 1;  // gain and mask bit
   localparam int GAIN_WORD_W = FE_CELLS * GAIN_ENTRY_W;
+  localparam int PAIRS = FE_CELLS / 2;  // activation pairs of one input word
+  localparam int PAIR_W = 3;
+  localparam int LINK_DELAY_W = 4;  // word k of a link is presented at step k + delay
 
   // UPLINK AND SLOW CONTROL
   localparam int UPLINK_W = 32;
@@ -82,6 +92,12 @@ package rp_pkg;
   typedef logic [STEP_W-1:0] step_t;
   typedef logic [II_W-1:0] ii_t;
   typedef logic [TAG_W-1:0] tag_t;
+
+  // Input link setting: activation pair and word delay
+  typedef struct packed {
+    logic [LINK_DELAY_W-1:0] delay;
+    logic [PAIR_W-1:0]       pair;
+  } link_cfg_t;
 
   typedef struct packed {
     logic selftest;

@@ -69,9 +69,9 @@ package rp_reg_pkg;
   localparam reg_addr_t ADDR_CNT_SELFTEST_FAIL = 16'h0052;
   localparam reg_addr_t ADDR_CNT_DISPLACED = 16'h0054;
 
-  // INPUT LINK DELAYS (one per edge link, W links of rows 0 to 3, then N links of columns)
-  localparam reg_addr_t ADDR_LINK_DELAY_FIRST = 16'h0060;
-  localparam reg_addr_t ADDR_LINK_DELAY_LAST = 16'h0067;
+  // INPUT LINK SETTINGS (one per input link, in the link order of rp_pkg)
+  localparam reg_addr_t ADDR_LINK_CFG_FIRST = 16'h0060;
+  localparam reg_addr_t ADDR_LINK_CFG_LAST = 16'h006F;
 
   // TRIGGER VARIANT (internal register bus)
   localparam reg_addr_t ADDR_VAR_FIRST = 16'h0100;
@@ -100,6 +100,10 @@ package rp_reg_pkg;
   localparam int STATUS_REFUSED = 5;
   localparam int STATUS_STUCK = 6;
   localparam int STATUS_SELFTEST_REFUSED = 7;
+
+  localparam int LINK_CFG_PAIR_LSB = 0;
+  localparam int LINK_CFG_DELAY_LSB = 3;
+  localparam int LINK_CFG_W = 7;
 
   localparam int CMD_SOFT_RESET = 0;
   localparam int CMD_SELFTEST = 1;
