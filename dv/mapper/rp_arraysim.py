@@ -10,7 +10,7 @@ ROWS = 4
 COLS = 4
 TILES = ROWS * COLS
 LANES = 8
-LINKS = ROWS + COLS
+LINKS = 16
 FRAME_WORDS = 4
 STEPS = 64
 ACC_MASK = (1 << 24) - 1
@@ -40,6 +40,7 @@ class Config:
         self.ii = 32
         self.egress_periods = 0
         self.egress_step = 0
+        self.link_pair = [link % 8 for link in range(LINKS)]
         self.link_delay = [0] * LINKS
         self.gain = [0] * FRAME_WORDS
         self.sched = [[0] * STEPS for _ in range(TILES)]
@@ -63,8 +64,12 @@ def load_config(path):
             if not fields or fields[0].startswith("#"):
                 continue
             try:
-                if fields[0] == "reg" and fields[1] == "link_delay":
-                    config.link_delay[int(fields[2])] = int(fields[3])
+                if fields[0] == "link":
+                    link, pair, delay = (int(field) for field in fields[1:4])
+                    if not (0 <= pair < 8 and 0 <= delay < 16):
+                        raise ValueError(f"link {link} pair {pair} delay {delay} out of range")
+                    config.link_pair[link] = pair
+                    config.link_delay[link] = delay
                 elif fields[0] == "reg":
                     name = {"ii": "ii", "egress_periods": "egress_periods",
                             "egress_step": "egress_step"}[fields[1]]
@@ -128,6 +133,17 @@ class ArraySim:
                 result.append(0 if masked else min(255, (cell * gain + 128) >> 8))
         return result
 
+    @staticmethod
+    def link_target(link):
+        """Tile and register of an input link, from the link table of the specification."""
+        if link < 4:
+            return link * COLS, W
+        if link < 8:
+            return link - 4, N
+        if link < 12:
+            return (link - 8) * COLS + COLS - 1, E
+        return (ROWS - 1) * COLS + link - 12, S
+
     def run(self, frames):
         """Latent bytes of every frame, one frame accepted every II cycles."""
         ii = self.config.ii
@@ -138,10 +154,14 @@ class ArraySim:
         for period, cells in enumerate(frames):
             acts = self.activations(cells)
             for link in range(LINKS):
+                pair, delay = self.config.link_pair[link], self.config.link_delay[link]
+                tile, register = self.link_target(link)
                 for k in range(FRAME_WORDS):
-                    word = acts[16 * k + 2 * link] | (acts[16 * k + 2 * link + 1] << 8)
-                    tile, register = (link * COLS, W) if link < ROWS else (link - ROWS, N)
-                    time = period * ii + k - 1 + self.config.link_delay[link]
+                    # A word due past step II-2 is never presented and the register holds.
+                    if k + delay > ii - 2:
+                        continue
+                    word = acts[16 * k + 2 * pair] | (acts[16 * k + 2 * pair + 1] << 8)
+                    time = period * ii + k - 1 + delay
                     loads.setdefault(time, []).append((tile, register, word))
 
         captured = {}

@@ -11,7 +11,9 @@ ROWS = 4
 COLS = 4
 TILES = ROWS * COLS
 LANES = 8
-LINKS = ROWS + COLS
+LINKS = 2 * (ROWS + COLS)
+PAIRS = 8
+LINK_DELAY_MAX = 15
 START_LAT = 5
 ALARM_LAT = 2
 II_MIN = 16
@@ -75,13 +77,31 @@ def neighbour(tile, direction):
 
 
 def edge_register(link):
-    if link < ROWS:
-        return tile_id(link, 0), "W"
-    return tile_id(0, link - ROWS), "N"
+    """Input register that link drives: W of column 0, N of row 0, E of column 3, S of row 3."""
+    side, index = divmod(link, ROWS)
+    if side == 0:
+        return tile_id(index, 0), "W"
+    if side == 1:
+        return tile_id(0, index), "N"
+    if side == 2:
+        return tile_id(index, COLS - 1), "E"
+    return tile_id(ROWS - 1, index), "S"
 
 
-def link_cells(link, word):
-    return 16 * word + 2 * link, 16 * word + 2 * link + 1
+def reset_pair(link):
+    return link % PAIRS
+
+
+def link_cells(link, word, pair=None):
+    """Cells of the low and high byte of input word `word` on a link with its pair setting."""
+    if pair is None:
+        pair = reset_pair(link)
+    return 16 * word + 2 * pair, 16 * word + 2 * pair + 1
+
+
+def presented(ii, word, delay):
+    """A link presents word k at step k + delay only up to step II - 2."""
+    return word + delay <= ii - 2
 
 
 def ob_element(word):
@@ -175,6 +195,7 @@ class Program:
         self.ops = []
         self.values = []
         self.link_delay = [0] * LINKS
+        self.link_pair = [reset_pair(link) for link in range(LINKS)]
         self.useful_macs = None
         self.egress_rows = tuple(range(ROWS))
 
@@ -320,6 +341,8 @@ def edge_writes(program):
         storage = edge_register(link)
         delay = program.link_delay[link]
         for word in range(FRAME_WORDS):
+            if not presented(program.ii, word, delay):
+                continue
             time = word - 1 + delay
             writes.append(Write(storage, time, time + 1, f"input word {word} of link {link}"))
     return writes
@@ -383,8 +406,11 @@ def check(program):
         errors.append(f"EGRESS_PERIODS {program.egress_periods} out of range")
     if not 0 <= program.egress_step <= ii - 3:
         errors.append(f"EGRESS_STEP {program.egress_step} above II-3")
-    if len(program.link_delay) != LINKS or any(d < 0 for d in program.link_delay):
-        errors.append(f"link delays {program.link_delay} are not {LINKS} non-negative counts")
+    if len(program.link_delay) != LINKS or any(not 0 <= d <= LINK_DELAY_MAX for d in program.link_delay):
+        errors.append(f"link delays {program.link_delay} are not {LINKS} counts of 0 to {LINK_DELAY_MAX}")
+        return errors
+    if len(program.link_pair) != LINKS or any(not 0 <= q < PAIRS for q in program.link_pair):
+        errors.append(f"link pairs {program.link_pair} are not {LINKS} pairs of 0 to {PAIRS - 1}")
         return errors
     check_ops(program, errors)
     check_egress(program, errors)
@@ -509,9 +535,9 @@ def format_config(program, network, source):
              f"reg ii {program.ii}",
              f"reg egress_periods {program.egress_periods}",
              f"reg egress_step {program.egress_step}"]
-    for link, delay in enumerate(program.link_delay):
-        if delay:
-            lines.append(f"reg link_delay {link} {delay}")
+    for link, (pair, delay) in enumerate(zip(program.link_pair, program.link_delay)):
+        if pair != reset_pair(link) or delay:
+            lines.append(f"link {link} {pair} {delay}")
     for k, data in enumerate(gain_words(network)):
         lines.append(f"gain {k} {rp_secded.encode(data, GAIN_DATA_W):039x}")
     for tile in range(TILES):

@@ -16,6 +16,7 @@ REGISTERS = ("N", "E", "S", "W", "C")
 OUTPUTS = ("n", "e", "s", "w", "c")
 SOURCE_CODE = {"N": rp_map.SRC_N, "E": rp_map.SRC_E, "S": rp_map.SRC_S, "W": rp_map.SRC_W}
 EGRESS_LIMIT = 70
+EDGE_LINK = {rp_map.edge_register(link): link for link in range(rp_map.LINKS)}
 
 # Ring of each dense block, in the direction of its long stream
 RINGS = (
@@ -42,17 +43,19 @@ def is_refnet(network):
 
 
 def writer(tile, register):
-    """Crossbar output that loads a register: (tile, output), ("link", l) or None."""
+    """Crossbar output that loads a register: (tile, output) or ("link", l)."""
     row, col = tile_pos(tile)
     if register == "C":
         return tile, "c"
+    if (tile, register) in EDGE_LINK:
+        return "link", EDGE_LINK[tile, register]
     if register == "N":
-        return (tile_id(row - 1, col), "s") if row > 0 else ("link", ROWS + col)
+        return tile_id(row - 1, col), "s"
     if register == "S":
-        return (tile_id(row + 1, col), "n") if row < ROWS - 1 else None
+        return tile_id(row + 1, col), "n"
     if register == "W":
-        return (tile_id(row, col - 1), "e") if col > 0 else ("link", row)
-    return (tile_id(row, col + 1), "w") if col < COLS - 1 else None
+        return tile_id(row, col - 1), "e"
+    return tile_id(row, col + 1), "w"
 
 
 def target(tile, output):

@@ -150,16 +150,40 @@ def assemble_refuses_field_set_twice():
 
 
 @case
-def link_delay_lines():
+def link_setting_lines():
     network = rp_net.generate_dense64(2)
     program = single_tile_program(network, delay=2)
-    program.link_delay = [0, 0, 2, 0, 0, 0, 0, 5]
+    program.link_delay = [0, 0, 2, 0, 0, 0, 0, 5] + [0] * 7 + [15]
+    program.link_pair[9] = 6
     text = rp_map.format_config(program, network, "test")
-    assert "reg link_delay 2 2\n" in text and "reg link_delay 7 5\n" in text
-    assert "reg link_delay 0" not in text
+    assert "link 2 2 2\n" in text and "link 7 7 5\n" in text, text
+    assert "link 9 6 0\n" in text and "link 15 7 15\n" in text, text
+    assert "link 0 " not in text and "link 8 " not in text
     path = write_config(program, network, "delay.cfg")
-    assert rp_arraysim.load_config(path).link_delay == program.link_delay
-    assert "link_delay" not in rp_map.format_config(single_tile_program(network), network, "test")
+    config = rp_arraysim.load_config(path)
+    assert config.link_delay == program.link_delay and config.link_pair == program.link_pair
+    assert "link " not in rp_map.format_config(single_tile_program(network), network, "test")
+
+
+@case
+def links_drive_four_edges():
+    registers = [rp_map.edge_register(link) for link in range(rp_map.LINKS)]
+    assert len(set(registers)) == rp_map.LINKS
+    assert registers[0] == (0, "W") and registers[7] == (3, "N")
+    assert registers[8] == (3, "E") and registers[11] == (15, "E")
+    assert registers[12] == (12, "S") and registers[15] == (15, "S")
+    for link in range(rp_map.LINKS):
+        assert rp_arraysim.ArraySim.link_target(link) == (
+            registers[link][0], "NESW".index(registers[link][1]))
+    assert rp_map.link_cells(9, 2) == (34, 35) and rp_map.link_cells(9, 2, pair=6) == (44, 45)
+
+
+@case
+def words_past_reserved_step_not_presented():
+    program = single_tile_program(rp_net.generate_dense64(2), ii=16)
+    program.link_delay[12] = 13
+    writes = [write for write in rp_map.edge_writes(program) if write.storage == (12, "S")]
+    assert [write.visible for write in writes] == [13, 14], [write.visible for write in writes]
 
 
 @case
