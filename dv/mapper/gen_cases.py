@@ -15,13 +15,19 @@ CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", 
 # frames are in flight. The reference network cases come from the scheduler in rp_sched,
 # whose result depends on its worker count, so the count is part of the case.
 SCHED_OPTIONS = {"workers": 3, "seed": 1}
+# The II 32 image comes from the ring template: rings at fixed steps and CP-SAT on the input
+# words only. One worker and a deterministic work limit make the solve repeat exactly.
+TEMPLATE_PAIRS = (4, 4, 4, 4, 0, 1, 2, 3, 6, 6, 6, 6, 4, 5, 6, 7)
+TEMPLATE_OPTIONS = {"method": "template", "ring_start": (26, 26), "delays": (7, 15),
+                    "candidates": {link: [pair] for link, pair in enumerate(TEMPLATE_PAIRS)},
+                    "workers": 1, "seed": 1, "work": 200.0, "seconds": 600.0}
 CASE_LIST = (
     ("local64", "local64", "locally connected 64 -> 16", rp_structured.generate_local64, 1, 32,
      None, {}),
     ("local64_late", "local64_late", "locally connected 64 -> 16, egress one period later",
      rp_structured.generate_local64, 3, 20, 20, {}),
     ("dense64", "dense64", "dense 64 -> 16", rp_net.generate_dense64, 1, 32, None, {}),
-    ("refnet", "refnet", "reference network", rp_net.generate_refnet, 1, 32, None, SCHED_OPTIONS),
+    ("refnet", "refnet", "reference network", rp_net.generate_refnet, 1, 32, None, TEMPLATE_OPTIONS),
     ("refnet_ii48", "refnet", "reference network", rp_net.generate_refnet, 1, 48, None,
      SCHED_OPTIONS),
     ("refnet_ii64", "refnet", "reference network", rp_net.generate_refnet, 1, 64, None,

@@ -558,6 +558,10 @@ class MappingError(Exception):
 
 
 def map_refnet(network, ii, **options):
+    if options.get("method") == "template":
+        import rp_template
+        options = {key: value for key, value in options.items() if key != "method"}
+        return rp_template.map_refnet(network, ii, **options)
     try:
         import rp_sched
     except ImportError as error:

@@ -381,6 +381,12 @@ class Scheduler:
         requant = self.first_step(max(adds) + 1)
         return self.first_step(requant + rp_map.RQ_LAT)
 
+    def round_window(self, block, q, low, high):
+        return self.window(low + 4 * q, high + 4 * q)
+
+    def tail_too_late(self, block, start):
+        return self.earliest_egress(block, start) > self.egress_limit
+
     def build_rings(self):
         model = self.model
         ii = self.ii
@@ -394,7 +400,7 @@ class Scheduler:
                 continue
             previous = None
             for q in range(ROUNDS):
-                choice = OneHot(model, f"ring{block}.{q}", self.window(low + 4 * q, high + 4 * q))
+                choice = OneHot(model, f"ring{block}.{q}", self.round_window(block, q, low, high))
                 end = sum(self.round_times(t)[-1] * b for t, b in choice.bits.items())
                 if previous is not None:
                     model.Add(choice.expr >= previous)
@@ -407,7 +413,7 @@ class Scheduler:
             model.Add(previous - self.rounds[block, 0].expr <= ii - 3)
             # Last rounds whose tail cannot reach the egress in time are left out.
             for t, b in self.rounds[block, ROUNDS - 1].bits.items():
-                if self.earliest_egress(block, t) > self.egress_limit:
+                if self.tail_too_late(block, t):
                     model.Add(b == 0)
             # A receiver does add 0, low 1 and add 1 after its ring, reading C, and round 0 of
             # the next frame takes C one step after it starts, so its ring spans at most II - 4.

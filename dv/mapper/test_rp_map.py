@@ -628,7 +628,6 @@ def check_committed_refnet(name, ii, frames=16):
     network = rp_net.read(os.path.join(gen_cases.CASES, "refnet.net"))
     config = rp_arraysim.load_config(os.path.join(gen_cases.CASES, f"{name}.cfg"))
     assert config.ii == ii, f"{name}.cfg has II {config.ii}, not {ii}"
-    assert not any(config.link_delay), f"{name}.cfg needs input link delays"
     for seed in (1, 2):
         rng = random.Random(seed + 500)
         cells = [rp_net.random_cells(rng) for _ in range(frames)]
