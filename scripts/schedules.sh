@@ -20,8 +20,8 @@ PY
   then
     echo "schedules: $name did not map"
     status=1
-  elif ! diff <(grep '^reg ' "$out/$name.cfg") <(grep '^reg ' "dv/tests/cases/$name.cfg") >/dev/null; then
-    echo "schedules: $name reaches another II, egress time or link delay than the committed image"
+  elif ! diff <(grep '^reg \|^link ' "$out/$name.cfg") <(grep '^reg \|^link ' "dv/tests/cases/$name.cfg") >/dev/null; then
+    echo "schedules: $name reaches another II, egress time or link setting than the committed image"
     status=1
   elif ! python3 dv/mapper/rp_arraysim.py "$out/$name.cfg" --net dv/tests/cases/refnet.net \
       --frames 16 --seed 7 >"$out/$name.sim.txt"; then

@@ -18,7 +18,7 @@ SCHED_OPTIONS = {"workers": 3, "seed": 1}
 # The II 32 image comes from the ring template: rings at fixed steps and CP-SAT on the input
 # words only. One worker and a deterministic work limit make the solve repeat exactly.
 TEMPLATE_PAIRS = (4, 4, 4, 4, 0, 1, 2, 3, 6, 6, 6, 6, 4, 5, 6, 7)
-TEMPLATE_OPTIONS = {"method": "template", "ring_start": (26, 26), "delays": (7, 15),
+TEMPLATE_OPTIONS = {"method": "template", "ring_start": (15, 15), "delays": (0, 15),
                     "candidates": {link: [pair] for link, pair in enumerate(TEMPLATE_PAIRS)},
                     "workers": 1, "seed": 1, "work": 200.0, "seconds": 600.0}
 CASE_LIST = (

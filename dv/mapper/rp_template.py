@@ -105,7 +105,6 @@ class TemplateScheduler(rp_sched.Scheduler):
         ready = [self.ring_last_mac(block) + rp_map.MAC_LAT for block in (0, 1)]
         rows = {}
         for r in range(ROWS):
-            far, near = (r, 0), (r, 2)
             plan = {}
 
             # partials of (r,0) east to the C register of (r,3)
@@ -134,8 +133,6 @@ class TemplateScheduler(rp_sched.Scheduler):
             plan["partner_far"] = adds
             plan["through_mid2"] = hop2
             plan["through_receiver"] = hop3
-            plan["far_hops"] = ([op[1] for op in ops if op[0] == mid1 and op[2] == "route_e"],
-                                [op[1] for op in ops if op[0] == mid2 and op[2] == "route_e"])
 
             # partials of (r,2) west to the C register of (r,1)
             adds = []
@@ -241,8 +238,6 @@ class TemplateScheduler(rp_sched.Scheduler):
                 continue
             for t in range(first, max(reads) + 1):
                 self.book(resource, t, 1)
-            # the egress word of (r,3) and its neighbour read the ob select at the egress
-        return
 
     # INPUT WORDS
 

@@ -13,6 +13,7 @@ import rp_arraysim
 import rp_map
 import rp_net
 import rp_sched
+import rp_template
 
 RESULTS = []
 REFNET_NET = os.path.join(gen_cases.CASES, "refnet.net")
@@ -106,9 +107,52 @@ def tail_bound_counts_reserved_step():
     assert scheduler.earliest_egress(1, 57) == 70
 
 
+# RING TEMPLATE
+
+@case
+def template_cells_match_links():
+    for oy in range(4):
+        for ox in range(4):
+            cells = rp_template.conv_cells(oy, ox)
+            assert len(cells) == len(rp_sched.conv_taps(oy, ox))
+            for ky, kx, word, pair, byte in cells:
+                cell = rp_map.link_cells(0, word, pair)[byte]
+                assert divmod(cell, 8) == (2 * oy - 1 + ky, 2 * ox - 1 + kx)
+
+
+@case
+def template_tail_offsets():
+    network = rp_net.read(REFNET_NET)
+    scheduler = rp_template.TemplateScheduler(network, 32, ring_start=(26, 26))
+    assert [scheduler.round_start(0, q) for q in range(rp_sched.ROUNDS)] == [26, 30, 35, 39]
+    assert scheduler.ring_last_mac(0) == 43 and scheduler.tap_last(5) == 21
+    scheduler.plan_tail()
+    assert scheduler.egress_time == 56, scheduler.egress_time
+    # Sends of (r,0) from 45, four hops to the C register of (r,3), partner ops 50 to 53,
+    # requants at 52 and 54, so the latent word is visible at 56.
+    assert scheduler.tail_requants[rp_map.tile_id(0, 3)] == [52, 54]
+    late = rp_template.TemplateScheduler(network, 32, ring_start=(44, 44))
+    try:
+        late.plan_tail()
+    except rp_template.TemplateError:
+        return
+    raise AssertionError("a tail past the egress bound was accepted")
+
+
+@case
+def template_repeats_committed_image():
+    entry = next(case for case in gen_cases.CASE_LIST if case[0] == "refnet")
+    _, cfg_text, program = gen_cases.case_texts(*entry)
+    with open(os.path.join(gen_cases.CASES, "refnet.cfg")) as handle:
+        assert handle.read() == cfg_text, "refnet.cfg differs from a fresh template solve"
+    print(f"  {program.summary()}, CP-SAT {program.solve_status}, stages "
+          + ", ".join(f"{stage} {seconds:.1f} s" for stage, seconds in program.stage_seconds.items()))
+
+
 # COMMITTED CASES
-# The committed images come from rp_sched through gen_cases.py. CI runs them on the array
-# simulator against the reference; re-solving is left to the solve cases below.
+# The committed images come from rp_sched and rp_template through gen_cases.py. CI runs them
+# on the array simulator against the reference; re-solving with the full scheduler is left to
+# the solve cases below.
 
 def load_case(name):
     path = os.path.join(gen_cases.CASES, f"{name}.cfg")
@@ -190,7 +234,8 @@ def solved_image_on_simulator():
 def refnet_ii32_solve():
     require_solve()
     network = rp_net.read(REFNET_NET)
-    program = rp_map.map_network(network, 32)
+    entry = next(case for case in gen_cases.CASE_LIST if case[0] == "refnet")
+    program = rp_map.map_network(network, 32, None, **entry[7])
     check_program(program, network)
     assert program.egress_time <= EGRESS_LIMIT, program.egress_time
     assert program.utilization() >= UTILIZATION_MIN, program.utilization()
