@@ -51,7 +51,7 @@ First review
        lifetime modulo II.
      - ``mapper`` (the checker refuses a capture cleared before its read),
        ``top_dense_random``, ``top_refnet_ii64`` and ``top_refnet_ii48`` (two frames in
-       flight); the II 32 mapping does not exist yet (``mapper_refnet_ii32``)
+       flight), ``mapper_refnet_ii32`` (the II 32 image on the array simulator)
    * - DR4
      - At II 16 with the largest egress offset and the readout stalled, a 24-slot raw store
        has no slot for the next frame and drops or overwrites one silently.
@@ -126,8 +126,8 @@ First review
        the trigger.
      - ``top_dense_random`` measures 33 cycles on every frame of the one-layer network,
        ``top_refnet_ii48`` 60 and ``top_refnet_ii64`` 59 cycles on the reference network,
-       and ``trig_refnet_ii48`` a trigger latency of 77 cycles; no II 32 mapping exists
-       (``mapper_refnet_ii32`` fails)
+       and ``trig_refnet_ii48`` a trigger latency of 77 cycles; ``mapper_refnet_ii32``
+       measures 55 cycles on the II 32 image
 
 Second review
 -------------
@@ -213,9 +213,10 @@ Review of the revision after the first build
        bytes while the accumulators take the next frame and the dense layer needs no second
        bank, and an exact modulo scheduler (CP-SAT) over the tile resources with the latency
        bound as a constraint.
-     - ``mapper_refnet_ii32`` and ``top_refnet_ii32`` fail and are kept: the scheduler
-       found no II 32 mapping and did not prove that none exists (see the known issues).
-       II 48 maps at 60 cycles (``top_refnet_ii48``) and II 64 at 59 (``top_refnet_ii64``)
+     - ``mapper_refnet_ii32`` checks the II 32 image of the ring template (55 cycles,
+       78.1%), which needs the sixteen input links with pair and delay settings.
+       ``top_refnet_ii32`` fails and is kept until the front end applies them. II 48 maps at
+       60 cycles (``top_refnet_ii48``) and II 64 at 59 (``top_refnet_ii64``)
    * - RV1
      - The listed area cuts stop near 0.145 mm2 per tile and 2.5 mm2 for the encoder, and
        16 tiles of 0.110 mm2 with a 0.240 mm2 periphery is exactly 2.00 mm2, not under.

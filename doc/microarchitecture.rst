@@ -162,9 +162,11 @@ step 0; a stop sync clears it at the same boundary, so the last period completes
 Reference-network scheduler
 ---------------------------
 
-The reference network is mapped by an exact modulo scheduler written with CP-SAT
-(``dv/mapper/rp_sched.py``). The spatial shape is fixed and the solver decides the timing
-and every routing choice that the shape leaves open.
+The reference network is mapped in two ways. At II 48 and 64 an exact modulo scheduler
+written with CP-SAT (``dv/mapper/rp_sched.py``) decides the timing and every routing choice
+that a fixed spatial shape leaves open. At II 32 that model does not finish, and a ring
+template (``dv/mapper/rp_template.py``, see `Ring template at II 32`_) fixes the rings and
+the partner exchange by construction, leaving CP-SAT only the input words.
 
 Shape
 ^^^^^
@@ -224,6 +226,64 @@ several workers still does not repeat bit for bit, so the committed images recor
 count and ``make schedules`` compares the egress time and the simulated latents of a fresh
 solve, not the file.
 
+Ring template at II 32
+^^^^^^^^^^^^^^^^^^^^^^
+
+The template keeps the shape above (pixel (oy, ox) in tile (oy, ox), two blocks of columns,
+counter-rotating rings) and fixes every step that repeats:
+
+* Both rings start round 0 at step 15 and run their rounds back to back (15, 19, 23, 27),
+  so the 16 dense MACs of every tile fall on steps 16 to 30 and 32. Round 3 pauses over the
+  reserved step.
+* Receivers sit in both blocks. Tile (r, 0) sends its four partial words east through the W
+  registers of (r, 1) and (r, 2) into the compute input register of (r, 3), and tile (r, 2)
+  sends its four west into the compute input register of (r, 1). The sends start two steps
+  after the last ring MAC (34 to 37), and each hop takes the next step, so the two streams
+  never share a register.
+* Partner low and add follow each word as it lands (39 to 42 in (r, 3), 37 to 40 in (r, 1)),
+  each add is requantized in the next step, and both latents go into output buffer word 3.
+  Tile (r, 1) moves its latent word east at 43 and 44 into the W register of (r, 3), which
+  drives it at the second capture. The egress is at time 45 (period 1, step 13).
+* Partial words leave through output buffer word 3 of the sender, one step after each send.
+
+Everything the template books is a constant in the CP-SAT model. The solver then places the
+input words of the next frame around it: the word delay of every link, a time-expanded
+route for each link word (as in `Variables`_), the tile and step of every tap and the step
+of every conv requant. Each tap may read any link that carries its pair and reaches the tile.
+The link pairs are part of the template:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Links
+     - Pair
+     - Reason
+   * - 4 to 7 (N of row 0)
+     - 0 to 3 (even image rows of column ``c``)
+     - reset value
+   * - 12 to 15 (S of row 3)
+     - 4 to 7 (odd image rows of column ``c``)
+     - reset value. Word ``k`` needs ``3 - k`` hops up, so every tile row gets its own word
+       in the same step.
+   * - 8 to 11 (E of column 3)
+     - 6 (cells 12 and 13 of each word)
+     - image column 5 is the left tap column of tile column 3
+   * - 0 to 3 (W of column 0)
+     - 4 (cells 8 and 9 of each word)
+     - image column 1 is the left tap column of tile column 1
+
+The taps of a tile must fall between the previous frame's last ring MAC and five steps
+before round 0 (steps 1 to 10), so nine taps have ten slots. The solve uses one worker and a
+deterministic work limit, so it repeats exactly and ``mapper_sched`` compares a fresh solve
+with the committed image. The solver chose delays of 0 to 6 steps (link 11 at 6, link 7 at
+2, links 2 and 12 at 1). The row 0 egress edge is not used.
+
+With pairs free (each link choosing among the four pairs its row or column reads) the same
+model had 117,000 variables and stopped UNKNOWN after 150 s at rings from step 26 to 32. With
+the pairs of the table it has about 45,000 and maps at every ring start from 15 to 30 that
+we tried (15, 16, 18, 20, 24, 26, 28, 30). Rings at step 14 would put the egress at 43, and
+that model is INFEASIBLE within 16 s.
+
 Results
 ^^^^^^^
 
@@ -231,44 +291,39 @@ Results
    :header-rows: 1
 
    * - II
+     - Method
      - Egress time
      - Latency
      - Utilization (network MACs)
-     - Solve, 3 workers
+     - Solve
    * - 64
+     - scheduler
      - 49
      - 59 cycles
      - 39.1%
-     - optimal for the model, about 420 s
+     - optimal for the model, about 420 s with 3 workers
    * - 48
+     - scheduler
      - 50
      - 60 cycles
      - 52.1%
-     - optimal for the model, 264 s
+     - optimal for the model, 264 s with 3 workers
    * - 32
-     - none found
-     -
-     - 78.1% if it mapped
-     - UNKNOWN
+     - ring template
+     - 45
+     - 55 cycles
+     - 78.1%
+     - model built in 1.4 s, CP-SAT OPTIMAL (feasible) in 7.3 s with 1 worker
 
-At II 32 every full solve stopped with status UNKNOWN after 600 to 1,200 s, with best bounds
-of 49 to 68 against the egress bound of 70. This proves neither a mapping nor its absence.
-A relaxation that leaves out the partner exchange and the egress, with the ring ends bounded
-by what an egress at 70 allows, was feasible only with the first ring ending on its bound, so
-the tail has no room left. With per-link input delays of up to 16 steps the same relaxation
-was feasible, but the full model with those delays was again UNKNOWN. A second attempt fixed
-the rings and delays of relaxation solutions and solved the partner exchange and egress
-alone. Every such tail was infeasible within seconds, and rings chosen to suit the tail made
-the convolution and ring part infeasible. A split relaxation without link delays stopped
-UNKNOWN with a lower bound of 68 on the egress time, two steps under the bound. The binding resources are the ring registers of the corner tiles (0,3) and
-(3,0), which must pass the next frame's input words on in the step they arrive, and tile
-(3,3), whose N, W and compute input registers the ring takes whole while it also needs nine
-taps and the requant wait in the same period.
+The II 32 figures come from ``make test`` (``mapper_refnet_ii32`` for the egress, latency and
+utilization on the committed image, ``mapper_sched`` for the solve times). The latency counts
+from the last input word to the last uplink word, which is the egress time plus 10.
 
-The output buffer and group accumulation were built before the scheduler existed, from the
-first build's analysis that frames cannot overlap in the first tile, so the scheduler has no
-result for that tile. Neither the per-link input delay nor the row 0 egress is built,
-because no run shows that either closes the gap.
+Before the template, every full solve at II 32 stopped with status UNKNOWN after 600 to
+1,200 s, with best bounds of 49 to 68 against the egress bound of 70. Relaxations showed the
+binding resources: the ring holds the vertical registers of every tile of a block for 16
+steps, and with eight input links on the W and N edges the next frame's words could reach
+the corner tiles (0,3), (3,0) and (3,3) only through those registers.
 
 Unit ports
 ----------

@@ -81,12 +81,14 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - mapper and array simulator
      - booking checker refuses double bookings, long lifetimes, captures cleared before
        their read, a partner add meeting a group accumulate and conflicting buffer selects;
+       the sixteen input links, their pair and delay lines and words that are not presented;
        one-layer mappings reproduce the network on the simulator; the committed
        reference-network images (II 48 and II 64) reproduce it on overlapping frames
    * - ``mapper_sched``
      - scheduler
-     - the model's tap lists, register writers, rings and reserved-step pauses, and the
-       committed reference-network images through the checker and the simulator
+     - the model's tap lists, register writers, rings and reserved-step pauses, the ring
+       template's tail offsets, a fresh template solve equal to the committed II 32 image,
+       and the committed reference-network images through the checker and the simulator
    * - ``float_check``
      - reference model
      - requantization error at most half an LSB per layer before saturation, against a

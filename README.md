@@ -75,9 +75,11 @@ CI runs `bash .ci/run`, which installs and checks the tools, runs `make lint`, `
 
 Test schedules come from the mapper in `dv/mapper/` (test scaffolding). One-layer networks
 (`local64`, `dense64`) are mapped by structured patterns. The reference network is mapped
-by an exact modulo scheduler written with CP-SAT (`rp_sched.py`), which models the tile
-resources modulo II and bounds the egress time. Every mapping passes the booking checker
-and runs bit-exact on a cycle-level array simulator written from the specification before
+at II 48 and 64 by an exact modulo scheduler written with CP-SAT (`rp_sched.py`), which
+models the tile resources modulo II and bounds the egress time. At II 32 a ring template
+(`rp_template.py`) fixes the rings, the partner exchange and the egress, and CP-SAT places
+only the input words, the word delay of each link and the taps. Every mapping passes the
+booking checker and runs bit-exact on a cycle-level array simulator written from the specification before
 it is committed. `dv/mapper/gen_cases.py` writes the committed cases in
 `dv/tests/cases/`. Expected latents, scores, decisions and readout contents come from the C
 reference model in `dv/model/`.
@@ -86,11 +88,11 @@ reference model in `dv/model/`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, reference network at II 32 | at most 80 cycles, constant | no mapping at II 32 | `make test` (`mapper_refnet_ii32`, `top_refnet_ii32`) |
-| MAC-slot utilization, reference network at II 32 | at least 75% | no mapping at II 32 | `make test` (`mapper_refnet_ii32`) |
+| Latency, reference network at II 32 | at most 80 cycles, constant | 55 cycles in the mapper (egress at time 45, array simulator bit-exact); not yet run at the top level | `make test` (`mapper_refnet_ii32`; `top_refnet_ii32` is a known failure) |
+| MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs in 4,096 slots) | `make test` (`mapper_refnet_ii32`) |
 | Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots (3,200 network MACs; 49.1% by executed products) | `make test` (`top_refnet_ii48` for the latency, `mapper` for the utilization) |
 | Reference network at II 64 | | 59 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
-| Scheduler solve time (3 workers) | | II 48: 264 s, II 64: about 420 s, both optimal for the model; II 32: no solution (see known issues) | `make schedules` |
+| Scheduler solve time | | II 48: 264 s, II 64: about 420 s, both optimal for the model (3 workers); II 32 ring template: 1.4 s to build, 7.3 s for CP-SAT (1 worker) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
 | Latency, dense 64 -> 16 at II 32 | | 33 cycles on every frame | `make test` (`top_dense_random`) |
 | Trigger latency, last input word to trigger output | at most 96 cycles | 50 cycles on every frame (dense 64 -> 16 at II 32); in general the egress time plus 27 | `make test` (`trig_random`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.44 mm2 after two measured attempts (first attempt 3.78 mm2 in the same flow); 32 SRAM macros, 1.62 mm2 | `make synth` |
@@ -109,20 +111,11 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 
 ## Known issues
 
-- The reference network does not map at II 32, so the encoder latency (80 cycles) and
-  utilization (75%) targets are unmet; `mapper_refnet_ii32` and `top_refnet_ii32` fail and
-  are kept. Two attempts with the CP-SAT scheduler ended with status UNKNOWN (no solution
-  and no proof that none exists within the bound): full solves of 600 to 1,200 s stopped
-  with best bounds of 49 to 68 against an egress bound of 70, and a relaxation without the
-  partner exchange was feasible only with the first ring ending exactly where the bound
-  leaves no room for the tail. The second attempt fixed the rings of such relaxations and
-  found every partner and egress tail infeasible, and a split relaxation without link delays
-  stopped at a lower bound of 68. The binding resources are the ring registers of the corner
-  tiles (0,3) and (3,0), which must also pass the next frame's input on in the step it
-  arrives, and tile (3,3), whose N, W and compute input registers the ring takes whole.
-  Best figures: II 48 at 60 cycles and 52.1% (`top_refnet_ii48`), II 64 at 59 cycles. The
-  next enablers are the per-link input delay (registers reserved at `0x0060`, not built)
-  and an egress through row 0; neither is shown necessary yet.
+- `top_refnet_ii32` fails and is kept: the II 32 image sets the pair and word delay of the
+  sixteen input links (`link` lines of the case file), which the testbench loader and the
+  front end do not apply yet. The image uses pairs 4 on links 0 to 3 and 6 on links 8 to 11
+  (the others at their reset pairs), and delays of 0 to 6 steps. It does not use the row 0
+  egress edge.
 - The scheduler was not run on the first tile as built. The output buffer and group
   accumulation were built first, from the first build's analysis that frames cannot
   overlap in that tile, and the scheduler models only the new datapath.
