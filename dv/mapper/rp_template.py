@@ -11,7 +11,7 @@ import rp_map
 import rp_net
 import rp_sched
 from rp_map import COLS, ROWS, SRC_C, tile_id, tile_pos
-from rp_sched import REGISTERS, ROUNDS, SOURCE_CODE, Flow, OneHot
+from rp_sched import REGISTERS, ROUNDS, Flow, OneHot
 
 # receiver tile, sender tile, latents of capture 0 and 1
 # Receivers sit in both blocks, so four partial words cross the block boundary each way per row.
