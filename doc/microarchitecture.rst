@@ -278,11 +278,11 @@ deterministic work limit, so it repeats exactly and ``mapper_sched`` compares a 
 with the committed image. The solver chose delays of 0 to 6 steps (link 11 at 6, link 7 at
 2, links 2 and 12 at 1). The row 0 egress edge is not used.
 
-With pairs free (each link choosing among the four pairs its row or column reads) the same
-model had 117,000 variables and stopped UNKNOWN after 150 s at rings from step 26 to 32. With
-the pairs of the table it has about 45,000 and maps at every ring start from 15 to 30 that
-we tried (15, 16, 18, 20, 24, 26, 28, 30). Rings at step 14 would put the egress at 43, and
-that model is INFEASIBLE within 16 s.
+With the pairs free (each link choosing among the four pairs its row or column reads) the
+model had 63,000 to 117,000 variables and stopped UNKNOWN after 90 to 150 s for rings at
+steps 26 to 32. With the pairs of the table it has about 30,000 variables at step 15, and it
+mapped at every ring start we tried from 15 to 30 (15, 16, 18, 20, 24, 26, 28 and 30).
+Rings at step 14 would put the egress at 43, and that model is INFEASIBLE within 16 s.
 
 Results
 ^^^^^^^
