@@ -247,42 +247,52 @@ counter-rotating rings) and fixes every step that repeats:
 * Partial words leave through output buffer word 3 of the sender, one step after each send.
 
 Everything the template books is a constant in the CP-SAT model. The solver then places the
-input words of the next frame around it: the word delay of every link, a time-expanded
-route for each link word (as in `Variables`_), the tile and step of every tap and the step
-of every conv requant. Each tap may read any link that carries its pair and reaches the tile.
-The link pairs are part of the template:
+input words of the next frame around it: a time-expanded route for each link word (as in
+`Variables`_), the tile and step of every tap and the step of every conv requant, and the
+word delay of every link when the template allows one. Each tap may read any link that
+carries its pair and reaches the tile. The link pairs are part of the template:
 
 .. list-table::
    :header-rows: 1
 
    * - Links
      - Pair
-     - Reason
+     - Setting
+   * - 0 to 3 (W of column 0)
+     - 0 to 3 (even image row of word ``k``)
+     - reset value
    * - 4 to 7 (N of row 0)
-     - 0 to 3 (even image rows of column ``c``)
+     - 0 to 3 (even image row)
+     - changed from the reset pairs 4 to 7
+   * - 8 to 11 (E of column 3)
+     - 0 to 3 (even image row)
      - reset value
    * - 12 to 15 (S of row 3)
-     - 4 to 7 (odd image rows of column ``c``)
-     - reset value. Word ``k`` needs ``3 - k`` hops up, so every tile row gets its own word
-       in the same step.
-   * - 8 to 11 (E of column 3)
-     - 6 (cells 12 and 13 of each word)
-     - image column 5 is the left tap column of tile column 3
-   * - 0 to 3 (W of column 0)
-     - 4 (cells 8 and 9 of each word)
-     - image column 1 is the left tap column of tile column 1
+     - 4 to 7 (odd image row)
+     - reset value
+
+Link ``12 + c`` carries the odd row of column pair ``c``. Word ``k`` needs ``3 - k`` hops up
+to its tile row, so every row of tiles has its own word in the same step, and the word of
+the row above passes one step earlier. The N links carry the even rows of the same column
+pair. Every word delay is 0, and the row 0 egress edge is not used. The committed image
+therefore needs the E and S input links and the pair select of links 4 to 7, and nothing
+else of the enablers.
 
 The taps of a tile must fall between the previous frame's last ring MAC and five steps
 before round 0 (steps 1 to 10), so nine taps have ten slots. The solve uses one worker and a
 deterministic work limit, so it repeats exactly and ``mapper_sched`` compares a fresh solve
-with the committed image. The solver chose delays of 0 to 6 steps (link 11 at 6, link 7 at
-2, links 2 and 12 at 1). The row 0 egress edge is not used.
+with the committed image.
 
-With the pairs free (each link choosing among the four pairs its row or column reads) the
-model had 63,000 to 117,000 variables and stopped UNKNOWN after 90 to 150 s for rings at
-steps 26 to 32. With the pairs of the table it has about 30,000 variables at step 15, and it
-mapped at every ring start we tried from 15 to 30 (15, 16, 18, 20, 24, 26, 28 and 30).
-Rings at step 14 would put the egress at 43, and that model is INFEASIBLE within 16 s.
+The pair setting is needed. With every link at its reset pair the model is INFEASIBLE
+within 13 s, even with word delays of 0 to 15 allowed. Other settings map as well, for
+example links 0 to 3 on pair 4 or links 8 to 11 on pair 6 in addition to the N links, with
+or without word delays. With both of those and word delays of 0 to 15 it mapped at every ring
+start we tried from 15 to 30 (15, 16, 18, 20, 24, 26, 28 and 30). Rings at step 14 would put
+the egress at 43, and that model is INFEASIBLE within 16 s with those pairs and within 7 s
+with the committed ones. With fixed pairs the model has about 30,000 variables at step 15.
+With the pairs left free (each link choosing among the four pairs its row or column reads)
+it had 63,000 to 117,000 variables and stopped UNKNOWN after 90 to 150 s for rings at steps
+26 to 32.
 
 Results
 ^^^^^^^
@@ -313,7 +323,7 @@ Results
      - 45
      - 55 cycles
      - 78.1%
-     - model built in 1.4 s, CP-SAT OPTIMAL (feasible) in 7.3 s with 1 worker
+     - model built in 1.7 s, CP-SAT OPTIMAL (feasible) in 6.7 s with 1 worker
 
 The II 32 figures come from ``make test`` (``mapper_refnet_ii32`` for the egress, latency and
 utilization on the committed image, ``mapper_sched`` for the solve times). The latency counts
