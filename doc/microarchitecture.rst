@@ -275,8 +275,8 @@ Link ``12 + c`` carries the odd row of column pair ``c``. Word ``k`` needs ``3 -
 to its tile row, so every row of tiles has its own word in the same step, and the word of
 the row above passes one step earlier. The N links carry the even rows of the same column
 pair. Every word delay is 0, and the row 0 egress edge is not used. The committed image
-therefore needs the E and S input links and the pair select of links 4 to 7, and nothing
-else of the enablers.
+therefore needs the E and S input links and the pair select of links 4 to 7, and no other
+input-link setting.
 
 The taps of a tile must fall between the previous frame's last ring MAC and five steps
 before round 0 (steps 1 to 10), so nine taps have ten slots. The solve uses one worker and a
