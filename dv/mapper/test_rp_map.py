@@ -620,6 +620,7 @@ def cases_match_generator():
 # schedules" solves again and compares.
 
 REFNET_LATENCY_MAX = 80
+REFNET_EGRESS_MAX = 70
 REFNET_UTILIZATION_MIN = 0.75
 LATENCY_AFTER_EGRESS = 10
 
@@ -657,6 +658,8 @@ def refnet_ii48():
 @case
 def refnet_ii32_targets():
     latency, utilization = check_committed_refnet("refnet", 32)
+    config = rp_arraysim.load_config(os.path.join(gen_cases.CASES, "refnet.cfg"))
+    assert config.egress_time <= REFNET_EGRESS_MAX, config.egress_time
     assert latency <= REFNET_LATENCY_MAX, latency
     assert utilization >= REFNET_UTILIZATION_MIN, utilization
 
