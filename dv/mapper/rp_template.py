@@ -259,23 +259,27 @@ class TemplateScheduler(rp_sched.Scheduler):
             edge = rp_map.edge_register(link)
             delay = self.delay[link]
             for word in range(rp_map.FRAME_WORDS):
+                arrivals = {word + d: b for d, b in delay.bits.items()
+                            if rp_map.presented(self.ii, word, d)}
                 consumers = set()
                 for pair in self.candidates[link]:
                     consumers |= need[word, pair]
+
+                # unread words still land in their register
                 if not consumers:
-                    for d, b in delay.bits.items():
-                        self.book(("reg",) + edge, word + d, b)
+                    for t, b in arrivals.items():
+                        self.book(("reg",) + edge, t, b)
                     continue
+
                 last = max(self.tap_last(tile) for tile in consumers)
                 flow = Flow(f"in{link}.{word}", self.region(consumers | {edge[0]}), word + low, last)
-                self.add_flow(flow, edge, lambda t, word=word, delay=delay: delay.bits.get(t - word, 0))
+                self.add_flow(flow, edge, lambda t, arrivals=arrivals: arrivals.get(t, 0))
                 self.input_flows[link, word] = flow
 
     def build_conv(self):
         model = self.model
         ii = self.ii
         self.taps = {}
-        self.tap_link = {}
         self.conv_rq = {}
         for tile in self.conv_tiles:
             first = model.NewIntVar(0, 4 * ii, f"first_tap{tile}")
