@@ -214,7 +214,7 @@ Review of the revision after the first build
        bank, and an exact modulo scheduler (CP-SAT) over the tile resources with the latency
        bound as a constraint.
      - ``mapper_refnet_ii32`` checks the II 32 image of the ring template (55 cycles,
-       78.1%), which needs the sixteen input links and the pair setting of the N links.
+       78.1%), which needs the S input links and the pair setting of the N links.
        ``top_refnet_ii32`` fails and is kept until the front end applies them. II 48 maps at
        60 cycles (``top_refnet_ii48``) and II 64 at 59 (``top_refnet_ii64``)
    * - RV1

@@ -250,33 +250,33 @@ Everything the template books is a constant in the CP-SAT model. The solver then
 input words of the next frame around it: a time-expanded route for each link word (as in
 `Variables`_), the tile and step of every tap and the step of every conv requant, and the
 word delay of every link when the template allows one. Each tap may read any link that
-carries its pair and reaches the tile. The link pairs are part of the template:
+carries its pair and reaches the tile. The links and their pairs are part of the template:
 
 .. list-table::
    :header-rows: 1
 
    * - Links
      - Pair
-     - Setting
+     - Use
    * - 0 to 3 (W of column 0)
-     - 0 to 3 (even image row of word ``k``)
-     - reset value
+     - reset (0 to 3)
+     - not read
    * - 4 to 7 (N of row 0)
-     - 0 to 3 (even image row)
+     - 0 to 3, the even image row of column pair ``c``
      - changed from the reset pairs 4 to 7
    * - 8 to 11 (E of column 3)
-     - 0 to 3 (even image row)
-     - reset value
+     - reset (0 to 3)
+     - not read
    * - 12 to 15 (S of row 3)
-     - 4 to 7 (odd image row)
-     - reset value
+     - reset (4 to 7), the odd image row of column pair ``c``
+     - read
 
-Link ``12 + c`` carries the odd row of column pair ``c``. Word ``k`` needs ``3 - k`` hops up
-to its tile row, so every row of tiles has its own word in the same step, and the word of
-the row above passes one step earlier. The N links carry the even rows of the same column
-pair. Every word delay is 0, and the row 0 egress edge is not used. The committed image
-therefore needs the E and S input links and the pair select of links 4 to 7, and no other
-input-link setting.
+Word ``k`` of an S link needs ``3 - k`` hops up to its tile row, so every row of tiles has
+its own odd row in the same step, and the word of the row above passes one step earlier.
+Every word delay is 0, and the row 0 egress edge is not used. The committed image therefore
+needs the S input links and the pair select of links 4 to 7. It never reads the W registers
+of column 0 or the E registers of column 3 (``mapper_sched`` checks this), and these
+registers have no other writer, so the image holds whether or not the E links are built.
 
 The taps of a tile must fall between the previous frame's last ring MAC and five steps
 before round 0 (steps 1 to 10), so nine taps have ten slots. The solve uses one worker and a
@@ -289,10 +289,10 @@ example links 0 to 3 on pair 4 or links 8 to 11 on pair 6 in addition to the N l
 or without word delays. With both of those and word delays of 0 to 15 it mapped at every ring
 start we tried from 15 to 30 (15, 16, 18, 20, 24, 26, 28 and 30). Rings at step 14 would put
 the egress at 43, and that model is INFEASIBLE within 16 s with those pairs and within 7 s
-with the committed ones. With fixed pairs the model has about 30,000 variables at step 15.
-With the pairs left free (each link choosing among the four pairs its row or column reads)
-it had 63,000 to 117,000 variables and stopped UNKNOWN after 90 to 150 s for rings at steps
-26 to 32.
+with the N links alone changed and all links read. With fixed pairs the model has about
+30,000 variables at step 15. With the pairs left free (each link choosing among the four
+pairs its row or column reads) it had 63,000 to 117,000 variables and stopped UNKNOWN after
+90 to 150 s for rings at steps 26 to 32.
 
 Results
 ^^^^^^^
@@ -323,7 +323,7 @@ Results
      - 45
      - 55 cycles
      - 78.1%
-     - model built in 1.7 s, CP-SAT OPTIMAL (feasible) in 6.7 s with 1 worker
+     - model built in 1.7 s, CP-SAT OPTIMAL (feasible) in 3.3 s with 1 worker
 
 The II 32 figures come from ``make test`` (``mapper_refnet_ii32`` for the egress, latency and
 utilization on the committed image, ``mapper_sched`` for the solve times). The latency counts

@@ -16,12 +16,14 @@ CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", 
 # whose result depends on its worker count, so the count is part of the case.
 SCHED_OPTIONS = {"workers": 3, "seed": 1}
 # The II 32 image comes from the ring template: rings at fixed steps and CP-SAT on the input
-# words only. One worker and a deterministic work limit make the solve repeat exactly. Only
-# the N links leave their reset pair (they carry the even image rows), and every word delay
-# stays 0, because the template maps without them.
-TEMPLATE_PAIRS = (0, 1, 2, 3, 0, 1, 2, 3, 0, 1, 2, 3, 4, 5, 6, 7)
+# words only. One worker and a deterministic work limit make the solve repeat exactly. The
+# template reads only the N and S links (None: not read), so the image holds whether or not
+# the W and E links are driven. The N links carry the even image rows, and every word delay
+# stays 0, because the template maps without delays.
+TEMPLATE_PAIRS = (None, None, None, None, 0, 1, 2, 3, None, None, None, None, 4, 5, 6, 7)
 TEMPLATE_OPTIONS = {"method": "template", "ring_start": (15, 15), "delays": (0, 0),
-                    "candidates": {link: [pair] for link, pair in enumerate(TEMPLATE_PAIRS)},
+                    "candidates": {link: [] if pair is None else [pair]
+                                   for link, pair in enumerate(TEMPLATE_PAIRS)},
                     "workers": 1, "seed": 1, "work": 200.0, "seconds": 600.0}
 CASE_LIST = (
     ("local64", "local64", "locally connected 64 -> 16", rp_structured.generate_local64, 1, 32,

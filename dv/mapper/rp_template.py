@@ -247,6 +247,11 @@ class TemplateScheduler(rp_sched.Scheduler):
         self.delay = {}
         self.pair = {}
         for link in range(rp_map.LINKS):
+            # A link that the template does not read keeps its reset pair and the least delay.
+            if not self.candidates[link]:
+                self.delay[link] = OneHot(model, f"delay{link}", [low])
+                self.pair[link] = {rp_map.reset_pair(link): 1}
+                continue
             self.delay[link] = OneHot(model, f"delay{link}", range(low, high + 1))
             self.pair[link] = {q: model.NewBoolVar(f"pair{link}={q}") for q in self.candidates[link]}
             model.AddExactlyOne(self.pair[link].values())
@@ -443,7 +448,8 @@ def main(argv=None):
     parser.add_argument("--ring", type=int, nargs=2, default=(15, 15), metavar=("BLOCK0", "BLOCK1"))
     parser.add_argument("--delays", type=int, nargs=2, default=(0, rp_map.LINK_DELAY_MAX))
     parser.add_argument("--margin", type=int, default=0)
-    parser.add_argument("--pairs", type=int, nargs=rp_map.LINKS, help="fixed pair of every link")
+    parser.add_argument("--pairs", type=int, nargs=rp_map.LINKS,
+                        help="fixed pair of every link, -1 for a link that is not read")
     parser.add_argument("--seconds", type=float, default=120.0)
     parser.add_argument("--workers", type=int, default=3)
     parser.add_argument("--seed", type=int, default=1)
@@ -453,7 +459,8 @@ def main(argv=None):
     try:
         program = map_refnet(network, args.ii, args.seconds, args.workers, args.seed, args.log,
                              ring_start=args.ring, delays=tuple(args.delays), margin=args.margin,
-                             candidates={link: [q] for link, q in enumerate(args.pairs)} if args.pairs else None)
+                             candidates=({link: [q] if q >= 0 else [] for link, q in enumerate(args.pairs)}
+                                         if args.pairs else None))
     except rp_map.MappingError as error:
         print(f"rp_template: {error}", file=sys.stderr)
         return 1

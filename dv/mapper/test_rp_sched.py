@@ -184,6 +184,22 @@ def refnet_ii32_case_on_simulator():
 
 
 @case
+def refnet_ii32_reads_only_vertical_links():
+    config = load_case("refnet")
+    unread = {(rp_map.tile_id(r, 0), "W") for r in range(rp_map.ROWS)}
+    unread |= {(rp_map.tile_id(r, rp_map.COLS - 1), "E") for r in range(rp_map.ROWS)}
+    for tile in range(rp_map.TILES):
+        for step in range(config.ii):
+            fields = rp_map.unpack_fields(config.sched[tile][step])
+            registers = {rp_map.REG_OF_SOURCE[fields[kind]] for kind in rp_map.ROUTE_KINDS
+                         if fields[kind] in rp_map.REG_OF_SOURCE}
+            if fields["mac_en"]:
+                registers |= set(rp_map.mac_lane_registers(fields)) - {None}
+            for register in registers:
+                assert (tile, register) not in unread, (tile, register, step)
+
+
+@case
 def refnet_ii64_case_on_simulator():
     reserved_step_idle(run_case("refnet_ii64", 64))
 

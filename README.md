@@ -92,7 +92,7 @@ reference model in `dv/model/`.
 | MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs in 4,096 slots) | `make test` (`mapper_refnet_ii32`) |
 | Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots (3,200 network MACs; 49.1% by executed products) | `make test` (`top_refnet_ii48` for the latency, `mapper` for the utilization) |
 | Reference network at II 64 | | 59 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
-| Scheduler solve time | | II 48: 264 s, II 64: about 420 s, both optimal for the model (3 workers); II 32 ring template: 1.7 s to build, 6.7 s for CP-SAT (1 worker) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
+| Scheduler solve time | | II 48: 264 s, II 64: about 420 s, both optimal for the model (3 workers); II 32 ring template: 1.7 s to build, 3.3 s for CP-SAT (1 worker) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
 | Latency, dense 64 -> 16 at II 32 | | 33 cycles on every frame | `make test` (`top_dense_random`) |
 | Trigger latency, last input word to trigger output | at most 96 cycles | 50 cycles on every frame (dense 64 -> 16 at II 32); in general the egress time plus 27 | `make test` (`trig_random`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.44 mm2 after two measured attempts (first attempt 3.78 mm2 in the same flow); 32 SRAM macros, 1.62 mm2 | `make synth` |
@@ -111,10 +111,10 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 
 ## Known issues
 
-- `top_refnet_ii32` fails and is kept: the II 32 image drives the E and S input links and
-  sets the pair of links 4 to 7 to 0 to 3 (`link` lines of the case file), which the
-  testbench loader and the front end do not apply yet. Every word delay is 0, and the row 0
-  egress edge is not used.
+- `top_refnet_ii32` fails and is kept: the II 32 image reads the S input links and sets the
+  pair of links 4 to 7 to 0 to 3 (`link` lines of the case file), which the testbench loader
+  and the front end do not apply yet. It reads no W or E link, every word delay is 0, and
+  the row 0 egress edge is not used.
 - The scheduler was not run on the first tile as built. The output buffer and group
   accumulation were built first, from the first build's analysis that frames cannot
   overlap in that tile, and the scheduler models only the new datapath.
