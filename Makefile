@@ -9,7 +9,7 @@ JOBS         ?= 4
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab mutants mutants-ci schedules synth synth-trigger synth-tile pnr-tile ci clean
+.PHONY: all lint test elab formal mutants mutants-ci schedules synth synth-trigger synth-tile pnr-tile ci clean
 
 all: lint test elab
 
@@ -32,6 +32,11 @@ test:
 elab:
 	@mkdir -p $(BUILD)/elab
 	bash scripts/elab.sh $(BUILD)/elab
+
+# FORMAL
+formal:
+	@mkdir -p $(BUILD)/formal
+	bash scripts/formal.sh $(BUILD)/formal
 
 # SCHEDULES (outside CI, minutes per case)
 # Solves the reference-network cases again and fails if a committed image differs.

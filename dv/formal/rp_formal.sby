@@ -1,0 +1,60 @@
+[tasks]
+tmr upset_all
+seq seq_model
+seq_cover seq_model
+array upset_all
+
+[options]
+tmr: mode prove
+seq: mode prove
+seq_cover: mode cover
+seq_cover: depth 60
+array: mode prove
+
+[engines]
+tmr: abc pdr
+seq: abc pdr
+seq_cover: smtbmc yices
+array: abc pdr
+
+[script]
+tmr: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_tmr rp_tmr_reg.sv rp_formal_tmr.sv
+tmr: prep -top rp_formal_tmr
+seq_model: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_seq rp_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_fe_port.sv rp_sequencer.sv rp_formal_seq.sv
+seq_model: prep -top rp_formal_seq
+array: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_array rp_pkg.sv rp_sched_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_ram_sp.sv rp_clk_gate.sv rp_tile_ctrl.sv rp_tile_maint.sv rp_tile_mem.sv rp_tile_switch.sv rp_tile_compute.sv rp_tile.sv rp_array.sv rp_formal_array.sv
+array: prep -top rp_formal_array
+flatten
+
+# UPSETS
+# Every bit of every copy gets its own value of upset_sel, and the phase copies come first.
+seq_model: mutate -list 100000 -mode inv -port Q -ctrl upset_sel 10 1 -o upset_phase.ys c:*u_sequencer.u_phase.copy*_r
+seq_model: mutate -list 100000 -mode inv -port Q -ctrl upset_sel 10 22 -o upset_rest.ys c:*copy*_r c:*u_sequencer.u_phase.copy*_r %d
+seq_model: script upset_phase.ys
+seq_model: script upset_rest.ys
+tmr: mutate -list 100000 -mode inv -port Q -ctrl upset_sel 4 1 -o upset_all.ys c:*copy*_r
+array: mutate -list 100000 -mode inv -port Q -ctrl upset_sel 12 16 -o upset_all.ys c:*copy*_r
+upset_all: script upset_all.ys
+opt_clean
+
+[files]
+rtl/pkg/rp_pkg.sv
+rtl/pkg/rp_sched_pkg.sv
+rtl/common/rp_tmr_reg.sv
+rtl/common/rp_vote3.sv
+rtl/common/rp_secded_enc.sv
+rtl/common/rp_secded_dec.sv
+rtl/common/rp_clk_gate.sv
+rtl/core/rp_fe_port.sv
+rtl/core/rp_sequencer.sv
+rtl/array/rp_tile_ctrl.sv
+rtl/array/rp_tile_maint.sv
+rtl/array/rp_tile_mem.sv
+rtl/array/rp_tile_switch.sv
+rtl/array/rp_tile_compute.sv
+rtl/array/rp_tile.sv
+rtl/array/rp_array.sv
+dv/formal/rp_ram_sp.sv
+dv/formal/rp_formal_tmr.sv
+dv/formal/rp_formal_seq.sv
+dv/formal/rp_formal_array.sv

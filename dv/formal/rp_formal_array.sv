@@ -1,0 +1,186 @@
+// Formal harness of a small array: tile step counters follow the syncs in lockstep under one upset.
+module rp_formal_array
+  import rp_pkg::*;
+#(
+    parameter int ROWS    = 2,
+    parameter int COLS    = 2,
+    parameter int II_MIN  = 8,
+    parameter int II      = 8,
+    parameter int UPSET_W = 12,
+    parameter int SYNC_UPSETS = 9  // upset_sel 1 to 9 hit the sync copies on the way in
+) (
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_go,
+    input logic                           i_halt,
+    input logic     [    ROWS+COLS-1:0]   i_edge_valid,
+    input link_t    [    ROWS+COLS-1:0]   i_edge_data,
+    input mem_cmd_t                       i_mem_cmd,
+    input logic     [        MEM_W-1:0]   i_mem_wdata,
+    input logic     [      UPSET_W-1:0]   upset_sel
+);
+
+  localparam int TILE_COUNT = ROWS * COLS;
+
+  // SYNC SOURCE
+  // Start when stopped, a period sync at every phase 0, and a stop at any phase because a
+  // soft reset stops the tiles wherever they are.
+  logic            run_r;
+  ii_t             phase_r;
+  logic            start;
+  logic            stop;
+  logic            period;
+  logic [2:0][2:0] sync_copy;  // start, stop, period
+  logic [2:0][2:0] sync_flip;
+
+  assign start  = !run_r && i_go;
+  assign stop   = run_r && i_halt;
+  assign period = start || (run_r && !i_halt && (phase_r == '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r   <= 1'b0;
+      phase_r <= '0;
+    end else if (start) begin
+      run_r   <= 1'b1;
+      phase_r <= ii_t'(1);
+    end else if (stop) begin
+      run_r   <= 1'b0;
+      phase_r <= '0;
+    end else if (run_r) begin
+      phase_r <= (phase_r == ii_t'(II - 1)) ? '0 : phase_r + 1'b1;
+    end
+  end
+
+  // One value of upset_sel flips one copy of the sequencer's sync registers.
+  for (genvar s = 0; s < 3; s++) begin : g_sync
+    for (genvar k = 0; k < 3; k++) begin : g_copy
+      assign sync_flip[s][k] = (upset_sel == UPSET_W'(3 * s + k + 1));
+    end
+  end
+
+  assign sync_copy[0] = {3{start}} ^ sync_flip[0];
+  assign sync_copy[1] = {3{stop}} ^ sync_flip[1];
+  assign sync_copy[2] = {3{period}} ^ sync_flip[2];
+
+  // ARRAY
+  logic     [ROWS-1:0] egress_valid;
+  link_t    [ROWS-1:0] egress_data;
+  logic                lockstep_err;
+  logic                running;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_array #(
+      .ROWS  (ROWS),
+      .COLS  (COLS),
+      .II_MIN(II_MIN)
+  ) u_array (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_edge_valid  (i_edge_valid),
+      .i_edge_data   (i_edge_data),
+      .o_egress_valid(egress_valid),
+      .o_egress_data (egress_data),
+      .i_sync_start  (sync_copy[0]),
+      .i_sync_stop   (sync_copy[1]),
+      .i_sync_period (sync_copy[2]),
+      .i_ii          (ii_t'(II)),
+      .i_mem_cmd     ({3{i_mem_cmd}}),
+      .i_mem_wdata   (i_mem_wdata),
+      .o_mem_done    (),
+      .o_mem_refused (),
+      .o_mem_rdata   (),
+      .o_mem_ce      (),
+      .o_mem_ue      (),
+      .o_alarm       (),
+      .o_exec_ce     (),
+      .o_scrub_ce    (),
+      .o_scrub_ue    (),
+      .o_stuck       (),
+      .o_lockstep_err(lockstep_err),
+      .o_tmr_mismatch(),
+      .o_init_done   (),
+      .o_running     (running)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ENVIRONMENT
+  logic first_r = 1'b1;
+  logic upset_seen_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    first_r      <= 1'b0;
+    upset_seen_r <= upset_seen_r || (upset_sel != '0);
+  end
+
+  always_comb begin
+    assume (i_rst_n == !first_r);
+    if (upset_seen_r || !i_rst_n) begin
+      assume (upset_sel == '0);
+    end
+  end
+
+  // REFERENCE STEP
+  // The tiles see the syncs one register later. Running, the step wraps at II and reloads to
+  // 1 after a sync. Stopped, it runs free over 32 steps for the maintenance slot.
+  logic  start_seen_r;
+  logic  stop_seen_r;
+  logic  period_seen_r;
+  logic  sync_seen;
+  logic  expected_run_r;
+  step_t expected_step_r;
+  logic  expected_running;
+
+  assign sync_seen        = start_seen_r || stop_seen_r || period_seen_r;
+  assign expected_running = expected_run_r || start_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_seen_r    <= 1'b0;
+      stop_seen_r     <= 1'b0;
+      period_seen_r   <= 1'b0;
+      expected_run_r  <= 1'b0;
+      expected_step_r <= '0;
+    end else begin
+      start_seen_r  <= start;
+      stop_seen_r   <= stop;
+      period_seen_r <= period;
+      if (expected_run_r) begin
+        if (sync_seen) begin
+          expected_step_r <= step_t'(1);
+          expected_run_r  <= !stop_seen_r;
+        end else begin
+          expected_step_r <= (32'(expected_step_r) == II - 1) ? '0 : expected_step_r + 1'b1;
+        end
+      end else if (start_seen_r && !stop_seen_r) begin
+        expected_run_r  <= 1'b1;
+        expected_step_r <= step_t'(1);
+      end else begin
+        expected_step_r <= (expected_step_r >= step_t'(31)) ? '0 : expected_step_r + 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  // A stop away from phase 0 is a soft reset, which the tiles report as a lockstep error
+  // two cycles later at the array output.
+  logic       after_reset_r = 1'b0;
+  logic [1:0] soft_stop_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= !first_r;
+    soft_stop_r   <= {soft_stop_r[0], stop && (phase_r != '0)};
+  end
+
+  always_comb begin
+    if (after_reset_r) begin
+      for (int t = 0; t < TILE_COUNT; t++) begin
+        assert (u_array.tile_step[t] == expected_step_r);
+        assert (u_array.tile_running[t] == expected_running);
+      end
+      assert (running == expected_running);
+      assert (!lockstep_err || soft_stop_r[1]);
+    end
+  end
+
+endmodule
