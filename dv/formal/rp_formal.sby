@@ -7,13 +7,14 @@ array upset_all
 [options]
 tmr: mode prove
 seq: mode prove
+seq: depth 8
 seq_cover: mode cover
 seq_cover: depth 60
 array: mode prove
 
 [engines]
 tmr: abc pdr
-seq: abc pdr
+seq: smtbmc yices
 seq_cover: smtbmc yices
 array: abc pdr
 

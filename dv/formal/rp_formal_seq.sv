@@ -131,102 +131,124 @@ module rp_formal_seq
     end
   end
 
-  // TRACKED CYCLE
-  // One cycle is picked freely. What was accepted in it decides the token read exactly one
-  // frame latency later, which rules out loss, duplication and reordering together.
-  logic [LAT_W-1:0] latency;
-  logic [LAT_W-1:0] latency_r = '0;
-  logic [LAT_W-1:0] due_r = '0;
-  logic [LAT_W-1:0] uptime_r = '0;
-  logic             picked_r = 1'b0;
-  logic             tracking_r = 1'b0;
-  logic             accepted_r = 1'b0;
-  logic             cancelled_r = 1'b0;
-  tag_t             tag_r = '0;
-  tag_t             pin_tag_r = '0;
-  logic             pin_strobe_r = 1'b0;
-  logic             pick;
-  logic             cancel;
-  tag_t             own_tag;
+  // SHADOW TOKENS
+  // Every accepted frame gets a shadow entry with its tag and age in cycles. A valid read must
+  // find its entry at exactly the frame latency and clears it, and no entry may outlive that
+  // latency. This rules out loss, duplication and reordering together.
+  typedef logic [TOKEN_IDX_W-1:0] token_idx_t;
 
-  assign latency = LAT_W'(II) * LAT_W'(i_cfg.egress_periods) + LAT_W'(i_cfg.egress_step) +
-                   LAT_W'(START_LAT + ALARM_LAT);
-  assign pick    = i_track && !picked_r && i_rst_n;
-  assign own_tag = pin_strobe_r ? pin_tag_r : accept_tag;  // golden slot without a strobe
+  logic       [LAT_W-1:0] latency;
+  logic                   counting;
+  logic                   boundary;
+  logic                   read_valid;
+  token_idx_t             read_idx;
+  token_idx_t             write_idx;
+  tag_t                   own_tag;
+  tag_t                   pin_tag_r;
+  logic                   pin_strobe_r;
+  logic       [TOKENS-1:0] shadow_valid_r;
+  logic       [TOKENS-1:0][LAT_W-1:0] shadow_age_r;
+  tag_t       [TOKENS-1:0] shadow_tag_r;
 
-  // A soft reset drops the frames in flight. With nothing accepted, the check is void once
-  // the configuration changes, because a later frame may then be due in the same cycle.
-  assign cancel = i_soft_reset || (!accepted_r && (latency != latency_r));
+  assign latency    = LAT_W'(II) * LAT_W'(i_cfg.egress_periods) + LAT_W'(i_cfg.egress_step) +
+                      LAT_W'(START_LAT + ALARM_LAT);
+  assign counting   = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
+  assign boundary   = counting && (u_sequencer.phase == '0);
+  assign read_valid = tok_rd && token.valid;
+  assign read_idx   = u_sequencer.read_idx;
+  assign write_idx  = (state == SEQ_ARMED) ? '0 : u_sequencer.period;
+  assign own_tag    = pin_strobe_r ? pin_tag_r : accept_tag;  // golden slot without a strobe
 
   always_ff @(posedge i_clk) begin
     pin_tag_r    <= i_fe_tag;
     pin_strobe_r <= i_fe_strobe;
-    if (!i_rst_n) begin
-      uptime_r <= '0;
-    end else if (uptime_r != '1) begin
-      uptime_r <= uptime_r + 1'b1;
-    end
-
-    if (pick) begin
-      picked_r    <= 1'b1;
-      tracking_r  <= 1'b1;
-      accepted_r  <= accept;
-      tag_r       <= own_tag;
-      latency_r   <= latency;
-      due_r       <= latency - 1'b1;
-      cancelled_r <= i_soft_reset;
-    end else if (tracking_r) begin
-      due_r       <= due_r - 1'b1;
-      cancelled_r <= cancelled_r || cancel;
-      if (due_r == '0) begin
-        tracking_r <= 1'b0;
+    if (!i_rst_n || i_soft_reset) begin
+      shadow_valid_r <= '0;
+    end else begin
+      for (int i = 0; i < TOKENS; i++) begin
+        shadow_age_r[i] <= shadow_age_r[i] + 1'b1;
+      end
+      if (read_valid) begin
+        shadow_valid_r[read_idx] <= 1'b0;
+      end
+      if (accept && (state == SEQ_ARMED)) begin
+        shadow_valid_r <= '0;
+      end
+      if (accept) begin
+        shadow_valid_r[write_idx] <= 1'b1;
+        shadow_age_r[write_idx]   <= LAT_W'(1);
+        shadow_tag_r[write_idx]   <= own_tag;
       end
     end
   end
 
   // CORNER CASES
-  logic [LAT_W-1:0] since_expect_r = '0;
-  logic             early;
-  logic             early_seen_r = 1'b0;
-  logic             phase_upset_seen_r = 1'b0;
+  // A strobe one cycle early is classified in the last phase of the period. The masks keep
+  // the frames that were in flight when the early strobe or the phase upset came.
+  logic              early;
+  logic              phase_upset;
+  logic [TOKENS-1:0] early_mask_r;
+  logic [TOKENS-1:0] phase_upset_mask_r;
 
-  assign early = offphase && (since_expect_r == LAT_W'(II - 2));
+  assign early       = offphase && (u_sequencer.phase == ii_t'(II - 1));
+  assign phase_upset = (upset_sel != '0) && (upset_sel <= UPSET_W'(PHASE_UPSETS));
 
   always_ff @(posedge i_clk) begin
-    since_expect_r <= expect_strobe ? '0 : since_expect_r + 1'b1;
-    if (pick) begin
-      early_seen_r       <= 1'b0;
-      phase_upset_seen_r <= 1'b0;
-    end else if (tracking_r) begin
-      early_seen_r       <= early_seen_r || early;
-      phase_upset_seen_r <= phase_upset_seen_r ||
-                            ((upset_sel != '0) && (upset_sel <= UPSET_W'(PHASE_UPSETS)));
+    if (!i_rst_n) begin
+      early_mask_r       <= '0;
+      phase_upset_mask_r <= '0;
+    end else begin
+      if (early) early_mask_r <= early_mask_r | shadow_valid_r;
+      if (phase_upset) phase_upset_mask_r <= phase_upset_mask_r | shadow_valid_r;
     end
   end
 
   // ASSERTIONS
-  logic read_due;
-  logic read_valid;
-
-  assign read_due   = tracking_r && (due_r == '0);
-  assign read_valid = tok_rd && token.valid;
-
   always_comb begin
-    if (read_due && !cancelled_r && !cancel) begin
-      assert (read_valid == accepted_r);
-      if (accepted_r) begin
-        assert (token.tag == tag_r);
+    if (i_rst_n) begin
+      if (read_valid) begin
+        assert (shadow_valid_r[read_idx]);
+        assert (shadow_age_r[read_idx] == latency);
+        assert (token.tag == shadow_tag_r[read_idx]);
+      end
+      for (int i = 0; i < TOKENS; i++) begin
+        if (shadow_valid_r[i] && !i_soft_reset) begin
+          assert (shadow_age_r[i] <= latency);
+          if (shadow_age_r[i] == latency) begin
+            assert (read_valid && (read_idx == token_idx_t'(i)));
+          end
+        end
       end
     end
-    if (i_rst_n && read_valid) begin
-      assert (uptime_r > latency);
+  end
+
+  // The sequencer state agrees with the shadow. These are consequences of the checks above and
+  // are stated for the induction.
+  always_comb begin
+    if (i_rst_n) begin
+      if (!configuring) begin
+        assert (u_sequencer.phase < ii_t'(II));
+        assert (i_cfg.egress_periods <= 3'(EGRESS_PERIODS_MAX));
+        assert (32'(i_cfg.egress_step) + 3 <= II);
+      end
+      for (int i = 0; i < TOKENS; i++) begin
+        assert (u_sequencer.tokens[i].valid == shadow_valid_r[i]);
+        if (shadow_valid_r[i]) begin
+          assert (u_sequencer.tokens[i].tag == shadow_tag_r[i]);
+          assert (counting);
+          assert (shadow_age_r[i] != '0);
+          assert (u_sequencer.phase == ii_t'(shadow_age_r[i][2:0]));
+          assert (u_sequencer.period == token_idx_t'(i) + shadow_age_r[i][5:3]);
+          assert (u_sequencer.elapsed >= shadow_age_r[i][5:3]);
+        end
+      end
     end
   end
 
   // COVER
   always_comb begin
-    cover (read_due && accepted_r && !cancelled_r && read_valid && phase_upset_seen_r);
-    cover (read_due && accepted_r && !cancelled_r && read_valid && early_seen_r);
+    cover (i_rst_n && read_valid && phase_upset_mask_r[read_idx]);
+    cover (i_rst_n && read_valid && early_mask_r[read_idx]);
   end
 
 endmodule
