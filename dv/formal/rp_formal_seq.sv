@@ -1,4 +1,4 @@
-// Formal harness of the front-end port and sequencer: every accepted frame is read once, on time.
+// Formal harness of the front-end port, sequencer and egress: every accepted frame leaves once, on time.
 module rp_formal_seq
   import rp_pkg::*;
 #(
@@ -35,6 +35,9 @@ module rp_formal_seq
   logic       golden_slot;
   logic       tok_rd;
   token_t     token;
+  logic [1:0] eg_cap;
+  logic       frame_valid;
+  latent_frame_t frame;
 
   /* verilator lint_off PINCONNECTEMPTY */
   rp_fe_port u_fe_port (
@@ -96,11 +99,24 @@ module rp_formal_seq
       .o_sync_start  (),
       .o_sync_stop   (),
       .o_sync_period (),
-      .o_eg_cap      (),
+      .o_eg_cap      (eg_cap),
       .o_tok_rd      (tok_rd),
       .o_token       (token),
       .o_mem_allow   (),
       .o_tmr_mismatch()
+  );
+
+  rp_egress u_egress (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_soft_reset  (i_soft_reset),
+      .i_egress_valid('0),
+      .i_egress_data ('0),
+      .i_eg_cap      (eg_cap),
+      .i_tok_rd      (tok_rd),
+      .i_token       (token),
+      .o_frame_valid (frame_valid),
+      .o_frame       (frame)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -139,7 +155,7 @@ module rp_formal_seq
 
   logic       [LAT_W-1:0] latency;
   logic                   counting;
-  logic                   boundary;
+  logic                   running;  // tiles run until a configure request
   logic                   read_valid;
   token_idx_t             read_idx;
   token_idx_t             write_idx;
@@ -150,11 +166,14 @@ module rp_formal_seq
   logic       [TOKENS-1:0][LAT_W-1:0] shadow_age_r;
   tag_t       [TOKENS-1:0] shadow_tag_r;
 
-  assign latency    = LAT_W'(II) * LAT_W'(i_cfg.egress_periods) + LAT_W'(i_cfg.egress_step) +
-                      LAT_W'(START_LAT + ALARM_LAT);
+  logic       [LAT_W-1:0] capture;
+
+  assign capture    = LAT_W'(II) * LAT_W'(i_cfg.egress_periods) + LAT_W'(i_cfg.egress_step) +
+                      LAT_W'(START_LAT - 1);
+  assign latency    = capture + LAT_W'(1 + ALARM_LAT);
   assign counting   = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
-  assign boundary   = counting && (u_sequencer.phase == '0);
-  assign read_valid = tok_rd && token.valid;
+  assign running    = (state == SEQ_RUN) || (state == SEQ_DRAIN);
+  assign read_valid = frame_valid;
   assign read_idx   = u_sequencer.read_idx;
   assign write_idx  = (state == SEQ_ARMED) ? '0 : u_sequencer.period;
   assign own_tag    = pin_strobe_r ? pin_tag_r : accept_tag;  // golden slot without a strobe
@@ -209,11 +228,17 @@ module rp_formal_seq
       if (read_valid) begin
         assert (shadow_valid_r[read_idx]);
         assert (shadow_age_r[read_idx] == latency);
-        assert (token.tag == shadow_tag_r[read_idx]);
+        assert (frame.tag == shadow_tag_r[read_idx]);
       end
       for (int i = 0; i < TOKENS; i++) begin
         if (shadow_valid_r[i] && !i_soft_reset) begin
           assert (shadow_age_r[i] <= latency);
+          if (running && (shadow_age_r[i] == capture)) begin
+            assert (eg_cap[0]);
+          end
+          if (running && (shadow_age_r[i] == capture + 1'b1)) begin
+            assert (eg_cap[1]);
+          end
           if (shadow_age_r[i] == latency) begin
             assert (read_valid && (read_idx == token_idx_t'(i)));
           end
@@ -231,6 +256,9 @@ module rp_formal_seq
         assert (i_cfg.egress_periods <= 3'(EGRESS_PERIODS_MAX));
         assert (32'(i_cfg.egress_step) + 3 <= II);
       end
+      if (running) begin
+        assert (u_sequencer.run_flags[0]);
+      end
       for (int i = 0; i < TOKENS; i++) begin
         assert (u_sequencer.tokens[i].valid == shadow_valid_r[i]);
         if (shadow_valid_r[i]) begin
@@ -240,6 +268,12 @@ module rp_formal_seq
           assert (u_sequencer.phase == ii_t'(shadow_age_r[i][2:0]));
           assert (u_sequencer.period == token_idx_t'(i) + shadow_age_r[i][5:3]);
           assert (u_sequencer.elapsed >= shadow_age_r[i][5:3]);
+          if (running && (u_sequencer.phase != '0) && (shadow_age_r[i] >= LAT_W'(II))) begin
+            assert (u_sequencer.run_flags[1]);
+          end
+          if (running && (u_sequencer.phase == '0) && (shadow_age_r[i] >= LAT_W'(2 * II))) begin
+            assert (u_sequencer.run_flags[1]);
+          end
         end
       end
     end
