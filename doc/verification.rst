@@ -127,6 +127,104 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        with the derandomizer full, single and double errors in the raw store, resets and
        soft resets in traffic, and the trigger latency on every frame
 
+Formal
+------
+
+``make formal`` runs SymbiYosys on five tasks of ``dv/formal/rp_formal.sby`` at a reduced
+size: the array at 2x2 tiles, and the front-end port, sequencer and egress, both at II 8 with
+``II_MIN`` set to 8. The target fails unless every task ends in PASS, so a failed, undecided or
+timed-out proof fails it.
+
+Upsets are injected into the elaborated netlist. After flattening, Yosys ``mutate`` places an
+inverter on the output of every bit of every copy flop (the three copies of each
+``rp_tmr_reg`` and the sync copy registers of the tiles), each selected by its own value of a
+free input ``upset_sel``. The harness lets ``upset_sel`` be nonzero in one cycle at most. A
+copy is rewritten in every cycle, so inverting its output for one cycle is the same as an
+upset of the stored bit. The array harness also flips one of the nine sync copies that arrive
+from the sequencer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Design
+     - Proved
+     - Engine
+     - Bound
+   * - ``tmr``
+     - ``rp_tmr_reg``, 4 bits
+     - With one upset in any copy bit, at any time and also during reset, ``o_q`` equals a
+       plain register loaded with the same inputs in every cycle, exactly one copy bit
+       differs from it in the upset cycle and none in the next, and ``o_mismatch`` is high in
+       the upset cycle only.
+     - ``abc pdr``
+     - unbounded
+   * - ``seq``
+     - ``rp_fe_port``, ``rp_sequencer``, ``rp_egress``
+     - Every accepted frame leaves ``rp_egress`` exactly once, ``II * EGRESS_PERIODS +
+       EGRESS_STEP + 7`` cycles after it is accepted, with the tag seen at the pins with its
+       strobe. No other frame leaves. While the tiles run, its latents are captured at the
+       two cycles of steps ``EGRESS_STEP`` and ``EGRESS_STEP+1`` of its egress period. This
+       holds with one upset of any copy in the port and the sequencer, for every legal
+       ``EGRESS_PERIODS`` and ``EGRESS_STEP`` and with soft resets at any time.
+     - k-induction, ``smtbmc yices``
+     - unbounded (induction length 8)
+   * - ``seq_cover``
+     - as ``seq``
+     - A frame in flight during an upset of the sequencer phase counter leaves, and a frame
+       in flight when a strobe arrives one cycle early leaves. Both are reached in 10 and 11
+       cycles.
+     - ``smtbmc yices`` cover
+     - depth 60
+   * - ``array``
+     - ``rp_array``, 2x2
+     - Every tile step counter and run bit equals a reference model driven by the syncs, so
+       all tiles stay in lockstep. No lockstep error is reported except after a stop away
+       from phase 0, which is a soft reset. This holds with one upset in any copy flop of the
+       tiles or in any sync copy from the sequencer. The sync source starts at any time,
+       sends a period sync at every phase 0 and stops at any phase.
+     - ``abc pdr``
+     - unbounded
+   * - ``array_cover``
+     - as ``array``
+     - A sync copy upset while running followed by a period sync is reached.
+     - ``smtbmc yices`` cover
+     - depth 24
+
+The frame property is checked against shadow tokens in the harness. Each accepted frame gets
+an entry with its tag and age, a frame leaving must find its entry at exactly its latency and
+clears it, and no entry may grow older than its latency. The induction also asserts that the
+sequencer phase, period, elapsed count, run flags and token table agree with the shadow. These
+hold at II 8 only, because the phase and period are compared with slices of the age.
+
+The whole target ran in 68 seconds here, three tasks at a time. The longest task is ``array``
+at about a minute.
+
+What the proofs leave out:
+
+* The tile SRAMs are replaced by a stand-in whose read data is free in every cycle. The array
+  proof therefore holds for any memory content, but it says nothing about the datapath, the
+  latents at the egress or SECDED. Double errors in a weight word during compute
+  (``top_refnet_ecc_double``) and saturation (``top_refnet_saturation``) are simulated only.
+* Reconfiguration with the derandomizer full is simulated only (``trig_derand_full``). The
+  derandomizer is in the trigger raw-frame pipeline, outside both harnesses.
+* II is fixed at 8. Other periods are simulated only.
+* The configuration is assumed constant outside ``INIT`` and ``CONFIG``, as the configuration
+  store enforces, and a hard reset is applied only at the start. The gain table port is idle.
+* The tag of a golden frame without a strobe is taken from the port output, not counted
+  independently.
+* Upsets are injected into triplicated registers and sync copies only. Other flops, such as
+  the tag register of the port and the datapath, are not upset. The configuration store,
+  the decode register of the tile memories and the compute control registers rely on the
+  ``tmr`` proof, because each of them is an ``rp_tmr_reg`` whose voted output is all that its
+  neighbours read.
+
+The same properties are written as concurrent assertions in ``dv/formal/rp_tmr_reg_sva.sv``,
+``dv/formal/rp_array_sva.sv`` and ``dv/formal/rp_sequencer_sva.sv``, each bound into its module.
+The sequencer checks use the tag at the sequencer input, so that an upset of the port tag
+register in the full upset campaign does not trip them. The ``rp_tmr_reg`` checks assume a
+single upset and are left out of the ``tmr`` unit test, which outvotes a copy on purpose.
+
 Not covered
 -----------
 
@@ -134,4 +232,4 @@ Not covered
 * A self-test slot at the top level of the trigger variant.
 * An II 16 case with the largest egress offset at the top level; the derandomizer-full and
   overflow rules are checked at II 16 in ``raw_pipe`` and at II 32 in ``trig_derand_full``.
-* The ``coverage`` and ``formal`` targets are not built.
+* The ``coverage`` target is not built.

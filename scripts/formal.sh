@@ -5,7 +5,7 @@ out=${1:-build/formal}
 jobs=${2:-3}
 limit=${FORMAL_TIMEOUT:-600}
 sby_file=dv/formal/rp_formal.sby
-tasks=(tmr seq seq_cover array)
+tasks=(tmr seq seq_cover array array_cover)
 mkdir -p "$out"
 
 for tool in sby yosys yices-smt2; do

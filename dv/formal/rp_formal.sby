@@ -2,7 +2,8 @@
 tmr upset_all
 seq seq_model
 seq_cover seq_model
-array upset_all
+array upset_all array_model
+array_cover upset_all array_model
 
 [options]
 tmr: mode prove
@@ -11,20 +12,23 @@ seq: depth 8
 seq_cover: mode cover
 seq_cover: depth 60
 array: mode prove
+array_cover: mode cover
+array_cover: depth 24
 
 [engines]
 tmr: abc pdr
 seq: smtbmc yices
 seq_cover: smtbmc yices
 array: abc pdr
+array_cover: smtbmc yices
 
 [script]
 tmr: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_tmr rp_tmr_reg.sv rp_formal_tmr.sv
 tmr: prep -top rp_formal_tmr
 seq_model: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_seq rp_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_fe_port.sv rp_sequencer.sv rp_egress.sv rp_formal_seq.sv
 seq_model: prep -top rp_formal_seq
-array: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_array rp_pkg.sv rp_sched_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_ram_sp.sv rp_clk_gate.sv rp_tile_ctrl.sv rp_tile_maint.sv rp_tile_mem.sv rp_tile_switch.sv rp_tile_compute.sv rp_tile.sv rp_array.sv rp_formal_array.sv
-array: prep -top rp_formal_array
+array_model: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_array rp_pkg.sv rp_sched_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_ram_sp.sv rp_clk_gate.sv rp_tile_ctrl.sv rp_tile_maint.sv rp_tile_mem.sv rp_tile_switch.sv rp_tile_compute.sv rp_tile.sv rp_array.sv rp_formal_array.sv
+array_model: prep -top rp_formal_array
 flatten
 
 # UPSETS
@@ -34,7 +38,7 @@ seq_model: mutate -list 100000 -mode inv -port Q -ctrl upset_sel 10 22 -o upset_
 seq_model: script upset_phase.ys
 seq_model: script upset_rest.ys
 tmr: mutate -list 100000 -mode inv -port Q -ctrl upset_sel 4 1 -o upset_all.ys c:*copy*_r
-array: mutate -list 100000 -mode inv -port Q -ctrl upset_sel 12 16 -o upset_all.ys c:*copy*_r
+array_model: mutate -list 100000 -mode inv -port Q -ctrl upset_sel 12 16 -o upset_all.ys c:*copy*_r
 upset_all: script upset_all.ys
 opt_clean
 

@@ -183,4 +183,16 @@ module rp_formal_array
     end
   end
 
+  // COVER
+  logic sync_upset_seen_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    sync_upset_seen_r <= sync_upset_seen_r ||
+                         (run_r && (upset_sel != '0) && (upset_sel <= UPSET_W'(SYNC_UPSETS)));
+  end
+
+  always_comb begin
+    cover (after_reset_r && sync_upset_seen_r && period_seen_r && expected_run_r);
+  end
+
 endmodule
