@@ -166,7 +166,7 @@ from the sequencer.
        strobe. No other frame leaves. While the tiles run, its latents are captured at the
        two cycles of steps ``EGRESS_STEP`` and ``EGRESS_STEP+1`` of its egress period. This
        holds with one upset of any copy in the port and the sequencer, for every legal
-       ``EGRESS_PERIODS`` and ``EGRESS_STEP`` and with soft resets at any time.
+       ``EGRESS_PERIODS`` and ``EGRESS_STEP``, and with hard and soft resets at any time.
      - k-induction, ``smtbmc yices``
      - unbounded (induction length 8)
    * - ``seq_cover``
@@ -182,7 +182,8 @@ from the sequencer.
        all tiles stay in lockstep. No lockstep error is reported except after a stop away
        from phase 0, which is a soft reset. This holds with one upset in any copy flop of the
        tiles or in any sync copy from the sequencer. The sync source starts at any time,
-       sends a period sync at every phase 0 and stops at any phase.
+       sends a period sync at every phase 0 and stops at any phase. Reset may come at any
+       time.
      - ``abc pdr``
      - unbounded
    * - ``array_cover``
@@ -210,7 +211,7 @@ What the proofs leave out:
   derandomizer is in the trigger raw-frame pipeline, outside both harnesses.
 * II is fixed at 8. Other periods are simulated only.
 * The configuration is assumed constant outside ``INIT`` and ``CONFIG``, as the configuration
-  store enforces, and a hard reset is applied only at the start. The gain table port is idle.
+  store enforces. The gain table port is idle.
 * The tag of a golden frame without a strobe is taken from the port output, not counted
   independently.
 * Upsets are injected into triplicated registers and sync copies only. Other flops, such as

@@ -114,8 +114,10 @@ module rp_formal_array
   end
 
   always_comb begin
-    assume (i_rst_n == !first_r);
-    if (upset_seen_r || !i_rst_n) begin
+    if (first_r) begin
+      assume (!i_rst_n);
+    end
+    if (upset_seen_r) begin
       assume (upset_sel == '0);
     end
   end
@@ -168,7 +170,7 @@ module rp_formal_array
   logic [1:0] soft_stop_r = '0;
 
   always_ff @(posedge i_clk) begin
-    after_reset_r <= !first_r;
+    after_reset_r <= i_rst_n;
     soft_stop_r   <= {soft_stop_r[0], stop && (phase_r != '0)};
   end
 

@@ -136,13 +136,15 @@ module rp_formal_seq
 
   // The configuration store refuses datapath writes outside CONFIG.
   always_comb begin
-    assume (i_rst_n == !first_r);
+    if (first_r) begin
+      assume (!i_rst_n);
+    end
     assume (i_cfg.ii == ii_t'(II));
     if (!first_r && !configuring) begin
       assume (i_cfg.egress_periods == cfg_past_r.egress_periods);
       assume (i_cfg.egress_step == cfg_past_r.egress_step);
     end
-    if (upset_seen_r || !i_rst_n) begin
+    if (upset_seen_r) begin
       assume (upset_sel == '0);
     end
   end
