@@ -4,12 +4,12 @@ module rp_array_sva
 #(
     parameter int TILE_COUNT = 16
 ) (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input tmr_bit_t                   i_sync_start,
-    input tmr_bit_t                   i_sync_period,
-    input step_t    [TILE_COUNT-1:0]  i_tile_step,
-    input logic     [TILE_COUNT-1:0]  i_tile_running
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input tmr_bit_t                  i_sync_start,
+    input tmr_bit_t                  i_sync_period,
+    input step_t    [TILE_COUNT-1:0] i_tile_step,
+    input logic     [TILE_COUNT-1:0] i_tile_running
 );
 
   logic start;

@@ -2,22 +2,22 @@
 module rp_formal_array
   import rp_pkg::*;
 #(
-    parameter int ROWS    = 2,
-    parameter int COLS    = 2,
-    parameter int II_MIN  = 8,
-    parameter int II      = 8,
-    parameter int UPSET_W = 12,
-    parameter int SYNC_UPSETS = 9  // upset_sel 1 to 9 hit the sync copies on the way in
+    parameter int ROWS        = 2,
+    parameter int COLS        = 2,
+    parameter int II_MIN      = 8,
+    parameter int II          = 8,
+    parameter int UPSET_W     = 12,
+    parameter int SYNC_UPSETS = 9    // upset_sel 1 to 9 hit the sync copies on the way in
 ) (
-    input logic                           i_clk,
-    input logic                           i_rst_n,
-    input logic                           i_go,
-    input logic                           i_halt,
-    input logic     [    ROWS+COLS-1:0]   i_edge_valid,
-    input link_t    [    ROWS+COLS-1:0]   i_edge_data,
-    input mem_cmd_t                       i_mem_cmd,
-    input logic     [        MEM_W-1:0]   i_mem_wdata,
-    input logic     [      UPSET_W-1:0]   upset_sel
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_go,
+    input logic                     i_halt,
+    input logic     [ROWS+COLS-1:0] i_edge_valid,
+    input link_t    [ROWS+COLS-1:0] i_edge_data,
+    input mem_cmd_t                 i_mem_cmd,
+    input logic     [    MEM_W-1:0] i_mem_wdata,
+    input logic     [  UPSET_W-1:0] upset_sel
 );
 
   localparam int TILE_COUNT = ROWS * COLS;
@@ -64,10 +64,10 @@ module rp_formal_array
   assign sync_copy[2] = {3{period}} ^ sync_flip[2];
 
   // ARRAY
-  logic     [ROWS-1:0] egress_valid;
-  link_t    [ROWS-1:0] egress_data;
-  logic                lockstep_err;
-  logic                running;
+  logic  [ROWS-1:0] egress_valid;
+  link_t [ROWS-1:0] egress_data;
+  logic             lockstep_err;
+  logic             running;
 
   /* verilator lint_off PINCONNECTEMPTY */
   rp_array #(

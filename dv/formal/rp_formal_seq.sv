@@ -1,43 +1,43 @@
-// Formal harness of the front-end port, sequencer and egress: every accepted frame leaves once, on time.
+// Formal harness of the front-end port, sequencer and egress against shadow tokens.
 module rp_formal_seq
   import rp_pkg::*;
 #(
-    parameter int II_MIN   = 8,
-    parameter int II       = 8,
-    parameter int UPSET_W  = 10,
-    parameter int LAT_W    = 7,
+    parameter int II_MIN       = 8,
+    parameter int II           = 8,
+    parameter int UPSET_W      = 10,
+    parameter int LAT_W        = 7,
     parameter int PHASE_UPSETS = 3 * II_W  // upset_sel 1 to 21 hit the phase counter copies
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_soft_reset,
-    input logic [      FE_W-1:0] i_fe_cells,
-    input logic                  i_fe_strobe,
-    input tag_t                  i_fe_tag,
-    input logic                  i_golden_take,
-    input logic [      FE_W-1:0] i_golden_word,
-    input cfg_t                  i_cfg,
-    input logic                  i_init_done,
-    input logic                  i_alarm,
-    input logic                  i_track,
-    input logic [   UPSET_W-1:0] upset_sel
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_soft_reset,
+    input logic [   FE_W-1:0] i_fe_cells,
+    input logic               i_fe_strobe,
+    input tag_t               i_fe_tag,
+    input logic               i_golden_take,
+    input logic [   FE_W-1:0] i_golden_word,
+    input cfg_t               i_cfg,
+    input logic               i_init_done,
+    input logic               i_alarm,
+    input logic               i_track,
+    input logic [UPSET_W-1:0] upset_sel
 );
 
   // DESIGN
-  seq_state_e state;
-  logic       expect_strobe;
-  logic       accept;
-  tag_t       accept_tag;
-  logic       tag_gap;
-  logic       missing;
-  logic       offphase;
-  logic       inframe;
-  logic       golden_slot;
-  logic       tok_rd;
-  token_t     token;
-  logic [1:0] eg_cap;
-  logic       frame_valid;
-  latent_frame_t frame;
+  seq_state_e          state;
+  logic                expect_strobe;
+  logic                accept;
+  tag_t                accept_tag;
+  logic                tag_gap;
+  logic                missing;
+  logic                offphase;
+  logic                inframe;
+  logic                golden_slot;
+  logic                tok_rd;
+  token_t              token;
+  logic          [1:0] eg_cap;
+  logic                frame_valid;
+  latent_frame_t       frame;
 
   /* verilator lint_off PINCONNECTEMPTY */
   rp_fe_port u_fe_port (
@@ -155,30 +155,29 @@ module rp_formal_seq
   // latency. This rules out loss, duplication and reordering together.
   typedef logic [TOKEN_IDX_W-1:0] token_idx_t;
 
-  logic       [LAT_W-1:0] latency;
-  logic                   counting;
-  logic                   running;  // tiles run until a configure request
-  logic                   read_valid;
-  token_idx_t             read_idx;
-  token_idx_t             write_idx;
-  tag_t                   own_tag;
-  tag_t                   pin_tag_r;
-  logic                   pin_strobe_r;
-  logic       [TOKENS-1:0] shadow_valid_r;
+  logic       [ LAT_W-1:0]            latency;
+  logic                               counting;
+  logic                               running;  // tiles run until a configure request
+  logic                               read_valid;
+  token_idx_t                         read_idx;
+  token_idx_t                         write_idx;
+  tag_t                               own_tag;
+  tag_t                               pin_tag_r;
+  logic                               pin_strobe_r;
+  logic       [TOKENS-1:0]            shadow_valid_r;
   logic       [TOKENS-1:0][LAT_W-1:0] shadow_age_r;
-  tag_t       [TOKENS-1:0] shadow_tag_r;
-
-  logic       [LAT_W-1:0] capture;
+  tag_t       [TOKENS-1:0]            shadow_tag_r;
+  logic       [ LAT_W-1:0]            capture;
 
   assign capture    = LAT_W'(II) * LAT_W'(i_cfg.egress_periods) + LAT_W'(i_cfg.egress_step) +
                       LAT_W'(START_LAT - 1);
-  assign latency    = capture + LAT_W'(1 + ALARM_LAT);
-  assign counting   = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
-  assign running    = (state == SEQ_RUN) || (state == SEQ_DRAIN);
+  assign latency = capture + LAT_W'(1 + ALARM_LAT);
+  assign counting = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
+  assign running = (state == SEQ_RUN) || (state == SEQ_DRAIN);
   assign read_valid = frame_valid;
-  assign read_idx   = u_sequencer.read_idx;
-  assign write_idx  = (state == SEQ_ARMED) ? '0 : u_sequencer.period;
-  assign own_tag    = pin_strobe_r ? pin_tag_r : accept_tag;  // golden slot without a strobe
+  assign read_idx = u_sequencer.read_idx;
+  assign write_idx = (state == SEQ_ARMED) ? '0 : u_sequencer.period;
+  assign own_tag = pin_strobe_r ? pin_tag_r : accept_tag;  // golden slot without a strobe
 
   always_ff @(posedge i_clk) begin
     pin_tag_r    <= i_fe_tag;
@@ -250,7 +249,8 @@ module rp_formal_seq
   end
 
   // The sequencer state agrees with the shadow. These are consequences of the checks above and
-  // are stated for the induction.
+  // are stated for the induction. Phase and period are taken as slices of the age, which is
+  // right for II 8 only.
   always_comb begin
     if (i_rst_n) begin
       if (!configuring) begin

@@ -7,13 +7,13 @@ module rp_formal_tmr #(
     input logic               i_clk,
     input logic               i_rst_n,
     input logic               i_en,
-    input logic [WIDTH-1:0]   i_d,
+    input logic [  WIDTH-1:0] i_d,
     input logic [UPSET_W-1:0] upset_sel
 );
 
-  logic [      WIDTH-1:0] q;
-  logic [2:0][WIDTH-1:0] copy;
-  logic                  mismatch;
+  logic [WIDTH-1:0]            q;
+  logic [      2:0][WIDTH-1:0] copy;
+  logic                        mismatch;
 
   rp_tmr_reg #(
       .WIDTH      (WIDTH),

@@ -2,18 +2,18 @@
 module rp_sequencer_sva
   import rp_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_soft_reset,
-    input cfg_t                   i_cfg,
-    input logic                   i_accept,
-    input tag_t                   i_tag,
-    input seq_state_e             i_state,
-    input logic [TOKEN_IDX_W-1:0] i_period,
-    input logic [TOKEN_IDX_W-1:0] i_read_idx,
-    input logic [            1:0] i_eg_cap,
-    input logic                   i_tok_rd,
-    input token_t                 i_token
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic                         i_soft_reset,
+    input cfg_t                         i_cfg,
+    input logic                         i_accept,
+    input tag_t                         i_tag,
+    input seq_state_e                   i_state,
+    input logic       [TOKEN_IDX_W-1:0] i_period,
+    input logic       [TOKEN_IDX_W-1:0] i_read_idx,
+    input logic       [            1:0] i_eg_cap,
+    input logic                         i_tok_rd,
+    input token_t                       i_token
 );
 
   localparam int AGE_W = 10;  // holds II_MAX * EGRESS_PERIODS_MAX + II_MAX + START_LAT + ALARM_LAT
@@ -23,21 +23,21 @@ module rp_sequencer_sva
 
   // SHADOW TOKENS
   // Each accepted frame gets an entry with its tag and age in cycles, cleared by its read.
-  age_t                   capture;
-  age_t                   latency;
-  logic                   running;
-  logic                   read_valid;
-  token_idx_t             write_idx;
-  logic      [TOKENS-1:0] shadow_valid_r;
-  age_t      [TOKENS-1:0] shadow_age_r;
-  tag_t      [TOKENS-1:0] shadow_tag_r;
+  age_t                    capture;
+  age_t                    latency;
+  logic                    running;
+  logic                    read_valid;
+  token_idx_t              write_idx;
+  logic       [TOKENS-1:0] shadow_valid_r;
+  age_t       [TOKENS-1:0] shadow_age_r;
+  tag_t       [TOKENS-1:0] shadow_tag_r;
 
   assign capture    = AGE_W'(i_cfg.ii) * AGE_W'(i_cfg.egress_periods) +
                       AGE_W'(i_cfg.egress_step) + AGE_W'(START_LAT - 1);
-  assign latency    = capture + AGE_W'(1 + ALARM_LAT);
-  assign running    = (i_state == SEQ_RUN) || (i_state == SEQ_DRAIN);
+  assign latency = capture + AGE_W'(1 + ALARM_LAT);
+  assign running = (i_state == SEQ_RUN) || (i_state == SEQ_DRAIN);
   assign read_valid = i_tok_rd && i_token.valid;
-  assign write_idx  = (i_state == SEQ_ARMED) ? '0 : i_period;
+  assign write_idx = (i_state == SEQ_ARMED) ? '0 : i_period;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_reset) begin

@@ -2,12 +2,12 @@
 module rp_tmr_reg_sva #(
     parameter int WIDTH = 1
 ) (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input logic [WIDTH-1:0]           i_q,
-    input logic [WIDTH-1:0]           i_copy_nxt,
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic [WIDTH-1:0]            i_q,
+    input logic [WIDTH-1:0]            i_copy_nxt,
     input logic [      2:0][WIDTH-1:0] i_copy,
-    input logic                       i_mismatch
+    input logic                        i_mismatch
 );
 
   // ASSERTIONS
