@@ -198,8 +198,8 @@ clears it, and no entry may grow older than its latency. The induction also asse
 sequencer phase, period, elapsed count, run flags and token table agree with the shadow. These
 hold at II 8 only, because the phase and period are compared with slices of the age.
 
-The whole target ran in 68 seconds here, three tasks at a time. The longest task is ``array``
-at about a minute.
+The whole target runs three tasks at a time and took 68 seconds on an idle machine and about
+two minutes on a loaded one. The ``array`` task is the longest.
 
 What the proofs leave out:
 

@@ -32,7 +32,8 @@ array_model: prep -top rp_formal_array
 flatten
 
 # UPSETS
-# Every bit of every copy gets its own value of upset_sel, and the phase copies come first.
+# Every bit of every copy gets its own value of upset_sel. The sequencer phase copies take 1
+# to 21, and the array starts at 16 because its harness flips the sync copies on 1 to 9.
 seq_model: mutate -list 100000 -mode inv -port Q -ctrl upset_sel 10 1 -o upset_phase.ys c:*u_sequencer.u_phase.copy*_r
 seq_model: mutate -list 100000 -mode inv -port Q -ctrl upset_sel 10 22 -o upset_rest.ys c:*copy*_r c:*u_sequencer.u_phase.copy*_r %d
 seq_model: script upset_phase.ys
