@@ -131,8 +131,8 @@ Formal
 ------
 
 ``make formal`` runs SymbiYosys on five tasks of ``dv/formal/rp_formal.sby`` at a reduced
-size: the array at 2x2 tiles, and the front-end port, sequencer and egress, both at II 8 with
-``II_MIN`` set to 8. The target fails unless every task ends in PASS, so a failed, undecided or
+size: the array at 2x2 tiles, and the path from the front-end port through the sequencer to
+the uplink formatter, both at II 8 with ``II_MIN`` set to 8. The target fails unless every task ends in PASS, so a failed, undecided or
 timed-out proof fails it.
 
 Upsets are injected into the elaborated netlist. After flattening, Yosys ``mutate`` places an
@@ -160,13 +160,15 @@ from the sequencer.
      - ``abc pdr``
      - unbounded
    * - ``seq``
-     - ``rp_fe_port``, ``rp_sequencer``, ``rp_egress``
+     - ``rp_fe_port``, ``rp_sequencer``, ``rp_egress``, ``rp_uplink_fmt``
      - Every accepted frame leaves ``rp_egress`` exactly once, ``II * EGRESS_PERIODS +
        EGRESS_STEP + 7`` cycles after it is accepted, with the tag seen at the pins with its
-       strobe. No other frame leaves. While the tiles run, its latents are captured at the
-       two cycles of steps ``EGRESS_STEP`` and ``EGRESS_STEP+1`` of its egress period. This
-       holds with one upset of any copy in the port and the sequencer, for every legal
-       ``EGRESS_PERIODS`` and ``EGRESS_STEP``, and with hard and soft resets at any time.
+       strobe, and its uplink header (``8'hA5`` and the tag) follows in the next cycle. No
+       other frame and no other header leaves, and no frame arrives while a packet is being
+       sent. While the tiles run, its latents are captured in the cycles of steps
+       ``EGRESS_STEP`` and ``EGRESS_STEP+1`` of its egress period. This holds with one upset
+       of any copy in the port and the sequencer, for every legal ``EGRESS_PERIODS`` and
+       ``EGRESS_STEP``, and with hard and soft resets at any time.
      - k-induction, ``smtbmc yices``
      - unbounded (induction length 8)
    * - ``seq_cover``

@@ -25,7 +25,7 @@ array_cover: smtbmc yices
 [script]
 tmr: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_tmr rp_tmr_reg.sv rp_formal_tmr.sv
 tmr: prep -top rp_formal_tmr
-seq_model: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_seq rp_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_fe_port.sv rp_sequencer.sv rp_egress.sv rp_formal_seq.sv
+seq_model: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_seq rp_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_fe_port.sv rp_sequencer.sv rp_egress.sv rp_uplink_fmt.sv rp_formal_seq.sv
 seq_model: prep -top rp_formal_seq
 array_model: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_array rp_pkg.sv rp_sched_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_ram_sp.sv rp_clk_gate.sv rp_tile_ctrl.sv rp_tile_maint.sv rp_tile_mem.sv rp_tile_switch.sv rp_tile_compute.sv rp_tile.sv rp_array.sv rp_formal_array.sv
 array_model: prep -top rp_formal_array
@@ -54,6 +54,7 @@ rtl/common/rp_clk_gate.sv
 rtl/core/rp_fe_port.sv
 rtl/core/rp_sequencer.sv
 rtl/core/rp_egress.sv
+rtl/core/rp_uplink_fmt.sv
 rtl/array/rp_tile_ctrl.sv
 rtl/array/rp_tile_maint.sv
 rtl/array/rp_tile_mem.sv

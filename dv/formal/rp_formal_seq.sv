@@ -1,4 +1,4 @@
-// Formal harness of the front-end port, sequencer and egress against shadow tokens.
+// Formal harness of the path from the front-end port to the uplink against shadow tokens.
 module rp_formal_seq
   import rp_pkg::*;
 #(
@@ -24,20 +24,23 @@ module rp_formal_seq
 );
 
   // DESIGN
-  seq_state_e          state;
-  logic                expect_strobe;
-  logic                accept;
-  tag_t                accept_tag;
-  logic                tag_gap;
-  logic                missing;
-  logic                offphase;
-  logic                inframe;
-  logic                golden_slot;
-  logic                tok_rd;
-  token_t              token;
-  logic          [1:0] eg_cap;
-  logic                frame_valid;
-  latent_frame_t       frame;
+  seq_state_e                   state;
+  logic                         expect_strobe;
+  logic                         accept;
+  tag_t                         accept_tag;
+  logic                         tag_gap;
+  logic                         missing;
+  logic                         offphase;
+  logic                         inframe;
+  logic                         golden_slot;
+  logic                         tok_rd;
+  token_t                       token;
+  logic          [         1:0] eg_cap;
+  logic                         frame_valid;
+  latent_frame_t                frame;
+  logic          [UPLINK_W-1:0] up_data;
+  logic                         up_valid;
+  logic                         up_first;
 
   /* verilator lint_off PINCONNECTEMPTY */
   rp_fe_port u_fe_port (
@@ -117,6 +120,17 @@ module rp_formal_seq
       .i_token       (token),
       .o_frame_valid (frame_valid),
       .o_frame       (frame)
+  );
+
+  rp_uplink_fmt u_uplink_fmt (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_soft_reset (i_soft_reset),
+      .i_frame_valid(frame_valid),
+      .i_frame      (frame),
+      .o_up_data    (up_data),
+      .o_up_valid   (up_valid),
+      .o_up_first   (up_first)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -244,6 +258,28 @@ module rp_formal_seq
             assert (read_valid && (read_idx == token_idx_t'(i)));
           end
         end
+      end
+    end
+  end
+
+  // UPLINK HEADER
+  logic header_due_r;
+  tag_t header_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    header_due_r <= i_rst_n && frame_valid;
+    header_tag_r <= frame.tag;
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      assert (up_first == header_due_r);
+      if (up_first) begin
+        assert (up_valid);
+        assert (up_data[31:16] == {8'hA5, header_tag_r});
+      end
+      if (frame_valid) begin
+        assert (u_uplink_fmt.count_r == '0);
       end
     end
   end
