@@ -222,11 +222,34 @@ What the proofs leave out:
   ``tmr`` proof, because each of them is an ``rp_tmr_reg`` whose voted output is all that its
   neighbours read.
 
-The same properties are written as concurrent assertions in ``dv/formal/rp_tmr_reg_sva.sv``,
-``dv/formal/rp_array_sva.sv`` and ``dv/formal/rp_sequencer_sva.sv``, each bound into its module.
-The sequencer checks use the tag at the sequencer input, so that an upset of the port tag
-register in the full upset campaign does not trip them. The ``rp_tmr_reg`` checks assume a
-single upset and are left out of the ``tmr`` unit test, which outvotes a copy on purpose.
+The same properties are written as concurrent assertions, each file bound into its module:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Checks
+     - Compiled into
+   * - ``dv/formal/rp_tmr_reg_sva.sv``
+     - while one copy is off, the vote equals the loaded value, and all copies agree in the
+       next cycle
+     - ``array``, ``fe_seq``, ``top_*``, ``trig_*``
+   * - ``dv/formal/rp_array_sva.sv``
+     - all tile steps and run bits equal, a running tile at step 1 two cycles after a start
+       or period sync
+     - ``array``, ``top_*``, ``trig_*``
+   * - ``dv/formal/rp_sequencer_sva.sv``
+     - shadow tokens as in the ``seq`` task, at any II
+     - ``fe_seq``, ``top_*``, ``trig_*``
+   * - ``dv/formal/rp_uplink_fmt_sva.sv``
+     - an uplink header with the tag one cycle after every frame, and no other header
+     - ``top_*``
+
+The sequencer checks take the tag at the sequencer input, so that an upset of the port tag
+register in the full upset campaign does not trip them. Testbench backdoor loads write all
+three copies of a register at once, so the vote is checked only in cycles with one copy off.
+The ``rp_tmr_reg`` checks assume a single upset and are left out of the ``tmr`` unit test,
+which outvotes a copy on purpose.
 
 Not covered
 -----------
