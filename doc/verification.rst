@@ -201,7 +201,7 @@ sequencer phase, period, elapsed count, run flags and token table agree with the
 hold at II 8 only, because the phase and period are compared with slices of the age.
 
 The whole target runs three tasks at a time and took 68 seconds on an idle machine and about
-two minutes on a loaded one. The ``array`` task is the longest.
+three minutes on a loaded one. The ``array`` task is the longest.
 
 What the proofs leave out:
 
