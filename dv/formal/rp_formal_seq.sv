@@ -1,0 +1,326 @@
+// Formal harness of the path from the front-end port to the uplink against shadow tokens.
+module rp_formal_seq
+  import rp_pkg::*;
+#(
+    parameter int II_MIN       = 8,
+    parameter int II           = 8,
+    parameter int UPSET_W      = 10,
+    parameter int LAT_W        = 7,
+    parameter int PHASE_UPSETS = 3 * II_W  // upset_sel 1 to 21 hit the phase counter copies
+) (
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_soft_reset,
+    input logic [   FE_W-1:0] i_fe_cells,
+    input logic               i_fe_strobe,
+    input tag_t               i_fe_tag,
+    input logic               i_golden_take,
+    input logic [   FE_W-1:0] i_golden_word,
+    input cfg_t               i_cfg,
+    input logic               i_init_done,
+    input logic               i_alarm,
+    input logic               i_track,
+    input logic [UPSET_W-1:0] upset_sel
+);
+
+  // DESIGN
+  seq_state_e                   state;
+  logic                         expect_strobe;
+  logic                         accept;
+  tag_t                         accept_tag;
+  logic                         tag_gap;
+  logic                         missing;
+  logic                         offphase;
+  logic                         inframe;
+  logic                         golden_slot;
+  logic                         tok_rd;
+  token_t                       token;
+  logic          [         1:0] eg_cap;
+  logic                         frame_valid;
+  latent_frame_t                frame;
+  logic          [UPLINK_W-1:0] up_data;
+  logic                         up_valid;
+  logic                         up_first;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_fe_port u_fe_port (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_soft_reset  (i_soft_reset),
+      .i_fe_cells    (i_fe_cells),
+      .i_fe_strobe   (i_fe_strobe),
+      .i_fe_tag      (i_fe_tag),
+      .i_state       (state),
+      .i_expect      (expect_strobe),
+      .i_golden_take (i_golden_take),
+      .o_accept      (accept),
+      .o_tag         (accept_tag),
+      .o_tag_gap     (tag_gap),
+      .o_missing     (missing),
+      .o_offphase    (offphase),
+      .o_inframe     (inframe),
+      .o_dropped     (),
+      .o_golden_slot (golden_slot),
+      .o_displaced   (),
+      .o_golden_rd   (),
+      .o_golden_idx  (),
+      .i_golden_word (i_golden_word),
+      .o_edge_valid  (),
+      .o_edge_data   (),
+      .o_raw_valid   (),
+      .o_raw_word    (),
+      .o_raw_idx     (),
+      .i_gain_we     (1'b0),
+      .i_gain_rd     (1'b0),
+      .i_gain_idx    ('0),
+      .i_gain_wdata  ('0),
+      .o_gain_rdone  (),
+      .o_gain_rdata  (),
+      .o_gain_ce     (),
+      .o_gain_ue     (),
+      .o_tmr_mismatch()
+  );
+
+  rp_sequencer #(
+      .II_MIN(II_MIN)
+  ) u_sequencer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_soft_reset  (i_soft_reset),
+      .i_cfg         (i_cfg),
+      .i_init_done   (i_init_done),
+      .i_accept      (accept),
+      .i_tag         (accept_tag),
+      .i_tag_gap     (tag_gap),
+      .i_selftest    (golden_slot),
+      .i_missing     (missing),
+      .i_offphase    (offphase),
+      .i_inframe     (inframe),
+      .i_alarm       (i_alarm),
+      .o_state       (state),
+      .o_expect      (expect_strobe),
+      .o_sync_start  (),
+      .o_sync_stop   (),
+      .o_sync_period (),
+      .o_eg_cap      (eg_cap),
+      .o_tok_rd      (tok_rd),
+      .o_token       (token),
+      .o_mem_allow   (),
+      .o_tmr_mismatch()
+  );
+
+  rp_egress u_egress (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_soft_reset  (i_soft_reset),
+      .i_egress_valid('0),
+      .i_egress_data ('0),
+      .i_eg_cap      (eg_cap),
+      .i_tok_rd      (tok_rd),
+      .i_token       (token),
+      .o_frame_valid (frame_valid),
+      .o_frame       (frame)
+  );
+
+  rp_uplink_fmt u_uplink_fmt (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_soft_reset (i_soft_reset),
+      .i_frame_valid(frame_valid),
+      .i_frame      (frame),
+      .o_up_data    (up_data),
+      .o_up_valid   (up_valid),
+      .o_up_first   (up_first)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ENVIRONMENT
+  logic first_r = 1'b1;
+  logic upset_seen_r = 1'b0;
+  logic configuring;
+  cfg_t cfg_past_r;
+
+  assign configuring = (state == SEQ_INIT) || (state == SEQ_CONFIG);
+
+  always_ff @(posedge i_clk) begin
+    first_r      <= 1'b0;
+    cfg_past_r   <= i_cfg;
+    upset_seen_r <= upset_seen_r || (upset_sel != '0);
+  end
+
+  // The configuration store refuses datapath writes outside CONFIG.
+  always_comb begin
+    if (first_r) begin
+      assume (!i_rst_n);
+    end
+    assume (i_cfg.ii == ii_t'(II));
+    if (!first_r && !configuring) begin
+      assume (i_cfg.egress_periods == cfg_past_r.egress_periods);
+      assume (i_cfg.egress_step == cfg_past_r.egress_step);
+    end
+    if (upset_seen_r) begin
+      assume (upset_sel == '0);
+    end
+  end
+
+  // SHADOW TOKENS
+  // Every accepted frame gets a shadow entry with its tag and age in cycles. A valid read must
+  // find its entry at exactly the frame latency and clears it, and no entry may outlive that
+  // latency. This rules out loss, duplication and reordering together.
+  typedef logic [TOKEN_IDX_W-1:0] token_idx_t;
+
+  logic       [ LAT_W-1:0]            latency;
+  logic                               counting;
+  logic                               running;  // tiles run until a configure request
+  logic                               read_valid;
+  token_idx_t                         read_idx;
+  token_idx_t                         write_idx;
+  tag_t                               own_tag;
+  tag_t                               pin_tag_r;
+  logic                               pin_strobe_r;
+  logic       [TOKENS-1:0]            shadow_valid_r;
+  logic       [TOKENS-1:0][LAT_W-1:0] shadow_age_r;
+  tag_t       [TOKENS-1:0]            shadow_tag_r;
+  logic       [ LAT_W-1:0]            capture;
+
+  assign capture    = LAT_W'(II) * LAT_W'(i_cfg.egress_periods) + LAT_W'(i_cfg.egress_step) +
+                      LAT_W'(START_LAT - 1);
+  assign latency = capture + LAT_W'(1 + ALARM_LAT);
+  assign counting = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
+  assign running = (state == SEQ_RUN) || (state == SEQ_DRAIN);
+  assign read_valid = frame_valid;
+  assign read_idx = u_sequencer.read_idx;
+  assign write_idx = (state == SEQ_ARMED) ? '0 : u_sequencer.period;
+  assign own_tag = pin_strobe_r ? pin_tag_r : accept_tag;  // golden slot without a strobe
+
+  always_ff @(posedge i_clk) begin
+    pin_tag_r    <= i_fe_tag;
+    pin_strobe_r <= i_fe_strobe;
+    if (!i_rst_n || i_soft_reset) begin
+      shadow_valid_r <= '0;
+    end else begin
+      for (int i = 0; i < TOKENS; i++) begin
+        shadow_age_r[i] <= shadow_age_r[i] + 1'b1;
+      end
+      if (read_valid) begin
+        shadow_valid_r[read_idx] <= 1'b0;
+      end
+      if (accept && (state == SEQ_ARMED)) begin
+        shadow_valid_r <= '0;
+      end
+      if (accept) begin
+        shadow_valid_r[write_idx] <= 1'b1;
+        shadow_age_r[write_idx]   <= LAT_W'(1);
+        shadow_tag_r[write_idx]   <= own_tag;
+      end
+    end
+  end
+
+  // CORNER CASES
+  // A strobe one cycle early is classified in the last phase of the period. The masks keep
+  // the frames that were in flight when the early strobe or the phase upset came.
+  logic              early;
+  logic              phase_upset;
+  logic [TOKENS-1:0] early_mask_r;
+  logic [TOKENS-1:0] phase_upset_mask_r;
+
+  assign early       = offphase && (u_sequencer.phase == ii_t'(II - 1));
+  assign phase_upset = (upset_sel != '0) && (upset_sel <= UPSET_W'(PHASE_UPSETS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_mask_r       <= '0;
+      phase_upset_mask_r <= '0;
+    end else begin
+      if (early) early_mask_r <= early_mask_r | shadow_valid_r;
+      if (phase_upset) phase_upset_mask_r <= phase_upset_mask_r | shadow_valid_r;
+    end
+  end
+
+  // ASSERTIONS
+  always_comb begin
+    if (i_rst_n) begin
+      if (read_valid) begin
+        assert (shadow_valid_r[read_idx]);
+        assert (shadow_age_r[read_idx] == latency);
+        assert (frame.tag == shadow_tag_r[read_idx]);
+      end
+      for (int i = 0; i < TOKENS; i++) begin
+        if (shadow_valid_r[i] && !i_soft_reset) begin
+          assert (shadow_age_r[i] <= latency);
+          if (running && (shadow_age_r[i] == capture)) begin
+            assert (eg_cap[0]);
+          end
+          if (running && (shadow_age_r[i] == capture + 1'b1)) begin
+            assert (eg_cap[1]);
+          end
+          if (shadow_age_r[i] == latency) begin
+            assert (read_valid && (read_idx == token_idx_t'(i)));
+          end
+        end
+      end
+    end
+  end
+
+  // UPLINK HEADER
+  logic header_due_r;
+  tag_t header_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    header_due_r <= i_rst_n && frame_valid;
+    header_tag_r <= frame.tag;
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      assert (up_first == header_due_r);
+      if (up_first) begin
+        assert (up_valid);
+        assert (up_data[31:16] == {8'hA5, header_tag_r});
+      end
+      if (frame_valid) begin
+        assert (u_uplink_fmt.count_r == '0);
+      end
+    end
+  end
+
+  // The sequencer state agrees with the shadow. These are consequences of the checks above and
+  // are stated for the induction. Phase and period are taken as slices of the age, which is
+  // right for II 8 only.
+  always_comb begin
+    if (i_rst_n) begin
+      if (!configuring) begin
+        assert (u_sequencer.phase < ii_t'(II));
+        assert (i_cfg.egress_periods <= 3'(EGRESS_PERIODS_MAX));
+        assert (32'(i_cfg.egress_step) + 3 <= II);
+      end
+      if (running) begin
+        assert (u_sequencer.run_flags[0]);
+      end
+      for (int i = 0; i < TOKENS; i++) begin
+        assert (u_sequencer.tokens[i].valid == shadow_valid_r[i]);
+        if (shadow_valid_r[i]) begin
+          assert (u_sequencer.tokens[i].tag == shadow_tag_r[i]);
+          assert (counting);
+          assert (shadow_age_r[i] != '0);
+          assert (u_sequencer.phase == ii_t'(shadow_age_r[i][2:0]));
+          assert (u_sequencer.period == token_idx_t'(i) + shadow_age_r[i][5:3]);
+          assert (u_sequencer.elapsed >= shadow_age_r[i][5:3]);
+          if (running && (u_sequencer.phase != '0) && (shadow_age_r[i] >= LAT_W'(II))) begin
+            assert (u_sequencer.run_flags[1]);
+          end
+          if (running && (u_sequencer.phase == '0) && (shadow_age_r[i] >= LAT_W'(2 * II))) begin
+            assert (u_sequencer.run_flags[1]);
+          end
+        end
+      end
+    end
+  end
+
+  // COVER
+  always_comb begin
+    cover (i_rst_n && read_valid && phase_upset_mask_r[read_idx]);
+    cover (i_rst_n && read_valid && early_mask_r[read_idx]);
+  end
+
+endmodule
