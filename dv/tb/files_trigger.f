@@ -3,6 +3,9 @@ rtl/pkg/rp_pkg.sv
 rtl/pkg/rp_sched_pkg.sv
 rtl/pkg/rp_reg_pkg.sv
 -f rtl/trigger.f
+dv/formal/rp_tmr_reg_sva.sv
+dv/formal/rp_array_sva.sv
+dv/formal/rp_sequencer_sva.sv
 +incdir+dv/tb
 dv/tb/rp_scoreboard.sv
 dv/bfm/rp_trigger_monitor.sv

@@ -12,4 +12,6 @@ rtl/array/rp_tile_switch.sv
 rtl/array/rp_tile_compute.sv
 rtl/array/rp_tile.sv
 rtl/array/rp_array.sv
+dv/formal/rp_tmr_reg_sva.sv
+dv/formal/rp_array_sva.sv
 dv/unit/array/tb_array.sv

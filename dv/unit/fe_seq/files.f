@@ -4,4 +4,6 @@ rtl/common/rp_secded_enc.sv
 rtl/common/rp_secded_dec.sv
 rtl/core/rp_fe_port.sv
 rtl/core/rp_sequencer.sv
+dv/formal/rp_tmr_reg_sva.sv
+dv/formal/rp_sequencer_sva.sv
 dv/unit/fe_seq/tb_fe_seq.sv
