@@ -1087,6 +1087,107 @@ module tb_tile_compute;
     end_section();
   endtask
 
+  // LAST STEPS OF THE PERIOD
+  // Step II-1 is the reserved step, which the tile memory presents as an all-zero step with
+  // zero weights. The accumulates and buffer writes of steps II-3 and II-2 land in it or just
+  // before it, and the first steps of the next period read them back.
+  localparam int PERIOD_END_PERIODS = 4;
+  localparam int PERIOD_END_LOOK = 9;  // steps of the next period that read the results
+
+  function automatic void random_operands();
+    for (int k = 0; k < DIRS; k++) cur.in[k] = 16'(next_random());
+    cur.cin = 16'(next_random());
+    cur.wgt = 48'({next_random(), next_random()});
+  endfunction
+
+  function automatic void random_rq(int src, int dst);
+    set_rq(src, 1 + pick(4095), 6 + pick(14), pick(2) != 0, dst);
+  endfunction
+
+  function automatic void period_step(int ii, int period, int step);
+    int last;
+    last = ii - 1;
+    random_operands();
+    cur.ctrl.ob_sel = OB_SEL_W'(step % OB_WORDS);
+
+    // read back the previous period
+    case (step)
+      0: begin
+        random_rq(0, 0);
+        cur.ctrl.ob_sel = 2;
+      end
+      1: begin
+        random_rq(1, 1);
+        set_send(0, 1'b0, 3);
+        cur.ctrl.ob_sel = 2;
+      end
+      2: begin
+        random_rq(2, 2);
+        cur.ctrl.ob_sel = 3;
+      end
+      3: begin
+        random_rq(3, 3);
+        set_send(1, 1'b1, 3);
+        cur.ctrl.ob_sel = 0;
+      end
+      4: begin
+        random_rq(int'(RQ_SRC_CAP1), 4);
+        cur.ctrl.ob_sel = 3;
+      end
+      5: begin
+        random_rq(7, 5);
+        cur.ctrl.ob_sel = 1;
+      end
+      6: begin
+        random_rq(5, 6);
+        cur.ctrl.ob_sel = 0;
+      end
+      7: cur.ctrl.ob_sel = 2;
+      8: cur.ctrl.ob_sel = 3;
+      default: ;
+    endcase
+
+    // work in the last usable steps
+    if (step == last - 4) set_mac(MODE_OCTET, 0, 1'b0, 1'b1);
+    if (step == last - 3) begin
+      set_mac(MODE_QUAD, pick(10), 1'b1, 1'b1);
+      if (period % 2 != 0) set_mac(MODE_OCTET, 0, 1'b1, 1'b1);
+      random_rq(4, 4);
+    end
+    if (step == last - 2) begin
+      if (period % 2 != 0) set_mac(MODE_QUAD, pick(10), 1'b1, 1'b0);
+      else set_mac(MODE_BCAST, pick(10), 1'b0, 1'b0);
+      random_rq(6, 5);
+    end
+    if (step == last) begin
+      cur.ctrl = '0;
+      cur.coef = '0;
+      cur.wgt  = '0;
+    end
+  endfunction
+
+  task automatic test_period_end(int ii, int unsigned seed);
+    int checks_before;
+    rng_state = seed;
+    begin_section($sformatf("last steps at II %0d", ii));
+    initialise_state();
+    flush();
+    checks_before = checks;
+    for (int period = 0; period <= PERIOD_END_PERIODS; period++) begin
+      for (int step = 0; step < ii; step++) begin
+        if (period == PERIOD_END_PERIODS && step == PERIOD_END_LOOK) break;
+        period_step(ii, period, step);
+        go();
+      end
+    end
+    flush();
+    if (checks - checks_before < PERIOD_END_PERIODS * ii) begin
+      section_mismatches++;
+      $display("section %s compared only %0d words", section, checks - checks_before);
+    end
+    end_section();
+  endtask
+
   // Clear every lane, capture and buffer word, so the model knows the whole state
   function automatic void initialise_state();
     set_mac(MODE_ZERO, 0, 1'b0, 1'b1);
@@ -1191,6 +1292,8 @@ module tb_tile_compute;
     test_random(COLLISION_SEED, 1'b1);
     test_reset();
     test_random(SEEDS[0] ^ 32'h0000_FFFF, 1'b0);
+    test_period_end(16, SEEDS[1]);
+    test_period_end(32, SEEDS[2]);
 
     $display("checks: %0d compared, %0d partly known, %0d mismatched, %0d cycles", checks,
              partial_checks, mismatches, cycle);
