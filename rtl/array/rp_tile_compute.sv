@@ -158,15 +158,52 @@ module rp_tile_compute
   assign lane_write  = acc_ctrl_q.en & ~acc_ctrl_q.group;
   assign group_write = acc_ctrl_q.en & acc_ctrl_q.group;
 
-  // LANE ACCUMULATORS
+  // LANE AND GROUP ADDERS
+  // A step is either a lane step or a group step, so the group sums borrow the lane adders.
+  // Adders 0 and 2 of a group add product pairs, adder 1 adds the two pairs, and only the low
+  // GROUP_SUM_W bits of these sums are used.
   logic lane_clk;
   acc_t [LANES-1:0] lane_nxt;
   acc_t [LANES-1:0] lane_r;
+  group_sum_t [GROUPS-1:0] group_sum;
 
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      lane_nxt[l] = (acc_ctrl_q.clear ? '0 : lane_r[l]) + ACC_W'($signed(prod_r[l]));
+  for (genvar g = 0; g < GROUPS; g++) begin : g_adders
+    localparam int FIRST = g * GROUP_LANES;
+    logic tree;
+    acc_t [GROUP_LANES-1:0] held;
+    acc_t [GROUP_LANES-1:0] product;
+    group_sum_t first_low;
+    group_sum_t second_low;
+    group_sum_t pair_low;
+    group_sum_t pair_addend;
+    acc_t first_pair;
+    acc_t second_pair;
+    acc_t both_pairs;
+
+    assign tree = acc_ctrl_q.group;
+
+    always_comb begin
+      for (int j = 0; j < GROUP_LANES; j++) begin
+        held[j] = acc_ctrl_q.clear ? '0 : lane_r[FIRST+j];
+        product[j] = ACC_W'($signed(prod_r[FIRST+j]));
+      end
     end
+
+    assign first_low = tree ? product[1][GROUP_SUM_W-1:0] : held[0][GROUP_SUM_W-1:0];
+    assign second_low = tree ? product[3][GROUP_SUM_W-1:0] : held[2][GROUP_SUM_W-1:0];
+    assign pair_low = tree ? first_pair[GROUP_SUM_W-1:0] : held[1][GROUP_SUM_W-1:0];
+    assign pair_addend = tree ? second_pair[GROUP_SUM_W-1:0] : product[1][GROUP_SUM_W-1:0];
+
+    assign first_pair = {held[0][ACC_W-1:GROUP_SUM_W], first_low} + product[0];
+    assign second_pair = {held[2][ACC_W-1:GROUP_SUM_W], second_low} + product[2];
+    assign both_pairs = {held[1][ACC_W-1:GROUP_SUM_W], pair_low}
+        + {product[1][ACC_W-1:GROUP_SUM_W], pair_addend};
+
+    assign lane_nxt[FIRST] = first_pair;
+    assign lane_nxt[FIRST+1] = both_pairs;
+    assign lane_nxt[FIRST+2] = second_pair;
+    assign lane_nxt[FIRST+3] = held[3] + product[3];
+    assign group_sum[g] = both_pairs[GROUP_SUM_W-1:0];
   end
 
   rp_clk_gate u_lane_gate (
@@ -181,22 +218,12 @@ module rp_tile_compute
   end
 
   // CAPTURES AND PARTNER
-  group_sum_t [GROUPS-1:0] group_sum;
   logic partner_low;
   logic [GROUPS-1:0] partner_add;
   logic partner_clk;
   link_t partner_r;
   acc_t partner_value;
   acc_t [GROUPS-1:0] cap_value;
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      group_sum[g] = '0;
-      for (int j = 0; j < GROUP_LANES; j++) begin
-        group_sum[g] += GROUP_SUM_W'($signed(prod_r[g*GROUP_LANES+j]));
-      end
-    end
-  end
 
   assign partner_low = (i_ctrl.partner_op == PARTNER_LOW);
   assign partner_add[0] = (i_ctrl.partner_op == PARTNER_ADD0);
@@ -433,6 +460,10 @@ module rp_tile_compute
   // ASSERTIONS
   if (WGT_W % 2 != 0) begin : g_weight_width_check
     $error("rp_tile_compute: the lane Booth coding needs an even weight width");
+  end
+
+  if (GROUP_LANES != 4) begin : g_group_size_check
+    $error("rp_tile_compute: the group sums are built for four lanes per group");
   end
 
 `ifndef SYNTHESIS
