@@ -160,8 +160,8 @@ module rp_tile_compute
 
   // LANE AND GROUP ADDERS
   // A step is either a lane step or a group step, so the group sums borrow the lane adders.
-  // Adders 0 and 2 of a group add product pairs, adder 1 adds the two pairs, and only the low
-  // GROUP_SUM_W bits of these sums are used.
+  // In a group step the four adders of a group form a chain, each adding its own product to
+  // the sum of the lanes below it, and only the low GROUP_SUM_W bits of the chain are used.
   logic lane_clk;
   acc_t [LANES-1:0] lane_nxt;
   acc_t [LANES-1:0] lane_r;
@@ -169,41 +169,29 @@ module rp_tile_compute
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_adders
     localparam int FIRST = g * GROUP_LANES;
-    logic tree;
     acc_t [GROUP_LANES-1:0] held;
-    acc_t [GROUP_LANES-1:0] product;
-    group_sum_t first_low;
-    group_sum_t second_low;
-    group_sum_t pair_low;
-    group_sum_t pair_addend;
-    acc_t first_pair;
-    acc_t second_pair;
-    acc_t both_pairs;
-
-    assign tree = acc_ctrl_q.group;
+    group_sum_t [GROUP_LANES-1:0] chain_low;
+    acc_t [GROUP_LANES-1:0] sum;
 
     always_comb begin
       for (int j = 0; j < GROUP_LANES; j++) begin
-        held[j] = acc_ctrl_q.clear ? '0 : lane_r[FIRST+j];
-        product[j] = ACC_W'($signed(prod_r[FIRST+j]));
+        held[j] = (acc_ctrl_q.clear || (acc_ctrl_q.group && j == 0)) ? '0 : lane_r[FIRST+j];
       end
     end
 
-    assign first_low = tree ? product[1][GROUP_SUM_W-1:0] : held[0][GROUP_SUM_W-1:0];
-    assign second_low = tree ? product[3][GROUP_SUM_W-1:0] : held[2][GROUP_SUM_W-1:0];
-    assign pair_low = tree ? first_pair[GROUP_SUM_W-1:0] : held[1][GROUP_SUM_W-1:0];
-    assign pair_addend = tree ? second_pair[GROUP_SUM_W-1:0] : product[1][GROUP_SUM_W-1:0];
+    assign chain_low[0] = held[0][GROUP_SUM_W-1:0];
 
-    assign first_pair = {held[0][ACC_W-1:GROUP_SUM_W], first_low} + product[0];
-    assign second_pair = {held[2][ACC_W-1:GROUP_SUM_W], second_low} + product[2];
-    assign both_pairs = {held[1][ACC_W-1:GROUP_SUM_W], pair_low}
-        + {product[1][ACC_W-1:GROUP_SUM_W], pair_addend};
+    for (genvar j = 0; j < GROUP_LANES; j++) begin : g_lane
+      if (j > 0) begin : g_chain
+        assign chain_low[j] = acc_ctrl_q.group ? sum[j-1][GROUP_SUM_W-1:0]
+            : held[j][GROUP_SUM_W-1:0];
+      end
+      assign sum[j] = {held[j][ACC_W-1:GROUP_SUM_W], chain_low[j]}
+          + ACC_W'($signed(prod_r[FIRST+j]));
+      assign lane_nxt[FIRST+j] = sum[j];
+    end
 
-    assign lane_nxt[FIRST] = first_pair;
-    assign lane_nxt[FIRST+1] = both_pairs;
-    assign lane_nxt[FIRST+2] = second_pair;
-    assign lane_nxt[FIRST+3] = held[3] + product[3];
-    assign group_sum[g] = both_pairs[GROUP_SUM_W-1:0];
+    assign group_sum[g] = sum[GROUP_LANES-1][GROUP_SUM_W-1:0];
   end
 
   rp_clk_gate u_lane_gate (
@@ -460,10 +448,6 @@ module rp_tile_compute
   // ASSERTIONS
   if (WGT_W % 2 != 0) begin : g_weight_width_check
     $error("rp_tile_compute: the lane Booth coding needs an even weight width");
-  end
-
-  if (GROUP_LANES != 4) begin : g_group_size_check
-    $error("rp_tile_compute: the group sums are built for four lanes per group");
   end
 
 `ifndef SYNTHESIS
