@@ -1100,8 +1100,12 @@ module tb_tile_compute;
     cur.wgt = 48'({next_random(), next_random()});
   endfunction
 
+  // A lane holds at most two products and a capture at most eight, and these scales keep
+  // most results inside the byte, so a lost accumulate shows instead of saturating away.
   function automatic void random_rq(int src, int dst);
-    set_rq(src, 1 + pick(4095), 6 + pick(14), pick(2) != 0, dst);
+    int shift;
+    shift = (src < LANES) ? 16 : 18;
+    set_rq(src, 256 + pick(256), shift + pick(2), pick(4) == 0, dst);
   endfunction
 
   function automatic void period_step(int ii, int period, int step);
