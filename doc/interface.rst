@@ -385,6 +385,10 @@ register ``k``, with ``k`` = 0 N, 1 E, 2 S, 3 W, 4 compute input, as held during
 * octet: lane ``i`` takes ``V[i]``;
 * zero: every lane takes 0.
 
+All ten quad pairs and all ten requantizer sources (lane accumulators 0 to 7, captures 0 and
+1) are built, because the mapper can emit each of them. The dense 64 -> 16 ring uses (E,W),
+and the reference network schedules use the other nine pairs and every source.
+
 MAC. Each lane multiplies its unsigned operand by its signed weight in ``E``, giving a
 14-bit product. In ``E+1`` the products are accumulated:
 
@@ -395,6 +399,10 @@ MAC. Each lane multiplies its unsigned operand by its signed weight in ``E``, gi
 
 Accumulators and capture registers are 24-bit two's complement and wrap on overflow. A value
 written by the accumulate of a step executed in ``E`` is visible to reads from ``E+2`` on.
+
+Every field of a step comes from that step's own schedule and weight words. A MAC or requant
+in step II-2 therefore completes in the reserved step that follows it, and its result is
+visible from step 0 of the next period.
 
 Partner. ``partner_op`` 1 loads the 16-bit partner register from the compute input register
 in ``E``. ``partner_op`` 2 or 3 adds the sign-extended 24-bit value

@@ -112,24 +112,34 @@ A capture send lands in the output buffer at the end of ``E`` and a requant byte
      - lane products (14 bits each), requant product (37 bits) with ``rq_shift`` and
        ``rq_relu``, partner register, capture on a partner add, buffer word on a send
    * - ``E+1``
-     - lane accumulate or the 16-bit group sums added into the captures, guard and sticky
-       shift, clamp, round half to even, ReLU or signed saturation
+     - lane accumulate, or the group sums on the lane adders added into the captures, guard
+       and sticky shift, clamp, round half to even, ReLU or signed saturation
      - lane accumulators or captures, one output buffer byte
 
 The control that acts after ``E`` travels in two ``rp_tmr_reg`` instances: ``u_acc_ctrl``
 holds the accumulate enable, group and clear, and ``u_rq_ctrl`` holds the requant valid bit and
-``rq_dst``. Their mismatch flags are OR-ed into ``o_tmr_mismatch``. Fields that act in ``E`` are
-used straight from the decode register of the tile memory, which is triplicated already. The
-datapath is single: products, lane accumulators, captures, partner, requant product and
-coefficients, and the output buffer.
+``rq_dst``. These are the only fields used in ``E+1``, and none is used later, so the block
+holds 7 control bits in 21 flops. Their mismatch flags are OR-ed into ``o_tmr_mismatch``.
+Fields that act in ``E`` are used straight from the decode register of the tile memory, which
+is triplicated already. The datapath is single: products, lane accumulators, captures,
+partner, requant product and coefficients, and the output buffer.
+
+Both stage registers load from the step in ``E`` and never from the step after it. The step
+after step II-2 is the reserved step, whose idle word would otherwise cancel the accumulate or
+the buffer write of a MAC or requant placed in the last usable step.
 
 We made these choices for area:
 
 * One bank of eight 24-bit lane accumulators behind one clock gate. The second bank, the serial
   reducer and its bank read mux are gone.
-* The group sum is 16 bits wide, which is exact for four 14-bit products. It is sign-extended
-  into the 24-bit capture adder, which the partner add shares through a mux. The group
-  accumulate has priority, so a partner add in the same cycle is lost.
+* The group sums borrow the lane adders. A step is either a lane step or a group step, so in
+  a group step the four lane adders of a group form a chain, each adding its product to the
+  sum of the lanes below it, and the lane accumulators do not load. Only the low 16 bits of
+  the chain are used, which is exact for four 14-bit products. This replaced a separate tree
+  of three adders per group and made the block smaller by 0.009 mm2 (``make synth-tile``).
+* The group sum is sign-extended into the 24-bit capture adder, which the partner add shares
+  through a mux. The group accumulate has priority, so a partner add in the same cycle is
+  lost.
 * The requant product register keeps the full 37 bits of ``RQ_PROD_W``. We do not clamp it
   before the register, because an exact clamp depends on ``rq_shift`` and would lengthen the
   multiply stage, which has no margin left.
