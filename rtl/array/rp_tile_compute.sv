@@ -170,12 +170,14 @@ module rp_tile_compute
   for (genvar g = 0; g < GROUPS; g++) begin : g_adders
     localparam int FIRST = g * GROUP_LANES;
     acc_t [GROUP_LANES-1:0] held;
+    acc_t [GROUP_LANES-1:0] product;
     group_sum_t [GROUP_LANES-1:0] chain_low;
     acc_t [GROUP_LANES-1:0] sum;
 
     always_comb begin
       for (int j = 0; j < GROUP_LANES; j++) begin
         held[j] = (acc_ctrl_q.clear || (acc_ctrl_q.group && j == 0)) ? '0 : lane_r[FIRST+j];
+        product[j] = ACC_W'($signed(prod_r[FIRST+j]));
       end
     end
 
@@ -186,8 +188,7 @@ module rp_tile_compute
         assign chain_low[j] = acc_ctrl_q.group ? sum[j-1][GROUP_SUM_W-1:0]
             : held[j][GROUP_SUM_W-1:0];
       end
-      assign sum[j] = {held[j][ACC_W-1:GROUP_SUM_W], chain_low[j]}
-          + ACC_W'($signed(prod_r[FIRST+j]));
+      assign sum[j] = {held[j][ACC_W-1:GROUP_SUM_W], chain_low[j]} + product[j];
       assign lane_nxt[FIRST+j] = sum[j];
     end
 
@@ -261,9 +262,6 @@ module rp_tile_compute
   logic [GROUPS-1:0] rq_cap_sel;
   acc_t rq_source;
   rq_prod_t rq_prod_nxt;
-  rq_prod_t rq_prod_r;
-  logic [RQ_SHIFT_W-1:0] rq_shift_r;
-  logic rq_relu_r;
   rq_ctrl_t rq_ctrl_nxt;
   rq_ctrl_t rq_ctrl_q;
   logic rq_mismatch;
@@ -289,14 +287,8 @@ module rp_tile_compute
 
   assign rq_prod_nxt = RQ_PROD_W'(rq_source * $signed({1'b0, i_coef.mult}));
 
-  always_ff @(posedge i_clk) begin
-    rq_prod_r  <= rq_prod_nxt;
-    rq_shift_r <= i_coef.shift;
-    rq_relu_r  <= i_coef.relu;
-  end
-
   assign rq_ctrl_nxt.valid = i_ctrl.rq_en;
-  assign rq_ctrl_nxt.dst   = i_ctrl.rq_dst;
+  assign rq_ctrl_nxt.dst = i_ctrl.rq_dst;
 
   rp_tmr_reg #(
       .WIDTH($bits(rq_ctrl_t))
@@ -314,26 +306,80 @@ module rp_tile_compute
   // The shift runs from its largest step down, and each step keeps only the bits that can
   // still reach the clamped floor. The bits it drops are compared with the sign into an
   // overflow flag. Each step also carries the last bit shifted out (guard) and the OR of the
-  // bits below it (sticky).
+  // bits below it (sticky). The first EARLY_STEPS steps run in E behind the multiplier, so the
+  // register between E and E+1 holds the narrowed window and its flags, not the product.
   localparam int WINDOW_W = CLAMP_W + (1 << RQ_SHIFT_W) - 1;  // floor bits a shift can reach
+  localparam int EARLY_STEPS = 2;
+  localparam int LATE_SHIFT_W = RQ_SHIFT_W - EARLY_STEPS;
+  localparam int KEPT_W = CLAMP_W + (1 << LATE_SHIFT_W) - 1;
 
+  logic [RQ_SHIFT_W-1:0] step_shift;  // by step, largest distance first
+  logic [RQ_SHIFT_W-1:0] step_sign;
   logic [RQ_SHIFT_W:0][WINDOW_W-1:0] shift_level;
   logic [RQ_SHIFT_W:0] over_level;
   logic [RQ_SHIFT_W:0] guard_level;
   logic [RQ_SHIFT_W:0] sticky_level;
+  logic [RQ_SHIFT_W:1][WINDOW_W-1:0] step_level;
+  logic [RQ_SHIFT_W:1] step_over;
+  logic [RQ_SHIFT_W:1] step_guard;
+  logic [RQ_SHIFT_W:1] step_sticky;
+  logic rq_sign_nxt;
+  logic [KEPT_W-1:0] rq_level_r;
+  logic rq_over_r;
+  logic rq_guard_r;
+  logic rq_sticky_r;
+  logic rq_sign_r;
+  logic [LATE_SHIFT_W-1:0] rq_shift_r;
+  logic rq_relu_r;
   logic [CLAMP_W-1:0] rq_floor;
   logic rq_round_up;
-  logic rq_sign;
   logic rq_fits;
   logic signed [CLAMP_W-1:0] rq_clamped;
   logic signed [ROUND_W-1:0] rq_rounded;
   act_t rq_result;
 
-  assign rq_sign         = rq_prod_r[RQ_PROD_W-1];
-  assign shift_level[0]  = WINDOW_W'(rq_prod_r);
+  assign rq_sign_nxt = rq_prod_nxt[RQ_PROD_W-1];
+
+  always_comb begin
+    for (int k = 0; k < RQ_SHIFT_W; k++) begin
+      if (k < EARLY_STEPS) begin
+        step_shift[k] = i_coef.shift[RQ_SHIFT_W-1-k];
+        step_sign[k]  = rq_sign_nxt;
+      end else begin
+        step_shift[k] = rq_shift_r[RQ_SHIFT_W-1-k];
+        step_sign[k]  = rq_sign_r;
+      end
+    end
+  end
+
+  assign shift_level[0]  = WINDOW_W'(rq_prod_nxt);
   assign over_level[0]   = 1'b0;
   assign guard_level[0]  = 1'b0;
   assign sticky_level[0] = 1'b0;
+
+  for (genvar j = 1; j <= RQ_SHIFT_W; j++) begin : g_level
+    if (j == EARLY_STEPS) begin : g_registered
+      assign shift_level[j]  = WINDOW_W'(rq_level_r);
+      assign over_level[j]   = rq_over_r;
+      assign guard_level[j]  = rq_guard_r;
+      assign sticky_level[j] = rq_sticky_r;
+    end else begin : g_direct
+      assign shift_level[j]  = step_level[j];
+      assign over_level[j]   = step_over[j];
+      assign guard_level[j]  = step_guard[j];
+      assign sticky_level[j] = step_sticky[j];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rq_level_r  <= step_level[EARLY_STEPS][KEPT_W-1:0];
+    rq_over_r   <= step_over[EARLY_STEPS];
+    rq_guard_r  <= step_guard[EARLY_STEPS];
+    rq_sticky_r <= step_sticky[EARLY_STEPS];
+    rq_sign_r   <= rq_sign_nxt;
+    rq_shift_r  <= i_coef.shift[LATE_SHIFT_W-1:0];
+    rq_relu_r   <= i_coef.relu;
+  end
 
   for (genvar k = 0; k < RQ_SHIFT_W; k++) begin : g_shift
     localparam int DISTANCE = 1 << (RQ_SHIFT_W - 1 - k);
@@ -353,12 +399,11 @@ module rp_tile_compute
     end
 
     assign shifted = live[IN_W-1:DISTANCE];
-    assign dropped_over = |(live[IN_W-1:OUT_W] ^{DISTANCE{rq_sign}});
-    assign shift_level[k+1] = WINDOW_W'(rq_shift_r[RQ_SHIFT_W-1-k] ? shifted : live[OUT_W-1:0]);
-    assign over_level[k+1] = over_level[k] | (~rq_shift_r[RQ_SHIFT_W-1-k] & dropped_over);
-    assign guard_level[k+1] = rq_shift_r[RQ_SHIFT_W-1-k] ? live[DISTANCE-1] : guard_level[k];
-    assign sticky_level[k+1] = sticky_level[k]
-        | (rq_shift_r[RQ_SHIFT_W-1-k] & (guard_level[k] | below_guard));
+    assign dropped_over = |(live[IN_W-1:OUT_W] ^{DISTANCE{step_sign[k]}});
+    assign step_level[k+1] = WINDOW_W'(step_shift[k] ? shifted : live[OUT_W-1:0]);
+    assign step_over[k+1] = over_level[k] | (~step_shift[k] & dropped_over);
+    assign step_guard[k+1] = step_shift[k] ? live[DISTANCE-1] : guard_level[k];
+    assign step_sticky[k+1] = sticky_level[k] | (step_shift[k] & (guard_level[k] | below_guard));
   end
 
   assign rq_floor = shift_level[RQ_SHIFT_W][CLAMP_W-1:0];
@@ -366,8 +411,8 @@ module rp_tile_compute
 
   // Clamp the floor before rounding to keep the adder narrow. A value outside the clamp
   // range saturates whether or not it is rounded.
-  assign rq_fits = ~over_level[RQ_SHIFT_W] & (rq_floor[CLAMP_W-1] == rq_sign);
-  assign rq_clamped = rq_fits ? rq_floor : {rq_sign, {(CLAMP_W - 1) {~rq_sign}}};
+  assign rq_fits = ~over_level[RQ_SHIFT_W] & (rq_floor[CLAMP_W-1] == rq_sign_r);
+  assign rq_clamped = rq_fits ? rq_floor : {rq_sign_r, {(CLAMP_W - 1) {~rq_sign_r}}};
   assign rq_rounded = ROUND_W'(rq_clamped) + ROUND_W'({1'b0, rq_round_up});
 
   always_comb begin
