@@ -95,8 +95,9 @@ Compute block
 
 ``rp_tile_compute`` works on the step in execution with two registered stages behind the
 decode register. In ``E`` the lanes pick their operands and multiply, the requantizer picks its
-source and multiplies it by ``rq_mult``, and the partner and capture-send operations act. In
-``E+1`` the products are accumulated and the requant product is shifted, rounded and saturated.
+source, multiplies it by ``rq_mult`` and takes the first two shift steps, and the partner and
+capture-send operations act. In ``E+1`` the products are accumulated and the requant value
+finishes its shift and is rounded and saturated.
 A capture send lands in the output buffer at the end of ``E`` and a requant byte at the end of
 ``E+1``.
 
@@ -107,13 +108,15 @@ A capture send lands in the output buffer at the end of ``E`` and a requant byte
      - Logic
      - Written at the end of the stage
    * - ``E``
-     - operand select and eight 9x6 multiplies, requant source select (8 lanes, 2 captures)
-       and a 24x13 multiply, partner load or partner add, capture send
-     - lane products (14 bits each), requant product (37 bits) with ``rq_shift`` and
-       ``rq_relu``, partner register, capture on a partner add, buffer word on a send
+     - operand select and eight 9x6 multiplies, requant source select (8 lanes, 2 captures),
+       a 24x13 multiply and the shift steps by 16 and 8, partner load or partner add, capture
+       send
+     - lane products (14 bits each), requant window (17 bits) with its sign, overflow, guard
+       and sticky flags, ``rq_shift[2:0]`` and ``rq_relu``, partner register, capture on a
+       partner add, buffer word on a send
    * - ``E+1``
-     - lane accumulate, or the group sums on the lane adders added into the captures, guard
-       and sticky shift, clamp, round half to even, ReLU or signed saturation
+     - lane accumulate, or the group sums on the lane adders added into the captures, shift
+       steps by 4, 2 and 1, clamp, round half to even, ReLU or signed saturation
      - lane accumulators or captures, one output buffer byte
 
 The control that acts after ``E`` travels in two ``rp_tmr_reg`` instances: ``u_acc_ctrl``
@@ -122,7 +125,7 @@ holds the accumulate enable, group and clear, and ``u_rq_ctrl`` holds the requan
 holds 7 control bits in 21 flops. Their mismatch flags are OR-ed into ``o_tmr_mismatch``.
 Fields that act in ``E`` are used straight from the decode register of the tile memory, which
 is triplicated already. The datapath is single: products, lane accumulators, captures,
-partner, requant product and coefficients, and the output buffer.
+partner, requant window and coefficients, and the output buffer.
 
 Both stage registers load from the step in ``E`` and never from the step after it. The step
 after step II-2 is the reserved step, whose idle word would otherwise cancel the accumulate or
@@ -140,9 +143,11 @@ We made these choices for area:
 * The group sum is sign-extended into the 24-bit capture adder, which the partner add shares
   through a mux. The group accumulate has priority, so a partner add in the same cycle is
   lost.
-* The requant product register keeps the full 37 bits of ``RQ_PROD_W``. We do not clamp it
-  before the register, because an exact clamp depends on ``rq_shift`` and would lengthen the
-  multiply stage, which has no margin left.
+* The two largest shift steps run in ``E`` behind the requant multiplier. The stage register
+  then holds the 17 bits that the last three steps can still bring into the clamp, with the
+  sign and the overflow, guard and sticky flags, in place of the 37-bit product. This saves
+  18 flops. The requant path of ``E`` is 6.8 ns at the slow corner before placement
+  (``make synth-tile``).
 * There is no requant result register. The saturated byte goes straight into the buffer byte
   named by ``rq_dst``.
 * The eight lane multipliers are written as radix-4 Booth (three partial products each), and
