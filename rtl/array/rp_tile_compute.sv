@@ -500,10 +500,20 @@ module rp_tile_compute
   bit check_partner_collision = 1'b1;
   logic past_valid;
   logic [OB_WORDS-1:0] rq_word_hit;
+  group_sum_t [GROUPS-1:0] product_total;
 
   always_comb begin
     for (int w = 0; w < OB_WORDS; w++) begin
       rq_word_hit[w] = |rq_hit[w];
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      product_total[g] = '0;
+      for (int j = 0; j < GROUP_LANES; j++) begin
+        product_total[g] += GROUP_SUM_W'($signed(prod_r[g*GROUP_LANES+j]));
+      end
     end
   end
 
@@ -542,6 +552,9 @@ module rp_tile_compute
 
   a_rq_byte_onehot0 :
   assert property ($onehot0(rq_hit));
+
+  a_group_sum_exact :
+  assert property (group_write |-> group_sum == product_total);
 
   a_no_partner_add_during_group_write :
   assert property (check_partner_collision |-> !(group_write && (|partner_add)));
