@@ -611,7 +611,9 @@ Registers the four egress links on ``o_eg_cap[0]`` and ``o_eg_cap[1]`` and, on
 ^^^^^^^^^^^^^^^^^
 
 Takes ``latent_frame_t`` and sends the header in the next cycle and the four latent words
-in the four cycles after it.
+in the four cycles after it. The word count and the valid and first bits are one
+``rp_tmr_reg`` (``u_ctl``), and its mismatch reaches ``rp_upset_mon`` through the variant
+mismatch input of ``rp_core``, which the encoder build does not use otherwise.
 
 ``rp_cfg_store`` and ``rp_upset_mon``
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

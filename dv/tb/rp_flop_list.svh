@@ -6,7 +6,7 @@ localparam int FLOP_MAX_W = 169;
 localparam int FLOP_CLASS_CONTROL = 0;
 localparam int FLOP_CLASS_CONFIG = 1;
 localparam int FLOP_CLASS_DATAPATH = 2;
-localparam int FLOP_CLASS_BITS[3] = '{8645, 1391, 13466};
+localparam int FLOP_CLASS_BITS[3] = '{8660, 1391, 13461};
 localparam int FLOP_SRAMS = 32;  // SRAM models, upset through the memory backdoor
 
 localparam int flop_class[FLOP_REGS] = '{
@@ -71,7 +71,7 @@ localparam int flop_class[FLOP_REGS] = '{
   2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 1, 1, 1, 1, 2, 2, 2, 2, 2, 2, 2, 0, 0, 0, 0, 0, 0, 0,
   0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
   0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-  0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 2, 2, 2, 2, 2, 2, 2, 2
+  0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 2, 2, 2, 2, 2, 0, 0, 0
 };
 
 localparam int flop_width[FLOP_REGS] = '{
@@ -136,7 +136,7 @@ localparam int flop_width[FLOP_REGS] = '{
   8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 1, 169, 169, 169, 169, 160, 1, 1, 1, 2, 1, 8, 16, 16, 16, 6, 6, 6, 3,
   3, 3, 3, 3, 3, 3, 3, 3, 7, 7, 7, 3, 3, 3, 3, 3, 3, 104, 104, 104, 3, 3, 3, 16, 16, 16, 16, 16, 16, 16, 16, 16,
   16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 1, 1, 1, 1, 1, 1, 1, 1,
-  1, 1, 13, 13, 13, 1, 1, 1, 1, 1, 3, 32, 1, 32, 32, 32, 32, 1
+  1, 1, 13, 13, 13, 1, 1, 1, 1, 1, 32, 32, 32, 32, 32, 5, 5, 5
 };
 
 localparam string flop_name[FLOP_REGS] = '{
@@ -2102,14 +2102,14 @@ localparam string flop_name[FLOP_REGS] = '{
   "u_core.u_upset_mon.u_stuck.copy2_r",
   "u_rst_sync.meta_r",
   "u_rst_sync.sync_r",
-  "u_uplink_fmt.count_r",
   "u_uplink_fmt.data_r",
-  "u_uplink_fmt.first_r",
   "u_uplink_fmt.pending_r[0]",
   "u_uplink_fmt.pending_r[1]",
   "u_uplink_fmt.pending_r[2]",
   "u_uplink_fmt.pending_r[3]",
-  "u_uplink_fmt.valid_r"
+  "u_uplink_fmt.u_ctl.copy0_r",
+  "u_uplink_fmt.u_ctl.copy1_r",
+  "u_uplink_fmt.u_ctl.copy2_r"
 };
 
 logic [FLOP_MAX_W-1:0] flop_value;
@@ -4080,14 +4080,14 @@ function automatic void flop_force(int index, int bit_sel);
     1959: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_upset_mon.u_stuck.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_upset_mon.u_stuck.copy2_r = flop_word[0:0]; end
     1960: begin flop_word = 64'(`RP_FLOP_TOP.u_rst_sync.meta_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_rst_sync.meta_r = flop_word[0:0]; end
     1961: begin flop_word = 64'(`RP_FLOP_TOP.u_rst_sync.sync_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_rst_sync.sync_r = flop_word[0:0]; end
-    1962: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.count_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.count_r = flop_word[2:0]; end
-    1963: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.data_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.data_r = flop_word[31:0]; end
-    1964: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.first_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.first_r = flop_word[0:0]; end
-    1965: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.pending_r[0]) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.pending_r[0] = flop_word[31:0]; end
-    1966: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.pending_r[1]) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.pending_r[1] = flop_word[31:0]; end
-    1967: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.pending_r[2]) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.pending_r[2] = flop_word[31:0]; end
-    1968: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.pending_r[3]) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.pending_r[3] = flop_word[31:0]; end
-    1969: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.valid_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.valid_r = flop_word[0:0]; end
+    1962: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.data_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.data_r = flop_word[31:0]; end
+    1963: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.pending_r[0]) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.pending_r[0] = flop_word[31:0]; end
+    1964: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.pending_r[1]) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.pending_r[1] = flop_word[31:0]; end
+    1965: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.pending_r[2]) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.pending_r[2] = flop_word[31:0]; end
+    1966: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.pending_r[3]) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.pending_r[3] = flop_word[31:0]; end
+    1967: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.u_ctl.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.u_ctl.copy0_r = flop_word[4:0]; end
+    1968: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.u_ctl.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.u_ctl.copy1_r = flop_word[4:0]; end
+    1969: begin flop_word = 64'(`RP_FLOP_TOP.u_uplink_fmt.u_ctl.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_uplink_fmt.u_ctl.copy2_r = flop_word[4:0]; end
     default: $fatal(1, "no flop %0d", index);
   endcase
 endfunction
@@ -6057,14 +6057,14 @@ function automatic void flop_release(int index);
     1959: release `RP_FLOP_TOP.u_core.u_upset_mon.u_stuck.copy2_r;
     1960: release `RP_FLOP_TOP.u_rst_sync.meta_r;
     1961: release `RP_FLOP_TOP.u_rst_sync.sync_r;
-    1962: release `RP_FLOP_TOP.u_uplink_fmt.count_r;
-    1963: release `RP_FLOP_TOP.u_uplink_fmt.data_r;
-    1964: release `RP_FLOP_TOP.u_uplink_fmt.first_r;
-    1965: release `RP_FLOP_TOP.u_uplink_fmt.pending_r[0];
-    1966: release `RP_FLOP_TOP.u_uplink_fmt.pending_r[1];
-    1967: release `RP_FLOP_TOP.u_uplink_fmt.pending_r[2];
-    1968: release `RP_FLOP_TOP.u_uplink_fmt.pending_r[3];
-    1969: release `RP_FLOP_TOP.u_uplink_fmt.valid_r;
+    1962: release `RP_FLOP_TOP.u_uplink_fmt.data_r;
+    1963: release `RP_FLOP_TOP.u_uplink_fmt.pending_r[0];
+    1964: release `RP_FLOP_TOP.u_uplink_fmt.pending_r[1];
+    1965: release `RP_FLOP_TOP.u_uplink_fmt.pending_r[2];
+    1966: release `RP_FLOP_TOP.u_uplink_fmt.pending_r[3];
+    1967: release `RP_FLOP_TOP.u_uplink_fmt.u_ctl.copy0_r;
+    1968: release `RP_FLOP_TOP.u_uplink_fmt.u_ctl.copy1_r;
+    1969: release `RP_FLOP_TOP.u_uplink_fmt.u_ctl.copy2_r;
     default: $fatal(1, "no flop %0d", index);
   endcase
 endfunction

@@ -9,7 +9,8 @@ module rp_uplink_fmt
     input  latent_frame_t                i_frame,
     output logic          [UPLINK_W-1:0] o_up_data,
     output logic                         o_up_valid,
-    output logic                         o_up_first
+    output logic                         o_up_first,
+    output logic                         o_tmr_mismatch
 );
 
   localparam int UP_W = 32;
@@ -27,57 +28,75 @@ module rp_uplink_fmt
 
   // LATENT WORDS
   // The latent words wait in a shift register and leave lowest first.
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;  // latent words still to send
+    logic               valid;
+    logic               first;
+  } ctl_t;
+
   up_word_t [LATENT_WORDS-1:0] pending_r;
   up_word_t [LATENT_WORDS-1:0] pending_nxt;
-  logic     [     COUNT_W-1:0] count_r;  // latent words still to send
-  logic     [     COUNT_W-1:0] count_nxt;
   up_word_t                    data_r;
   up_word_t                    data_nxt;
-  logic                        valid_r;
-  logic                        valid_nxt;
-  logic                        first_r;
-  logic                        first_nxt;
+  ctl_t                        ctl;
+  ctl_t                        ctl_nxt;
+  logic     [     COUNT_W-1:0] count_r;
+
+  assign count_r = ctl.count;
 
   always_comb begin
-    pending_nxt = pending_r;
-    count_nxt   = count_r;
-    data_nxt    = '0;
-    valid_nxt   = 1'b0;
-    first_nxt   = 1'b0;
+    pending_nxt   = pending_r;
+    data_nxt      = '0;
+    ctl_nxt       = '0;
+    ctl_nxt.count = count_r;
 
     if (i_frame_valid) begin
-      pending_nxt = i_frame.latent;
-      count_nxt   = COUNT_W'(LATENT_WORDS);
-      data_nxt    = header;
-      valid_nxt   = 1'b1;
-      first_nxt   = 1'b1;
+      pending_nxt   = i_frame.latent;
+      data_nxt      = header;
+      ctl_nxt.count = COUNT_W'(LATENT_WORDS);
+      ctl_nxt.valid = 1'b1;
+      ctl_nxt.first = 1'b1;
     end else if (count_r != '0) begin
-      pending_nxt = {up_word_t'(0), pending_r[LATENT_WORDS-1:1]};
-      count_nxt   = count_r - COUNT_W'(1);
-      data_nxt    = pending_r[0];
-      valid_nxt   = 1'b1;
+      pending_nxt   = {up_word_t'(0), pending_r[LATENT_WORDS-1:1]};
+      data_nxt      = pending_r[0];
+      ctl_nxt.count = count_r - COUNT_W'(1);
+      ctl_nxt.valid = 1'b1;
     end
+
+    if (i_soft_reset) ctl_nxt = '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_reset) begin
       pending_r <= '0;
-      count_r   <= '0;
       data_r    <= '0;
-      valid_r   <= 1'b0;
-      first_r   <= 1'b0;
     end else begin
       pending_r <= pending_nxt;
-      count_r   <= count_nxt;
       data_r    <= data_nxt;
-      valid_r   <= valid_nxt;
-      first_r   <= first_nxt;
     end
   end
 
+  // PACKET CONTROL
+  // The word count and the valid and first bits decide the packet framing, so they are
+  // triplicated. The words themselves are datapath.
+  // verilator lint_off PINCONNECTEMPTY
+  rp_tmr_reg #(
+      .WIDTH      ($bits(ctl_t)),
+      .RESET_VALUE('0)
+  ) u_ctl (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (ctl_nxt),
+      .o_q       (ctl),
+      .o_copy    (),
+      .o_mismatch(o_tmr_mismatch)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   assign o_up_data  = data_r;
-  assign o_up_valid = valid_r;
-  assign o_up_first = first_r;
+  assign o_up_valid = ctl.valid;
+  assign o_up_first = ctl.first;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

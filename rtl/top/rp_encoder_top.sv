@@ -39,6 +39,7 @@ module rp_encoder_top
   logic          frame_valid;
   latent_frame_t frame;
   logic          soft_reset;
+  logic          uplink_tmr_mismatch;
 
   rp_core #(
       .II_MIN (II_MIN),
@@ -66,21 +67,22 @@ module rp_encoder_top
       .o_var_wdata       (),
       .i_var_rdata       ('0),
       .i_var_rhit        (1'b0),
-      .i_var_tmr_mismatch(1'b0),
+      .i_var_tmr_mismatch(uplink_tmr_mismatch),
       .o_alarm           (o_alarm)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // UPLINK
   rp_uplink_fmt u_uplink_fmt (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_soft_reset (soft_reset),
-      .i_frame_valid(frame_valid),
-      .i_frame      (frame),
-      .o_up_data    (o_up_data),
-      .o_up_valid   (o_up_valid),
-      .o_up_first   (o_up_first)
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_soft_reset  (soft_reset),
+      .i_frame_valid (frame_valid),
+      .i_frame       (frame),
+      .o_up_data     (o_up_data),
+      .o_up_valid    (o_up_valid),
+      .o_up_first    (o_up_first),
+      .o_tmr_mismatch(uplink_tmr_mismatch)
   );
 
 endmodule

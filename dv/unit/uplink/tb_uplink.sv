@@ -18,6 +18,7 @@ module tb_uplink;
   logic                     up_valid;
   logic                     up_first;
   logic                     soft_reset;
+  logic                     up_mismatch;
 
   rp_egress u_egress (
       .i_clk         (clk),
@@ -33,14 +34,15 @@ module tb_uplink;
   );
 
   rp_uplink_fmt u_uplink (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_soft_reset (soft_reset),
-      .i_frame_valid(frame_valid),
-      .i_frame      (frame),
-      .o_up_data    (up_data),
-      .o_up_valid   (up_valid),
-      .o_up_first   (up_first)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_soft_reset  (soft_reset),
+      .i_frame_valid (frame_valid),
+      .i_frame       (frame),
+      .o_up_data     (up_data),
+      .o_up_valid    (up_valid),
+      .o_up_first    (up_first),
+      .o_tmr_mismatch(up_mismatch)
   );
 
   initial clk = 1'b0;
@@ -175,6 +177,29 @@ module tb_uplink;
     end
   endtask
 
+  // CONTROL UPSETS
+  // One bit of one copy of the packet control is inverted between two edges. The packet
+  // checks above must see no difference, and the mismatch must show in the same cycle.
+  localparam int UPSET_GAP = 13;
+  localparam int CTL_W = $bits(u_uplink.ctl);
+
+  int upsets = 0;
+  int upsets_in_packet = 0;
+
+  task automatic upset_control();
+    int copy_sel = $urandom_range(0, 2);
+    int bit_sel = $urandom_range(0, CTL_W - 1);
+    if (u_uplink.ctl.count != '0 || u_uplink.ctl.valid) upsets_in_packet++;
+    case (copy_sel)
+      0: u_uplink.u_ctl.copy0_r[bit_sel] = ~u_uplink.u_ctl.copy0_r[bit_sel];
+      1: u_uplink.u_ctl.copy1_r[bit_sel] = ~u_uplink.u_ctl.copy1_r[bit_sel];
+      default: u_uplink.u_ctl.copy2_r[bit_sel] = ~u_uplink.u_ctl.copy2_r[bit_sel];
+    endcase
+    #1;
+    if (!up_mismatch) fail($sformatf("upset of copy %0d bit %0d not reported", copy_sel, bit_sel));
+    upsets++;
+  endtask
+
   initial begin
     void'($urandom(32'd815));
     rst_n               = 1'b0;
@@ -196,6 +221,8 @@ module tb_uplink;
       schedule_next(cycle);
       #3;
       check(cycle);
+      if (up_mismatch) fail("mismatch without an upset");
+      if (cycle % UPSET_GAP == 0) upset_control();
       if (cycle > 100 * FRAMES) begin
         fail("stimulus did not finish");
         break;
@@ -203,6 +230,9 @@ module tb_uplink;
     end
 
     if (packets < FRAMES / 2) fail($sformatf("only %0d packets", packets));
+    if (upsets_in_packet < 100)
+      fail($sformatf("only %0d control upsets in packets", upsets_in_packet));
+    $display("control upsets %0d, %0d of them in packets", upsets, upsets_in_packet);
     if (packets_cut == 0 || frames_dropped == 0)
       fail("no packet cut or frame dropped by a soft reset");
     $display("soft resets %0d, packets cut %0d, frames dropped %0d", soft_resets, packets_cut,
