@@ -21,8 +21,8 @@ Hierarchy
      rp_core
        rp_i2c_target
        rp_regfile
-       rp_fe_port
-       rp_selftest       (golden table, signature)
+       rp_fe_port        (rp_cfg_table: gain table)
+       rp_selftest       (rp_cfg_table: golden table, signature)
        rp_sequencer
        rp_cfg_store      (rp_tmr_reg per register)
        rp_upset_mon
@@ -540,7 +540,54 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
      - ``logic``
      - event pulses
 
-The table is ``gain_code_r[0:3]``, 153-bit codewords ``{check, data}``.
+The gain table is an ``rp_cfg_table`` instance, ``u_gain_table``, read for a frame by the
+word stage (``word_valid_r``, ``word_idx_r``) and by the host on ``i_gain_rd``. The corrected
+word is registered in ``gain_word_r``, which also returns a host read one cycle after
+``i_gain_rd``.
+
+``rp_cfg_table``
+^^^^^^^^^^^^^^^^
+
+One table module serves the gain table (``DATA_W`` 144) and the golden frame table
+(``DATA_W`` 160), each with four words. Each instance has its own corrector, because a
+golden slot reads golden word ``k+1`` and gain word ``k`` in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_frame_rd``, ``i_frame_idx``
+     - in
+     - frame read, first in the read arbitration
+   * - ``i_host_rd``, ``i_host_we``, ``i_host_idx``, ``i_host_wdata``
+     - in
+     - host read and write of one data word (check bits are computed inside)
+   * - ``o_data``
+     - out
+     - corrected data of the read in the same cycle
+   * - ``o_frame_ue``
+     - out
+     - the frame read found an uncorrectable word
+   * - ``o_ce``, ``o_ue``
+     - out
+     - event pulses, one cycle after the read
+
+The scrub takes the corrector when neither the frame nor the host reads. The corrected
+codeword is written back through the single write port, which a host write takes first.
+
+The words are stored in ``rp_latch_ram``, a latch array behind a wrapper like the SRAM
+model. A write in cycle ``t`` is captured in the write register ``wdata_r`` at edge ``t+1``,
+and the clock gate of the addressed word opens its latches during the high phase of cycle
+``t+1``. The latches close at the falling edge, half a cycle before ``wdata_r`` can change,
+which gives the hold margin, and a read in cycle ``t+1`` already sees the new word, as with
+a flop. Reset opens every gate while ``wdata_r`` is cleared, so every word is zero after
+reset. The latch cell is ``rp_latch``, the only source of latches that ``make elab``
+accepts. Its simulation model takes the word at the falling edge of the gate, where the
+latch closes, because a transparent model would let the new word reach the write enable
+before the write register samples it. Every flop sees the same values with either model.
+The storage is ``u_ram.g_word[k].u_word.word_r``.
 
 ``rp_sequencer``
 ^^^^^^^^^^^^^^^^

@@ -4,6 +4,8 @@ rtl/common/rp_tmr_reg.sv
 rtl/common/rp_vote3.sv
 rtl/common/rp_ram_sp.sv
 rtl/common/rp_clk_gate.sv
+rtl/common/rp_latch.sv
+rtl/common/rp_latch_ram.sv
 rtl/common/rp_sync.sv
 rtl/array/rp_tile_ctrl.sv
 rtl/array/rp_tile_maint.sv
@@ -12,6 +14,7 @@ rtl/array/rp_tile_switch.sv
 rtl/array/rp_tile_compute.sv
 rtl/array/rp_tile.sv
 rtl/array/rp_array.sv
+rtl/core/rp_cfg_table.sv
 rtl/core/rp_fe_port.sv
 rtl/core/rp_selftest.sv
 rtl/core/rp_sequencer.sv

@@ -9,14 +9,15 @@ for build in array:rp_array encoder:rp_encoder_top trigger:rp_trigger_top; do
   list=${build%%:*}
   top=${build##*:}
   files="$pkgs $(tr '\n' ' ' <rtl/$list.f)"
-  # The clock gate holds the one intended latch, so it is checked as a black box.
+  # The clock gate holds an intended latch, so it is checked as a black box. The table latches
+  # are exempt by their source line, the single statement of rp_latch, so any other latch fails.
   cat >"$out/$top.ys" <<YS
 read_slang -D SYNTHESIS --blackboxed-module rp_clk_gate --top $top $files
 hierarchy -top $top
 proc
 flatten
 opt_clean
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u t:\$sr %u t:\$dlatch a:src=rtl/common/rp_latch.sv:* %i %d
 check -assert -noinit
 YS
   if yosys -q -l "$out/$top.log" -s "$out/$top.ys" >/dev/null 2>&1; then

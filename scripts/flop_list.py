@@ -14,9 +14,9 @@ CLASS_CONTROL = 0
 CLASS_CONFIG = 1
 CLASS_DATAPATH = 2
 
-# Classes follow instance names. Configuration is the configuration store and the flop tables.
+# Classes follow instance names. Configuration is the configuration store and the table words.
 # Control is every TMR copy and every unit that carries no frame data. The rest is datapath.
-CONFIG_PATTERNS = [r"\bu_cfg_store\.", r"gain_code_r\b", r"golden_code_r\b"]
+CONFIG_PATTERNS = [r"\bu_cfg_store\.", r"_table\.u_ram\.g_word\["]
 CONTROL_PATTERNS = [
     r"copy\d?_r\b",
     r"_copy_r\b",
@@ -62,10 +62,38 @@ def elaborate(top, file_list, workdir):
         return json.load(f)["modules"][top]
 
 
+def latch_words(module, cells):
+    """Groups latch bits by the variable that their outputs drive."""
+    owner = {}
+    # A latch bit is also named by the ports it reaches; the register name ends in _r
+    for name, net in sorted(module["netnames"].items(), key=lambda item: not item[0].endswith("_r")):
+        if "$" in name or net.get("hide_name"):
+            continue
+        for bit in net["bits"]:
+            owner.setdefault(bit, (name, len(net["bits"])))
+    words = {}
+    for cell_name, cell in cells:
+        for bit in cell["connections"]["Q"]:
+            if bit not in owner:
+                sys.exit("flop_list: latch %s drives no named variable" % cell_name)
+            name, width = owner[bit]
+            words.setdefault(name, [width, 0])[1] += 1
+    for name, (width, latched) in words.items():
+        if latched != width:
+            sys.exit("flop_list: %s is only partly latched" % name)
+    return [(name, width) for name, (width, _) in words.items()]
+
+
 def collect(module):
     regs = []
+    # Table latches are split into single bits, so they are found by the variable they drive
+    latches = [(n, c) for n, c in module["cells"].items()
+               if c["type"] == "$dlatch" and not n.startswith("$driver$")]
+    regs += latch_words(module, latches)
     for cell_name, cell in module["cells"].items():
         if "dff" not in cell["type"] and cell["type"] not in ("$dlatch", "$sr"):
+            continue
+        if cell["type"] == "$dlatch" and not cell_name.startswith("$driver$"):
             continue
         if not cell_name.startswith("$driver$"):
             sys.exit("flop_list: flop %s has no variable name" % cell_name)

@@ -1,6 +1,6 @@
 `define RP_BD_CORE dut.u_core
 `define RP_BD_CFG `RP_BD_CORE.u_cfg_store
-`define RP_BD_GAIN `RP_BD_CORE.u_fe_port.gain_code_r
+`define RP_BD_GAIN(k) `RP_BD_CORE.u_fe_port.u_gain_table.u_ram.g_word[k].u_word.word_r
 `define RP_BD_STATE `RP_BD_CORE.u_sequencer.o_state
 `define RP_BD_SOFT_RESET `RP_BD_CORE.o_soft_reset
 `define RP_BD_MEM(row, col) `RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem
@@ -35,7 +35,13 @@ endtask
 
 // GAIN TABLE
 task automatic bd_write_gain(int k, logic [152:0] code);
-  `RP_BD_GAIN[k] = code;
+  case (k)
+    0: `RP_BD_GAIN(0) = code;
+    1: `RP_BD_GAIN(1) = code;
+    2: `RP_BD_GAIN(2) = code;
+    3: `RP_BD_GAIN(3) = code;
+    default: $fatal(1, "no gain word %0d", k);
+  endcase
 endtask
 
 // TILE MEMORIES

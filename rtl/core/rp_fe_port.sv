@@ -39,12 +39,9 @@ module rp_fe_port
     output logic                         o_tmr_mismatch
 );
 
-  localparam int GAIN_ECC_W = ecc_width(GAIN_WORD_W);
-  localparam int GAIN_CODE_W = GAIN_WORD_W + GAIN_ECC_W;
   localparam int WORD_IDX_W = 2;
   localparam int INFRAME_W = 2;
   localparam logic [INFRAME_W-1:0] INFRAME_CYCLES = 2'd3;
-  localparam int SCRUB_W = 8;
   localparam int RAW_ACT_W = CELL_W + GAIN_W;
   localparam logic [RAW_ACT_W-1:0] ROUND_HALF = RAW_ACT_W'(1 << (GAIN_FRAC - 1));
 
@@ -206,101 +203,30 @@ module rp_fe_port
     word_cells_r <= golden_word ? i_golden_word : cells_r;
   end
 
-  // SCRUB TIMER
-  // A frame word has the decoder first, so a due scrub waits for a free cycle.
-  logic      [SCRUB_W-1:0] scrub_timer_r;
-  logic                    scrub_pending_r;
-  word_idx_t               scrub_idx_r;
-  logic                    scrub_go;
+  // GAIN TABLE
+  logic [GAIN_WORD_W-1:0] gain_word;
 
-  assign scrub_go = scrub_pending_r & ~word_valid_r & ~i_gain_rd;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scrub_timer_r   <= '0;
-      scrub_pending_r <= 1'b0;
-      scrub_idx_r     <= '0;
-    end else begin
-      scrub_timer_r <= scrub_timer_r + 1'b1;
-      if (scrub_timer_r == '1) begin
-        scrub_pending_r <= 1'b1;
-      end else if (scrub_go) begin
-        scrub_pending_r <= 1'b0;
-      end
-      if (scrub_go) begin
-        scrub_idx_r <= scrub_idx_r + 1'b1;
-      end
-    end
-  end
-
-  // GAIN TABLE DECODE
-  logic      [GAIN_CODE_W-1:0] gain_code_r  [0:FE_WORDS-1];
-  logic      [GAIN_CODE_W-1:0] dec_code;
-  logic      [GAIN_WORD_W-1:0] dec_data;
-  logic      [GAIN_CODE_W-1:0] dec_fix_mask;
-  logic      [ GAIN_ECC_W-1:0] wr_check;
-  word_idx_t                   dec_idx;
-  logic                        dec_active;
-  logic                        dec_single;
-  logic                        dec_double;
-  logic                        write_back;
-
-  always_comb begin
-    dec_idx = scrub_idx_r;
-    if (i_gain_rd) dec_idx = i_gain_idx;
-    if (word_valid_r) dec_idx = word_idx_r;
-  end
-
-  assign dec_code   = gain_code_r[dec_idx];
-  assign dec_active = word_valid_r | i_gain_rd | scrub_go;
-
-  rp_secded_dec #(
-      .DATA_W(GAIN_WORD_W)
-  ) u_gain_dec (
-      .i_data    (dec_code[GAIN_WORD_W-1:0]),
-      .i_check   (dec_code[GAIN_CODE_W-1:GAIN_WORD_W]),
-      .o_data    (dec_data),
-      .o_single  (dec_single),
-      .o_double  (dec_double),
-      .o_fix_mask(dec_fix_mask)
+  // verilator lint_off PINCONNECTEMPTY
+  // An uncorrectable gain word reaches the host through the event count only.
+  rp_cfg_table #(
+      .DATA_W(GAIN_WORD_W),
+      .WORDS (FE_WORDS),
+      .IDX_W (WORD_IDX_W)
+  ) u_gain_table (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_frame_rd  (word_valid_r),
+      .i_frame_idx (word_idx_r),
+      .i_host_we   (i_gain_we),
+      .i_host_rd   (i_gain_rd),
+      .i_host_idx  (i_gain_idx),
+      .i_host_wdata(i_gain_wdata),
+      .o_data      (gain_word),
+      .o_frame_ue  (),
+      .o_ce        (o_gain_ce),
+      .o_ue        (o_gain_ue)
   );
-
-  rp_secded_enc #(
-      .DATA_W(GAIN_WORD_W)
-  ) u_gain_enc (
-      .i_data (i_gain_wdata),
-      .o_check(wr_check)
-  );
-
-  // GAIN TABLE WRITE
-  // A port write to the word being corrected carries newer data, so it cancels the write-back.
-  assign write_back = dec_active & dec_single & ~(i_gain_we & (i_gain_idx == dec_idx));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int w = 0; w < FE_WORDS; w++) begin
-        gain_code_r[w] <= '0;
-      end
-    end else begin
-      for (int w = 0; w < FE_WORDS; w++) begin
-        if (i_gain_we && (i_gain_idx == word_idx_t'(w))) begin
-          gain_code_r[w] <= {wr_check, i_gain_wdata};
-        end else if (write_back && (dec_idx == word_idx_t'(w))) begin
-          gain_code_r[w] <= dec_code ^ dec_fix_mask;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_gain_ce <= 1'b0;
-      o_gain_ue <= 1'b0;
-    end else begin
-      o_gain_ce <= dec_active & dec_single;
-      o_gain_ue <= dec_active & dec_double;
-    end
-  end
+  // verilator lint_on PINCONNECTEMPTY
 
   // GAIN STAGE
   // The gain word register also returns a host read of the table, one cycle after i_gain_rd.
@@ -323,7 +249,7 @@ module rp_fe_port
   assign o_gain_rdata = gain_word_r;
 
   always_ff @(posedge i_clk) begin
-    gain_word_r  <= dec_data;
+    gain_word_r  <= gain_word;
     gain_cells_r <= word_cells_r;
   end
 
@@ -407,9 +333,6 @@ module rp_fe_port
   a_edge_follows_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
       o_accept |-> ##3 (edge_valid_r ##1 edge_valid_r ##1 edge_valid_r ##1 edge_valid_r));
-
-  a_gain_events_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_gain_ce && o_gain_ue));
 `endif
 
 endmodule

@@ -34,14 +34,10 @@ module rp_selftest
     output logic o_tmr_mismatch
 );
 
-  localparam int GOLDEN_ECC_W = ecc_width(FE_W);
-  localparam int GOLDEN_CODE_W = FE_W + GOLDEN_ECC_W;
   localparam int WORD_IDX_W = 2;
-  localparam int SCRUB_W = 8;
   localparam int SIGNATURE_W = 16;
   localparam int SIGNATURE_BYTES = LATENTS;
 
-  typedef logic [WORD_IDX_W-1:0] word_idx_t;
   typedef logic [SIGNATURE_W-1:0] signature_t;
 
   typedef struct packed {
@@ -53,93 +49,32 @@ module rp_selftest
     logic golden_ue;
   } test_state_t;
 
-  // SCRUB TIMER
-  logic      [SCRUB_W-1:0] scrub_timer_r;
-  logic                    scrub_pending_r;
-  word_idx_t               scrub_idx_r;
-  logic                    scrub_go;
+  // GOLDEN TABLE
+  // The golden slot reads this table and the gain table in the same cycle, so each has its own
+  // corrector.
+  logic [FE_W-1:0] golden_word;
+  logic            golden_ue;
 
-  assign scrub_go = scrub_pending_r & ~i_word_rd & ~i_host_rd;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scrub_timer_r   <= '0;
-      scrub_pending_r <= 1'b0;
-      scrub_idx_r     <= '0;
-    end else begin
-      scrub_timer_r <= scrub_timer_r + 1'b1;
-      if (scrub_timer_r == '1) begin
-        scrub_pending_r <= 1'b1;
-      end else if (scrub_go) begin
-        scrub_pending_r <= 1'b0;
-      end
-      if (scrub_go) begin
-        scrub_idx_r <= scrub_idx_r + 1'b1;
-      end
-    end
-  end
-
-  // GOLDEN WORD DECODE
-  // The frame read has the decoder first; a host read only happens while no frame runs.
-  logic      [GOLDEN_CODE_W-1:0] golden_code_r[0:FE_WORDS-1];
-  logic      [GOLDEN_CODE_W-1:0] dec_code;
-  logic      [         FE_W-1:0] dec_data;
-  logic      [GOLDEN_CODE_W-1:0] dec_fix_mask;
-  logic      [ GOLDEN_ECC_W-1:0] wr_check;
-  word_idx_t                     dec_idx;
-  logic                          dec_active;
-  logic                          dec_single;
-  logic                          dec_double;
-  logic                          write_back;
-
-  always_comb begin
-    dec_idx = scrub_idx_r;
-    if (i_host_rd) dec_idx = i_host_idx;
-    if (i_word_rd) dec_idx = i_word_idx;
-  end
-
-  assign dec_code   = golden_code_r[dec_idx];
-  assign dec_active = i_word_rd | i_host_rd | scrub_go;
-
-  rp_secded_dec #(
-      .DATA_W(FE_W)
-  ) u_golden_dec (
-      .i_data    (dec_code[FE_W-1:0]),
-      .i_check   (dec_code[GOLDEN_CODE_W-1:FE_W]),
-      .o_data    (dec_data),
-      .o_single  (dec_single),
-      .o_double  (dec_double),
-      .o_fix_mask(dec_fix_mask)
+  rp_cfg_table #(
+      .DATA_W(FE_W),
+      .WORDS (FE_WORDS),
+      .IDX_W (WORD_IDX_W)
+  ) u_golden_table (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_frame_rd  (i_word_rd),
+      .i_frame_idx (i_word_idx),
+      .i_host_we   (i_host_we),
+      .i_host_rd   (i_host_rd),
+      .i_host_idx  (i_host_idx),
+      .i_host_wdata(i_host_wdata),
+      .o_data      (golden_word),
+      .o_frame_ue  (golden_ue),
+      .o_ce        (o_ce),
+      .o_ue        (o_ue)
   );
 
-  rp_secded_enc #(
-      .DATA_W(FE_W)
-  ) u_golden_enc (
-      .i_data (i_host_wdata),
-      .o_check(wr_check)
-  );
-
-  assign o_word = dec_data;
-
-  // GOLDEN WORD WRITE
-  // A host write to the word being corrected carries newer data, so it cancels the write-back.
-  assign write_back = dec_active & dec_single & ~(i_host_we & (i_host_idx == dec_idx));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int w = 0; w < FE_WORDS; w++) begin
-        golden_code_r[w] <= '0;
-      end
-    end else begin
-      for (int w = 0; w < FE_WORDS; w++) begin
-        if (i_host_we && (i_host_idx == word_idx_t'(w))) begin
-          golden_code_r[w] <= {wr_check, i_host_wdata};
-        end else if (write_back && (dec_idx == word_idx_t'(w))) begin
-          golden_code_r[w] <= dec_code ^ dec_fix_mask;
-        end
-      end
-    end
-  end
+  assign o_word = golden_word;
 
   // HOST READ AND EVENTS
   logic            host_rdone_r;
@@ -148,17 +83,13 @@ module rp_selftest
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       host_rdone_r <= 1'b0;
-      o_ce         <= 1'b0;
-      o_ue         <= 1'b0;
     end else begin
       host_rdone_r <= i_host_rd;
-      o_ce         <= dec_active & dec_single;
-      o_ue         <= dec_active & dec_double;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_host_rd) host_rdata_r <= dec_data;
+    if (i_host_rd) host_rdata_r <= golden_word;
   end
 
   assign o_host_rdone = host_rdone_r;
@@ -219,7 +150,7 @@ module rp_selftest
 
   always_comb begin
     test_nxt = test;
-    if (i_word_rd && dec_double) test_nxt.golden_ue = 1'b1;
+    if (golden_ue) test_nxt.golden_ue = 1'b1;
     if (test.pending && i_slot) begin
       test_nxt.pending   = 1'b0;
       test_nxt.in_flight = 1'b1;
@@ -297,9 +228,6 @@ module rp_selftest
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_one_reader :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_word_rd && i_host_rd));
-
   a_slot_needs_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot |-> test.pending);
 
@@ -308,9 +236,6 @@ module rp_selftest
 
   a_result_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(test.pass && test.fail));
-
-  a_events_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ce && o_ue));
 `endif
 
 endmodule

@@ -604,6 +604,15 @@ module tb_fe_seq;
     gain_we <= 1'b0;
   endtask
 
+  function automatic gain_code_t gain_code(input int k);
+    case (k)
+      0: return u_fe.u_gain_table.u_ram.g_word[0].u_word.word_r;
+      1: return u_fe.u_gain_table.u_ram.g_word[1].u_word.word_r;
+      2: return u_fe.u_gain_table.u_ram.g_word[2].u_word.word_r;
+      default: return u_fe.u_gain_table.u_ram.g_word[3].u_word.word_r;
+    endcase
+  endfunction
+
   task automatic random_gains();
     for (int k = 0; k < FE_WORDS; k++) begin
       gain_word_t data;
@@ -615,7 +624,7 @@ module tb_fe_seq;
     end
     @(negedge clk);
     for (int k = 0; k < FE_WORDS; k++) begin
-      if (u_fe.gain_code_r[k] !== ref_code(gain_eff[k])) fail($sformatf("table word %0d code", k));
+      if (gain_code(k) !== ref_code(gain_eff[k])) fail($sformatf("table word %0d code", k));
     end
   endtask
 
@@ -806,24 +815,24 @@ module tb_fe_seq;
     begin
       gain_code_t clean;
       int ce_before;
-      clean = u_fe.gain_code_r[1];
+      clean = u_fe.u_gain_table.u_ram.g_word[1].u_word.word_r;
       @(negedge clk);
-      u_fe.gain_code_r[1] = clean ^ (gain_code_t'(1) << 77);
+      u_fe.u_gain_table.u_ram.g_word[1].u_word.word_r = clean ^ (gain_code_t'(1) << 77);
       ce_before = n_gain_ce;
       configure(16, 0, 13);
       c0   = cyc + 2;
       tags = {1, 2};
       plan_frames(c0, 16, tags);
       wait_cycle(c0 + 40);
-      if (u_fe.gain_code_r[1] !== ref_code(gain_eff[1])) fail("corrected word not written back");
+      if (u_fe.u_gain_table.u_ram.g_word[1].u_word.word_r !== ref_code(gain_eff[1])) fail("corrected word not written back");
       if (n_gain_ce - ce_before != 1) fail($sformatf("%0d corrections", n_gain_ce - ce_before));
       if (n_gain_ue != 0) fail("single error reported as uncorrectable");
       stop_run(200);
 
       // planted double error in data: flagged and used as read
-      clean = u_fe.gain_code_r[2];
+      clean = u_fe.u_gain_table.u_ram.g_word[2].u_word.word_r;
       @(negedge clk);
-      u_fe.gain_code_r[2] = clean ^ (gain_code_t'(1) << 20) ^ (gain_code_t'(1) << 100);
+      u_fe.u_gain_table.u_ram.g_word[2].u_word.word_r = clean ^ (gain_code_t'(1) << 20) ^ (gain_code_t'(1) << 100);
       gain_eff[2] = gain_eff[2] ^ (gain_word_t'(1) << 20) ^ (gain_word_t'(1) << 100);
       configure(16, 0, 13);
       c0   = cyc + 2;
@@ -831,18 +840,18 @@ module tb_fe_seq;
       plan_frames(c0, 16, tags);
       wait_cycle(c0 + 20);
       if (n_gain_ue == 0) fail("double error not flagged");
-      if (u_fe.gain_code_r[2] !== (clean ^ (gain_code_t'(1) << 20) ^ (gain_code_t'(1) << 100)))
+      if (u_fe.u_gain_table.u_ram.g_word[2].u_word.word_r !== (clean ^ (gain_code_t'(1) << 20) ^ (gain_code_t'(1) << 100)))
         fail("uncorrectable word rewritten");
       stop_run(200);
       random_gains();
 
       // planted single error in a check bit: found by the scrub without frames
-      clean = u_fe.gain_code_r[3];
+      clean = u_fe.u_gain_table.u_ram.g_word[3].u_word.word_r;
       @(negedge clk);
-      u_fe.gain_code_r[3] = clean ^ (gain_code_t'(1) << (GAIN_WORD_W + 4));
+      u_fe.u_gain_table.u_ram.g_word[3].u_word.word_r = clean ^ (gain_code_t'(1) << (GAIN_WORD_W + 4));
       ce_before = n_gain_ce;
       wait_cycle(cyc + 4 * 256 + 10);
-      if (u_fe.gain_code_r[3] !== ref_code(gain_eff[3])) fail("scrub did not correct");
+      if (u_fe.u_gain_table.u_ram.g_word[3].u_word.word_r !== ref_code(gain_eff[3])) fail("scrub did not correct");
       if (n_gain_ce - ce_before != 1) fail("scrub correction not reported once");
     end
 

@@ -3,6 +3,10 @@ rtl/pkg/rp_reg_pkg.sv
 rtl/common/rp_tmr_reg.sv
 rtl/common/rp_secded_enc.sv
 rtl/common/rp_secded_dec.sv
+rtl/common/rp_clk_gate.sv
+rtl/common/rp_latch.sv
+rtl/common/rp_latch_ram.sv
+rtl/core/rp_cfg_table.sv
 rtl/core/rp_fe_port.sv
 rtl/core/rp_sequencer.sv
 rtl/core/rp_selftest.sv

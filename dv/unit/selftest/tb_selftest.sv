@@ -17,6 +17,7 @@ module tb_selftest;
   typedef logic [GAIN_WORD_W-1:0] gain_word_t;
   typedef logic [FE_W-1:0] golden_word_t;
   typedef logic [GOLDEN_CODE_W-1:0] golden_code_t;
+  typedef logic [GAIN_WORD_W+GAIN_ECC_W-1:0] gain_code_t;
   typedef logic [LATENTS-1:0][ACT_W-1:0] latents_t;
 
   logic clk;
@@ -295,6 +296,22 @@ module tb_selftest;
     return {check, data};
   endfunction
 
+  function automatic gain_code_t ref_gain_code(input gain_word_t data);
+    logic [GAIN_ECC_W-1:0] check;
+    int pos;
+    check = '0;
+    pos   = 2;
+    for (int i = 0; i < GAIN_WORD_W; i++) begin
+      pos++;
+      while ((pos & (pos - 1)) == 0) pos++;
+      for (int j = 0; j < GAIN_ECC_W - 1; j++) begin
+        if (((pos >> j) & 1) != 0) check[j] ^= data[i];
+      end
+    end
+    check[GAIN_ECC_W-1] = (^data) ^ (^check[GAIN_ECC_W-2:0]);
+    return {check, data};
+  endfunction
+
   function automatic link_t [EDGE_LINKS-1:0] ref_edge(input golden_word_t cells,
                                                       input gain_word_t gains);
     link_t [EDGE_LINKS-1:0] links;
@@ -324,6 +341,9 @@ module tb_selftest;
   int n_refused = 0;
   int n_ce = 0;
   int n_ue = 0;
+  int n_gain_ce = 0;
+  int n_gain_ue = 0;
+  int ce_pairs = 0;  // cycles in which both tables corrected a frame read
   int slot_cycle = -1;
   bit slot_strobe;
   token_t frames[int];  // by tag, the last frame read
@@ -351,6 +371,11 @@ module tb_selftest;
       n_refused += refused;
       n_ce += golden_ce;
       n_ue += golden_ue;
+      n_gain_ce += gain_ce;
+      n_gain_ue += gain_ue;
+      if (u_st.u_golden_table.i_frame_rd && u_st.u_golden_table.dec_single &&
+          u_fe.u_gain_table.i_frame_rd && u_fe.u_gain_table.dec_single)
+        ce_pairs++;
       if (golden_slot) begin
         slot_cycle  = cyc;
         slot_strobe = displaced;
@@ -501,6 +526,42 @@ module tb_selftest;
     check_eq("reference CRC of 123456789", ref_crc(text), 16'h29B1);
   endtask
 
+  function automatic golden_code_t golden_code(input int k);
+    case (k)
+      0: return u_st.u_golden_table.u_ram.g_word[0].u_word.word_r;
+      1: return u_st.u_golden_table.u_ram.g_word[1].u_word.word_r;
+      2: return u_st.u_golden_table.u_ram.g_word[2].u_word.word_r;
+      default: return u_st.u_golden_table.u_ram.g_word[3].u_word.word_r;
+    endcase
+  endfunction
+
+  function automatic gain_code_t gain_code(input int k);
+    case (k)
+      0: return u_fe.u_gain_table.u_ram.g_word[0].u_word.word_r;
+      1: return u_fe.u_gain_table.u_ram.g_word[1].u_word.word_r;
+      2: return u_fe.u_gain_table.u_ram.g_word[2].u_word.word_r;
+      default: return u_fe.u_gain_table.u_ram.g_word[3].u_word.word_r;
+    endcase
+  endfunction
+
+  task automatic plant_golden(input int k, input golden_code_t flip);
+    case (k)
+      0: u_st.u_golden_table.u_ram.g_word[0].u_word.word_r ^= flip;
+      1: u_st.u_golden_table.u_ram.g_word[1].u_word.word_r ^= flip;
+      2: u_st.u_golden_table.u_ram.g_word[2].u_word.word_r ^= flip;
+      default: u_st.u_golden_table.u_ram.g_word[3].u_word.word_r ^= flip;
+    endcase
+  endtask
+
+  task automatic plant_gain(input int k, input gain_code_t flip);
+    case (k)
+      0: u_fe.u_gain_table.u_ram.g_word[0].u_word.word_r ^= flip;
+      1: u_fe.u_gain_table.u_ram.g_word[1].u_word.word_r ^= flip;
+      2: u_fe.u_gain_table.u_ram.g_word[2].u_word.word_r ^= flip;
+      default: u_fe.u_gain_table.u_ram.g_word[3].u_word.word_r ^= flip;
+    endcase
+  endtask
+
   task automatic test_table();
     for (int k = 0; k < FE_WORDS; k++) begin
       golden_word_t data;
@@ -513,7 +574,7 @@ module tb_selftest;
     end
     wait_cycles(1);
     for (int k = 0; k < FE_WORDS; k++) begin
-      check_eq($sformatf("golden code %0d", k), u_st.golden_code_r[k], ref_golden_code(golden[k]));
+      check_eq($sformatf("golden code %0d", k), golden_code(k), ref_golden_code(golden[k]));
       read_golden(k, $sformatf("golden word %0d", k));
     end
     check_eq("no error on clean reads", n_ce + n_ue, 0);
@@ -656,47 +717,128 @@ module tb_selftest;
     int ue_before;
 
     // single error: corrected for the frame and written back
-    clean = u_st.golden_code_r[2];
+    clean = u_st.u_golden_table.u_ram.g_word[2].u_word.word_r;
     @(negedge clk);
-    u_st.golden_code_r[2] = clean ^ (golden_code_t'(1) << 97);
+    u_st.u_golden_table.u_ram.g_word[2].u_word.word_r = clean ^ (golden_code_t'(1) << 97);
     ce_before = n_ce;
     selftest_run(tags, 0, "single error", slot_at);
     check_status(4'b0110, "single error corrected");
-    check_eq("single error written back", u_st.golden_code_r[2], ref_golden_code(golden[2]));
+    check_eq("single error written back", u_st.u_golden_table.u_ram.g_word[2].u_word.word_r,
+             ref_golden_code(golden[2]));
     check_eq("single error reported once", n_ce, ce_before + 1);
 
     // double error: the self-test fails whatever the signature
-    clean = u_st.golden_code_r[1];
+    clean = u_st.u_golden_table.u_ram.g_word[1].u_word.word_r;
     @(negedge clk);
-    u_st.golden_code_r[1] = clean ^ (golden_code_t'(1) << FE_W) ^ (golden_code_t'(1) << (FE_W + 3));
+    u_st.u_golden_table.u_ram.g_word[1].u_word.word_r = clean ^ (golden_code_t'(1) << FE_W) ^ (golden_code_t'(1) << (FE_W + 3));
     ue_before = n_ue;
     tags = '{90, 91, 92, 93};
     selftest_run(tags, 0, "double error", slot_at);
     check_status(4'b1010, "double error fails");
     check_eq("double error reported", n_ue > ue_before, 1);
-    check_eq("uncorrectable word kept", u_st.golden_code_r[1],
+    check_eq("uncorrectable word kept", u_st.u_golden_table.u_ram.g_word[1].u_word.word_r,
              clean ^ (golden_code_t'(1) << FE_W) ^ (golden_code_t'(1) << (FE_W + 3)));
     write_golden(1, golden[1]);
 
     // single error in a check bit, found by the scrub without frames
-    clean = u_st.golden_code_r[3];
+    clean = u_st.u_golden_table.u_ram.g_word[3].u_word.word_r;
     @(negedge clk);
-    u_st.golden_code_r[3] = clean ^ (golden_code_t'(1) << (FE_W + 5));
+    u_st.u_golden_table.u_ram.g_word[3].u_word.word_r = clean ^ (golden_code_t'(1) << (FE_W + 5));
     ce_before = n_ce;
     wait_cycles(SCRUB_WAIT);
-    check_eq("scrub wrote the corrected word back", u_st.golden_code_r[3], ref_golden_code(golden[3]
-             ));
+    check_eq("scrub wrote the corrected word back",
+             u_st.u_golden_table.u_ram.g_word[3].u_word.word_r, ref_golden_code(golden[3]));
     check_eq("scrub correction reported once", n_ce, ce_before + 1);
 
     // host read of a word with a single error returns corrected data
-    clean = u_st.golden_code_r[0];
+    clean = u_st.u_golden_table.u_ram.g_word[0].u_word.word_r;
     @(negedge clk);
-    u_st.golden_code_r[0] = clean ^ (golden_code_t'(1) << 5);
+    u_st.u_golden_table.u_ram.g_word[0].u_word.word_r = clean ^ (golden_code_t'(1) << 5);
     ce_before = n_ce;
     read_golden(0, "host read of a corrected word");
     wait_cycles(1);
     check_eq("host read correction reported", n_ce, ce_before + 1);
-    check_eq("host read wrote back", u_st.golden_code_r[0], ref_golden_code(golden[0]));
+    check_eq("host read wrote back", u_st.u_golden_table.u_ram.g_word[0].u_word.word_r,
+             ref_golden_code(golden[0]));
+  endtask
+
+  // Every golden word and every gain word gets one error just before the golden slot, so in
+  // each cycle of the slot both correctors fix a word. The edge words are checked against
+  // the model by the monitor, and both tables must hold clean codewords afterwards.
+  task automatic test_slot_both_tables();
+    int tags[$] = '{100, 101, 102, 103, 104};
+    int c0;
+    int ce_before;
+    int gain_ce_before;
+    int pairs_before;
+    run_on();
+    c0 = cyc + 3;
+    plan_frames(c0, tags);
+    while (cyc < c0 + II + 5) @(negedge clk);
+    pulse_start();
+    while (!take) @(negedge clk);
+    ce_before = n_ce;
+    gain_ce_before = n_gain_ce;
+    pairs_before = ce_pairs;
+    for (int k = 0; k < FE_WORDS; k++) begin
+      plant_golden(k, golden_code_t'(1) << $urandom_range(0, GOLDEN_CODE_W - 1));
+      plant_gain(k, gain_code_t'(1) << $urandom_range(0, GAIN_WORD_W + GAIN_ECC_W - 1));
+    end
+    while (cyc < c0 + tags.size() * II + EGRESS_STEP + 20) @(negedge clk);
+    check_eq("both tables: one golden slot", golden_frames > 0, 1);
+    check_eq("both tables: golden corrections", n_ce - ce_before, FE_WORDS);
+    check_eq("both tables: gain corrections", n_gain_ce - gain_ce_before, FE_WORDS);
+    check_eq("both tables: cycles with two corrections", ce_pairs - pairs_before, FE_WORDS - 1);
+    check_status(4'b0110, "both tables");
+    for (int k = 0; k < FE_WORDS; k++) begin
+      check_eq($sformatf("both tables: golden word %0d written back", k), golden_code(k),
+               ref_golden_code(golden[k]));
+      check_eq($sformatf("both tables: gain word %0d written back", k), gain_code(k), ref_gain_code(
+               gains[k]));
+    end
+    run_off();
+  endtask
+
+  // A host write in the cycle of a scrub write-back takes the write port. For the same word
+  // the written data stays. For another word the error stays until the next scrub of it.
+  task automatic test_write_races_scrub();
+    golden_word_t fresh;
+    int ce_before;
+    for (int j = 0; j < FE_W; j += 32) fresh[j+:32] = $urandom();
+
+    // same word
+    while (!(u_st.u_golden_table.scrub_pending_r && u_st.u_golden_table.scrub_idx_r == 2'd1))
+      @(negedge clk);
+    plant_golden(1, golden_code_t'(1) << 40);
+    ce_before = n_ce;
+    host_we = 1'b1;
+    host_idx = 2'd1;
+    host_wdata = fresh;
+    golden[1] = fresh;
+    @(negedge clk);
+    host_we = 1'b0;
+    wait_cycles(2);
+    check_eq("race, same word: scrub found the error", n_ce, ce_before + 1);
+    check_eq("race, same word: host data kept", golden_code(1), ref_golden_code(fresh));
+
+    // another word
+    while (!(u_st.u_golden_table.scrub_pending_r && u_st.u_golden_table.scrub_idx_r == 2'd2))
+      @(negedge clk);
+    plant_golden(2, golden_code_t'(1) << 7);
+    ce_before = n_ce;
+    host_we = 1'b1;
+    host_idx = 2'd3;
+    host_wdata = golden[3];
+    @(negedge clk);
+    host_we = 1'b0;
+    wait_cycles(2);
+    check_eq("race, other word: scrub found the error", n_ce, ce_before + 1);
+    check_eq("race, other word: write-back dropped", golden_code(2), ref_golden_code(golden[2]
+             ) ^ (golden_code_t'(1) << 7));
+    check_eq("race, other word: host word written", golden_code(3), ref_golden_code(golden[3]));
+    wait_cycles(SCRUB_WAIT);
+    check_eq("race, other word: next scrub corrects", golden_code(2), ref_golden_code(golden[2]));
+    check_eq("race, other word: counted again", n_ce, ce_before + 2);
   endtask
 
   // SEQUENCE
@@ -734,6 +876,8 @@ module tb_selftest;
     check_counter(ADDR_CNT_SELFTEST_FAIL, 1, "CNT_SELFTEST_FAIL");
     test_soft_reset_and_abandon();
     test_ecc();
+    test_slot_both_tables();
+    test_write_races_scrub();
 
     $display("golden slots %0d, displaced %0d, pass %0d, fail %0d, refused %0d, ce %0d, ue %0d",
              n_slot, n_displaced, n_pass, n_fail, n_refused, n_ce, n_ue);
