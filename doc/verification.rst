@@ -62,12 +62,15 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        in mid-transfer
    * - ``uplink``
      - egress and uplink formatter
-     - packet format, empty and invalid slots, packets cut by soft resets
+     - packet format, empty and invalid slots, packets cut by soft resets, an upset of one
+       copy of the packet control every 13 cycles with no change to any packet
    * - ``selftest``
      - golden table and self-test
      - accepted in ``RUN`` only, refused while busy, displaced count, missing strobe, tag
        gap, signature pass and fail, single and double errors, scrub write-back, soft reset
-       in mid-test
+       in mid-test, a golden slot with one error in every golden and gain word (both
+       correctors at work in the same cycles, edge words against the model), a host write
+       racing a scrub write-back to the same word and to another word
    * - ``scorer``
      - anomaly scorer
      - random scores signed and unsigned, threshold, prescale sequence with a failing frame

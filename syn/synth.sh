@@ -84,8 +84,12 @@ set_false_path -from $reset_from
 
 set macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
 set starts [concat [all_registers -clock_pins] [get_pins -of_objects \$macros -filter "name == A_CLK"]]
-set ends [concat [all_registers -data_pins] \
-  [get_pins -of_objects \$macros -filter "direction == input && name != A_CLK"]]
+# A table latch input borrows from the transparent phase and shows zero slack, so paths end
+# at flops, macros and clock gate enables. Paths through the latches end at flops.
+set gates [get_cells -hierarchical -filter "ref_name == sg13g2_lgcp_1"]
+set ends [concat [all_registers -edge_triggered -data_pins] \
+  [get_pins -of_objects \$macros -filter "direction == input && name != A_CLK"] \
+  [get_pins -of_objects \$gates -filter "name == GATE"]]
 
 puts "SECTION worst register-to-register path, slow corner"
 report_checks -path_delay max -from \$starts -to \$ends -format full -digits 3
@@ -93,7 +97,8 @@ puts "SECTION register-to-register endpoints with negative slack"
 report_checks -path_delay max -from \$starts -to \$ends -format end -group_path_count 1000 \
   -endpoint_path_count 1 -slack_max 0.0 -digits 3
 puts "SECTION worst slack"
-report_worst_slack -max -digits 3
+set worst [find_timing_paths -path_delay max -from \$starts -to \$ends]
+puts "worst slack max [format %.3f [get_property [lindex \$worst 0] slack]]"
 TCL
 (cd "$root" && sta -no_init -exit "$out/$top.sta.tcl") >"$out/$top.sta.txt" 2>&1 || {
   tail -20 "$out/$top.sta.txt"

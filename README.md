@@ -96,8 +96,8 @@ reference model in `dv/model/`.
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.44 mm2 after two measured attempts (first attempt 3.78 mm2 in the same flow); 32 SRAM macros, 1.62 mm2 | `make synth` |
 | Trigger variant standard-cell area, SRAM macros apart | | 3.73 mm2 (scorer 0.118, raw-frame pipeline 0.178); 35 SRAM macros, 1.87 mm2; worst path +0.350 ns before placement; 316 TMR registers with three copies | `make synth-trigger` |
 | One tile, standard cells | about 0.105 mm2 (share of the target) | 0.178 mm2: compute 0.103, memory 0.062, switch 0.010, control 0.003 | `make synth-tile` |
-| Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.547 ns (sequencer phase register to the golden table) | `make synth` |
-| TMR copies kept through synthesis | three per register | 238 registers, 2,607 flops in each copy | `make synth` |
+| Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.722 ns (self-test latent register to an upset counter) | `make synth` |
+| TMR copies kept through synthesis | three per register | 239 registers, 2,612 flops in each copy | `make synth` |
 | Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (86 control, 77 configuration, 93 datapath, 62 single and 78 double SRAM) in 200,000 cycles; 6,250 frames, 12 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
 | Upset campaign, trigger variant (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Trigger latency, reference network at II 48 | at most 96 cycles | 77 cycles on every frame | `make test` (`trig_refnet_ii48`) |
@@ -128,11 +128,12 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   overlap in that tile, and the scheduler models only the new datapath.
 - Area: 3.44 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), after
   two measured attempts. One tile is 0.178 mm2 against a share of about 0.105 mm2, and the
-  periphery about 0.60 mm2 against 0.30 mm2 (front end 0.22, self-test 0.12). Next
-  candidates: scrub pointer and zeroing address in the sequencer, the command copies
-  registered once in the array, the corrected bit index from the syndrome, latch storage
-  for the gain and golden tables, a half-rate requantizer, and a shorter front-end delay
-  line.
+  periphery about 0.60 mm2 against 0.30 mm2. Latch storage for the gain and golden tables
+  took the front end from 0.223 to 0.216 mm2 and the self-test from 0.125 to 0.119 mm2,
+  and the triplicated uplink control added 0.001 mm2. Next candidates: scrub pointer and
+  zeroing address in the sequencer, the command copies registered once in the array, the
+  corrected bit index from the syndrome, a half-rate requantizer, and a shorter front-end
+  delay line.
 - Timing: the Booth mapping of this round lowered the compute slack before placement (the
   requant product path from 4.95 to 4.49 ns). `make pnr-tile` was not run again, so the
   earlier +0.001 ns after global route no longer describes the tile. The whole encoder has
@@ -149,8 +150,8 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   errors or the raw store.
 - Flops that the flop list shows as single and not triplicated: the reset synchronizer (an
   upset resets the block), the array alarm register and each tile's `exec_ue_r` (an upset
-  can flag a frame or set the sticky alarm), the uplink formatter's counters and valid
-  bits, and the maintenance check value. None was hit by a directed test.
+  can flag a frame or set the sticky alarm), and the maintenance check value. None was hit
+  by a directed test.
 - An uncorrectable error in the step right after a frame's last egress step may set that
   frame's ECC flag; the specification allows either value for that one step.
 - Tile memory: while a stuck bit is blocked, a rewrite of a second stuck bit is not
@@ -166,8 +167,9 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   least 16 cycles apart, checked by an assertion only. The core and the trigger variant
   snapshot the high byte of a 16-bit counter by slightly different rules, both specified.
 - Mutants M01 and M25 are waived, with their reasons in `dv/mutants/mutants.tsv`.
-- The gain table in `rp_fe_port` and the golden table in `rp_selftest` repeat about 55 lines
-  of SECDED table logic (scrub timer, read arbitration, decode and write-back), and the two
-  top-level testbenches repeat their setup code. A shared table module was not made in
-  this round because the testbench backdoor and the generated flop list name the flops of
-  both copies.
+- The two top-level testbenches repeat their setup code.
+- The gain and golden table words are latches. Their simulation model takes the word when
+  the gate closes, so the transparent phase is not simulated. `make synth` checks the setup
+  of their gate enables and data before placement. The hold at the falling edge is not part
+  of `make synth`. The golden slot with an error in both tables is tested at unit level
+  (`selftest`), not at the top level.
