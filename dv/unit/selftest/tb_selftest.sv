@@ -841,6 +841,43 @@ module tb_selftest;
     check_eq("race, other word: counted again", n_ce, ce_before + 2);
   endtask
 
+  // A reset of one cycle, given while a host write is in flight, clears both tables through the
+  // open gates. A host write in the first cycle after it lands, and a read returns it.
+  task automatic test_reset_clears_tables();
+    golden_word_t fresh;
+    int ce_before;
+    for (int j = 0; j < FE_W; j += 32) fresh[j+:32] = $urandom();
+    @(negedge clk);
+    host_we = 1'b1;
+    host_idx = 2'd2;
+    host_wdata = ~fresh;
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    host_idx = 2'd0;
+    host_wdata = fresh;
+    @(negedge clk);
+    host_we = 1'b0;
+    @(negedge clk);
+    for (int k = 0; k < FE_WORDS; k++) begin
+      golden[k] = '0;
+      gains[k]  = '0;
+    end
+    golden[0] = fresh;
+    for (int k = 1; k < FE_WORDS; k++) begin
+      check_eq($sformatf("reset: golden word %0d cleared", k), golden_code(k), '0);
+    end
+    for (int k = 0; k < FE_WORDS; k++) begin
+      check_eq($sformatf("reset: gain word %0d cleared", k), gain_code(k), '0);
+    end
+    check_eq("reset: write in the first cycle", golden_code(0), ref_golden_code(fresh));
+    ce_before = n_ce;
+    read_golden(0, "reset: read of the first write");
+    read_golden(2, "reset: read of a cleared word");
+    wait_cycles(1);
+    check_eq("reset: no error after reset", n_ce, ce_before);
+  endtask
+
   // SEQUENCE
   initial begin
     void'($urandom(SEED));
@@ -878,6 +915,7 @@ module tb_selftest;
     test_ecc();
     test_slot_both_tables();
     test_write_races_scrub();
+    test_reset_clears_tables();
 
     $display("golden slots %0d, displaced %0d, pass %0d, fail %0d, refused %0d, ce %0d, ue %0d",
              n_slot, n_displaced, n_pass, n_fail, n_refused, n_ce, n_ue);
