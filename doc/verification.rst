@@ -70,7 +70,8 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        gap, signature pass and fail, single and double errors, scrub write-back, soft reset
        in mid-test, a golden slot with one error in every golden and gain word (both
        correctors at work in the same cycles, edge words against the model), a host write
-       racing a scrub write-back to the same word and to another word
+       racing a scrub write-back to the same word and to another word, a one-cycle reset
+       during a host write that clears both tables, and a write in the first cycle after it
    * - ``scorer``
      - anomaly scorer
      - random scores signed and unsigned, threshold, prescale sequence with a failing frame
