@@ -21,35 +21,38 @@ module rp_array
     parameter int COLS   = rp_pkg::COLS,
     parameter int II_MIN = II_MIN_DEFAULT
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic     [ROWS+COLS-1:0] i_edge_valid,
-    input  link_t    [ROWS+COLS-1:0] i_edge_data,
-    output logic     [     ROWS-1:0] o_egress_valid,
-    output link_t    [     ROWS-1:0] o_egress_data,
-    input  tmr_bit_t                 i_sync_start,
-    input  tmr_bit_t                 i_sync_stop,
-    input  tmr_bit_t                 i_sync_period,
-    input  ii_t                      i_ii,
-    input  mem_cmd_t [          2:0] i_mem_cmd,
-    input  logic     [    MEM_W-1:0] i_mem_wdata,
-    output logic                     o_mem_done,
-    output logic                     o_mem_refused,
-    output logic     [    MEM_W-1:0] o_mem_rdata,
-    output logic                     o_mem_ce,
-    output logic                     o_mem_ue,
-    output logic                     o_alarm,
-    output logic                     o_exec_ce,
-    output logic                     o_scrub_ce,
-    output logic                     o_scrub_ue,
-    output logic                     o_stuck,
-    output logic                     o_lockstep_err,
-    output logic                     o_tmr_mismatch,
-    output logic                     o_init_done,
-    output logic                     o_running
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic     [2*(ROWS+COLS)-1:0] i_edge_valid,
+    input  link_t    [2*(ROWS+COLS)-1:0] i_edge_data,
+    output logic     [         ROWS-1:0] o_egress_valid,
+    output link_t    [         ROWS-1:0] o_egress_data,
+    input  tmr_bit_t                     i_sync_start,
+    input  tmr_bit_t                     i_sync_stop,
+    input  tmr_bit_t                     i_sync_period,
+    input  ii_t                          i_ii,
+    input  mem_cmd_t [              2:0] i_mem_cmd,
+    input  logic     [        MEM_W-1:0] i_mem_wdata,
+    output logic                         o_mem_done,
+    output logic                         o_mem_refused,
+    output logic     [        MEM_W-1:0] o_mem_rdata,
+    output logic                         o_mem_ce,
+    output logic                         o_mem_ue,
+    output logic                         o_alarm,
+    output logic                         o_exec_ce,
+    output logic                         o_scrub_ce,
+    output logic                         o_scrub_ue,
+    output logic                         o_stuck,
+    output logic                         o_lockstep_err,
+    output logic                         o_tmr_mismatch,
+    output logic                         o_init_done,
+    output logic                         o_running
 );
 
   localparam int TILE_COUNT = ROWS * COLS;
+  localparam int LINK_N = ROWS;  // input links: W of column 0, N of row 0, E of the last
+  localparam int LINK_E = ROWS + COLS;  // column, S of the last row
+  localparam int LINK_S = 2 * ROWS + COLS;
 
   // TILE SIGNALS
   logic  [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_in_valid;
@@ -78,16 +81,16 @@ module rp_array
 
       // LINK WIRING
       if (r == 0) begin : g_north_edge
-        assign link_in_valid[r][c][DIR_N] = i_edge_valid[ROWS+c];
-        assign link_in_data[r][c][DIR_N]  = i_edge_data[ROWS+c];
+        assign link_in_valid[r][c][DIR_N] = i_edge_valid[LINK_N+c];
+        assign link_in_data[r][c][DIR_N]  = i_edge_data[LINK_N+c];
       end else begin : g_north
         assign link_in_valid[r][c][DIR_N] = link_out_valid[r-1][c][DIR_S];
         assign link_in_data[r][c][DIR_N]  = link_out_data[r-1][c][DIR_S];
       end
 
       if (r == ROWS - 1) begin : g_south_edge
-        assign link_in_valid[r][c][DIR_S] = 1'b0;
-        assign link_in_data[r][c][DIR_S]  = '0;
+        assign link_in_valid[r][c][DIR_S] = i_edge_valid[LINK_S+c];
+        assign link_in_data[r][c][DIR_S]  = i_edge_data[LINK_S+c];
       end else begin : g_south
         assign link_in_valid[r][c][DIR_S] = link_out_valid[r+1][c][DIR_N];
         assign link_in_data[r][c][DIR_S]  = link_out_data[r+1][c][DIR_N];
@@ -102,8 +105,8 @@ module rp_array
       end
 
       if (c == COLS - 1) begin : g_east_edge
-        assign link_in_valid[r][c][DIR_E] = 1'b0;
-        assign link_in_data[r][c][DIR_E]  = '0;
+        assign link_in_valid[r][c][DIR_E] = i_edge_valid[LINK_E+r];
+        assign link_in_data[r][c][DIR_E]  = i_edge_data[LINK_E+r];
       end else begin : g_east
         assign link_in_valid[r][c][DIR_E] = link_out_valid[r][c+1][DIR_W];
         assign link_in_data[r][c][DIR_E]  = link_out_data[r][c+1][DIR_W];

@@ -5,22 +5,36 @@ module rp_cfg_store
 #(
     parameter int II_MIN = II_MIN_DEFAULT
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_wr,
-    input  reg_addr_t         i_addr,
-    input  reg_data_t         i_wdata,
-    input  seq_state_e        i_state,
-    output reg_data_t         o_rdata,
-    output logic              o_rhit,
-    output logic              o_refused,      // cycle after a refused write
-    output cfg_t              o_cfg,
-    output logic       [15:0] o_signature,
-    output logic              o_tmr_mismatch
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_wr,
+    input  reg_addr_t                 i_addr,
+    input  reg_data_t                 i_wdata,
+    input  seq_state_e                i_state,
+    output reg_data_t                 o_rdata,
+    output logic                      o_rhit,
+    output logic                      o_refused,      // cycle after a refused write
+    output cfg_t                      o_cfg,
+    output link_cfg_t  [IN_LINKS-1:0] o_link_cfg,
+    output logic       [        15:0] o_signature,
+    output logic                      o_tmr_mismatch
 );
 
   localparam int PERIODS_W = 3;
   localparam int SIGNATURE_W = 16;
+  localparam int LINK_IDX_W = $clog2(IN_LINKS);
+
+  // Reset setting of every link: pair l mod 8, delay 0
+  function automatic link_cfg_t [IN_LINKS-1:0] link_reset();
+    link_cfg_t [IN_LINKS-1:0] links;
+    for (int l = 0; l < IN_LINKS; l++) begin
+      links[l].delay = '0;
+      links[l].pair  = PAIR_W'(l % PAIRS);
+    end
+    return links;
+  endfunction
+
+  localparam link_cfg_t [IN_LINKS-1:0] LINK_RESET = link_reset();
 
   // VOTED VALUES
   logic [CTRL_W-1:0] ctrl;
@@ -28,6 +42,7 @@ module rp_cfg_store
   logic [PERIODS_W-1:0] egress_periods;
   step_t egress_step;
   logic [SIGNATURE_W-1:0] signature;
+  link_cfg_t [IN_LINKS-1:0] link_cfg;
 
   // WRITE DECODE
   logic sel_ctrl;
@@ -36,6 +51,8 @@ module rp_cfg_store
   logic sel_step;
   logic sel_sig_lo;
   logic sel_sig_hi;
+  logic sel_link;
+  logic [LINK_IDX_W-1:0] link_idx;
   logic in_config;
 
   assign sel_ctrl    = (i_addr == ADDR_CTRL);
@@ -44,22 +61,27 @@ module rp_cfg_store
   assign sel_step    = (i_addr == ADDR_EGRESS_STEP);
   assign sel_sig_lo  = (i_addr == ADDR_SIGNATURE_LO);
   assign sel_sig_hi  = (i_addr == ADDR_SIGNATURE_HI);
+  assign sel_link    = (i_addr >= ADDR_LINK_CFG_FIRST) && (i_addr <= ADDR_LINK_CFG_LAST);
+  assign link_idx    = LINK_IDX_W'(i_addr - ADDR_LINK_CFG_FIRST);
   assign in_config   = (i_state == SEQ_CONFIG);
 
   // RANGE CHECKS
   logic ii_ok;
   logic periods_ok;
   logic step_ok;
+  logic link_ok;
 
   assign ii_ok      = (32'(i_wdata) >= II_MIN) && (32'(i_wdata) <= II_MAX);
   assign periods_ok = (32'(i_wdata) <= EGRESS_PERIODS_MAX);
   assign step_ok    = (32'(i_wdata) + EGRESS_STEP_MARGIN <= 32'(ii));
+  assign link_ok    = (32'(i_wdata) < (1 << LINK_CFG_W));
 
   logic we_ctrl;
   logic we_ii;
   logic we_periods;
   logic we_step;
   logic we_sig;
+  logic we_link;
   logic refused_nxt;
 
   assign we_ctrl = i_wr & sel_ctrl;
@@ -67,7 +89,9 @@ module rp_cfg_store
   assign we_periods = i_wr & sel_periods & in_config & periods_ok;
   assign we_step = i_wr & sel_step & in_config & step_ok;
   assign we_sig = i_wr & (sel_sig_lo | sel_sig_hi);
-  assign refused_nxt = i_wr & ((sel_ii & ~we_ii) | (sel_periods & ~we_periods) | (sel_step & ~we_step));
+  assign we_link = i_wr & sel_link & in_config & link_ok;
+  assign refused_nxt = i_wr & ((sel_ii & ~we_ii) | (sel_periods & ~we_periods) | (sel_step & ~we_step) |
+      (sel_link & ~we_link));
 
   // REGISTERS
   // verilator lint_off PINCONNECTEMPTY
@@ -77,7 +101,9 @@ module rp_cfg_store
   logic mismatch_periods;
   logic mismatch_step;
   logic mismatch_sig;
+  logic mismatch_link;
   logic [SIGNATURE_W-1:0] sig_nxt;
+  link_cfg_t [IN_LINKS-1:0] link_cfg_nxt;
 
   rp_tmr_reg #(
       .WIDTH      (CTRL_W),
@@ -150,6 +176,25 @@ module rp_cfg_store
       .o_mismatch(mismatch_sig)
   );
 
+  // One register holds every link setting, and a write replaces one field of it.
+  always_comb begin
+    link_cfg_nxt           = link_cfg;
+    link_cfg_nxt[link_idx] = link_cfg_t'(i_wdata[LINK_CFG_W-1:0]);
+  end
+
+  rp_tmr_reg #(
+      .WIDTH      ($bits(link_cfg)),
+      .RESET_VALUE(LINK_RESET)
+  ) u_link_cfg (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (we_link),
+      .i_d       (link_cfg_nxt),
+      .o_q       (link_cfg),
+      .o_copy    (),
+      .o_mismatch(mismatch_link)
+  );
+
   // verilator lint_on PINCONNECTEMPTY
 
   // REFUSAL PULSE
@@ -174,10 +219,12 @@ module rp_cfg_store
     if (sel_step) o_rdata = REG_DATA_W'(egress_step);
     if (sel_sig_lo) o_rdata = signature[REG_DATA_W-1:0];
     if (sel_sig_hi) o_rdata = signature[SIGNATURE_W-1:REG_DATA_W];
+    if (sel_link) o_rdata = REG_DATA_W'(link_cfg[link_idx]);
   end
 
-  assign o_rhit = sel_ctrl | sel_ii | sel_periods | sel_step | sel_sig_lo | sel_sig_hi;
+  assign o_rhit = sel_ctrl | sel_ii | sel_periods | sel_step | sel_sig_lo | sel_sig_hi | sel_link;
   assign o_signature = signature;
+  assign o_link_cfg = link_cfg;
 
   // OUTPUTS
   always_comb begin
@@ -190,7 +237,7 @@ module rp_cfg_store
   end
 
   assign o_tmr_mismatch = mismatch_ctrl | mismatch_ii | mismatch_periods | mismatch_step |
-      mismatch_sig;
+      mismatch_sig | mismatch_link;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -199,11 +246,11 @@ module rp_cfg_store
 
   a_refused_keeps_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) refused_nxt && !o_tmr_mismatch |=> $stable(
-      {ii, egress_periods, egress_step}
+      {ii, egress_periods, egress_step, link_cfg}
   ));
 
   a_datapath_only_in_config :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (we_ii | we_periods | we_step) |-> in_config);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (we_ii | we_periods | we_step | we_link) |-> in_config);
 `endif
 
 endmodule

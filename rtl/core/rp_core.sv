@@ -36,6 +36,7 @@ module rp_core
 
   // CONFIGURATION
   cfg_t                         cfg;
+  link_cfg_t  [   IN_LINKS-1:0] link_cfg;
   seq_state_e                   state;
   logic       [           15:0] signature;
 
@@ -52,8 +53,8 @@ module rp_core
   logic                         displaced;
 
   // EDGE AND EGRESS LINKS
-  logic       [ EDGE_LINKS-1:0] edge_valid;
-  link_t      [ EDGE_LINKS-1:0] edge_data;
+  logic       [   IN_LINKS-1:0] edge_valid;
+  link_t      [   IN_LINKS-1:0] edge_data;
   logic       [       ROWS-1:0] egress_valid;
   link_t      [       ROWS-1:0] egress_data;
 
@@ -254,6 +255,7 @@ module rp_core
       .o_rhit        (cfg_rhit),
       .o_refused     (cfg_refused),
       .o_cfg         (cfg),
+      .o_link_cfg    (link_cfg),
       .o_signature   (signature),
       .o_tmr_mismatch(cfg_tmr_mismatch)
   );
@@ -341,6 +343,8 @@ module rp_core
       .i_state       (state),
       .i_expect      (expect_strobe),
       .i_golden_take (golden_take),
+      .i_ii          (cfg.ii),
+      .i_link_cfg    (link_cfg),
       .o_accept      (accept),
       .o_tag         (accept_tag),
       .o_tag_gap     (tag_gap),

@@ -19,7 +19,6 @@ package rp_pkg;
   // Input links: W of column 0 (rows), N of row 0 (columns), E of column 3 (rows),
   // S of row 3 (columns)
   localparam int IN_LINKS = 2 * (ROWS + COLS);
-  localparam int EDGE_LINKS = ROWS + COLS;  // W and N links only
   localparam int LINK_W_FIRST = 0;
   localparam int LINK_N_FIRST = ROWS;
   localparam int LINK_E_FIRST = ROWS + COLS;

@@ -53,31 +53,31 @@ module tb_array;
   localparam int POS_CAP_HIGH = 50;
   localparam int POS_CAP_DST = 51;
 
-  logic                     clk;
-  logic                     rst_n;
-  logic                     stuck;
-  logic     [ROWS+COLS-1:0] edge_valid;
-  link_t    [ROWS+COLS-1:0] edge_data;
-  logic     [     ROWS-1:0] egress_valid;
-  link_t    [     ROWS-1:0] egress_data;
-  tmr_bit_t                 sync_start;
-  tmr_bit_t                 sync_stop;
-  tmr_bit_t                 sync_period;
-  mem_cmd_t [          2:0] mem_cmd;
-  logic     [    MEM_W-1:0] mem_wdata;
-  logic                     mem_done;
-  logic                     mem_refused;
-  logic     [    MEM_W-1:0] mem_rdata;
-  logic                     mem_ce;
-  logic                     mem_ue;
-  logic                     alarm;
-  logic                     exec_ce;
-  logic                     scrub_ce;
-  logic                     scrub_ue;
-  logic                     lockstep_err;
-  logic                     tmr_mismatch;
-  logic                     init_done;
-  logic                     running;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    stuck;
+  logic     [IN_LINKS-1:0] edge_valid;
+  link_t    [IN_LINKS-1:0] edge_data;
+  logic     [    ROWS-1:0] egress_valid;
+  link_t    [    ROWS-1:0] egress_data;
+  tmr_bit_t                sync_start;
+  tmr_bit_t                sync_stop;
+  tmr_bit_t                sync_period;
+  mem_cmd_t [         2:0] mem_cmd;
+  logic     [   MEM_W-1:0] mem_wdata;
+  logic                    mem_done;
+  logic                    mem_refused;
+  logic     [   MEM_W-1:0] mem_rdata;
+  logic                    mem_ce;
+  logic                    mem_ue;
+  logic                    alarm;
+  logic                    exec_ce;
+  logic                    scrub_ce;
+  logic                    scrub_ue;
+  logic                    lockstep_err;
+  logic                    tmr_mismatch;
+  logic                    init_done;
+  logic                    running;
 
   rp_array #(
       .ROWS  (ROWS),
@@ -231,7 +231,7 @@ module tb_array;
   endfunction
 
   // TEST DATA
-  link_t [PERIODS-1:0][FE_WORDS-1:0][EDGE_LINKS-1:0] word;
+  link_t [PERIODS-1:0][FE_WORDS-1:0][ROWS+COLS-1:0] word;
   int    weight_a[LANES];
   int    weight_b[LANES];
   int    weight_c[LANES];
@@ -496,8 +496,8 @@ module tb_array;
     for (int p = 0; p < PERIODS; p++) begin
       for (int k = 0; k < FE_WORDS; k++) begin
         if (rel == p * II + START_LAT - 1 + k) begin
-          edge_valid = '1;
-          edge_data  = word[p][k];
+          edge_valid[ROWS+COLS-1:0] = '1;
+          edge_data[ROWS+COLS-1:0]  = word[p][k];
         end
       end
     end

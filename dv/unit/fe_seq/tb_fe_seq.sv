@@ -13,6 +13,8 @@ module tb_fe_seq;
 
   typedef logic [GAIN_WORD_W-1:0] gain_word_t;
   typedef logic [GAIN_CODE_W-1:0] gain_code_t;
+  typedef logic [FE_W-1:0] cells_t;
+  typedef logic [IN_LINKS-1:0] link_mask_t;
 
   // CLOCK AND STIMULUS
   logic                        clk;
@@ -27,6 +29,10 @@ module tb_fe_seq;
   logic                        gain_we;
   logic       [           1:0] gain_idx;
   gain_word_t                  gain_wdata;
+  link_cfg_t  [  IN_LINKS-1:0] link_cfg;
+  logic                        golden_take;
+  cells_t                      golden_word;
+  cells_t                      golden_tab          [FE_WORDS];
 
   // DUT OUTPUTS
   logic                        accept;
@@ -36,8 +42,8 @@ module tb_fe_seq;
   logic                        offphase;
   logic                        inframe;
   logic                        dropped;
-  logic       [EDGE_LINKS-1:0] edge_valid;
-  link_t      [EDGE_LINKS-1:0] edge_data;
+  link_mask_t                  edge_valid;
+  link_t      [  IN_LINKS-1:0] edge_data;
   logic                        raw_valid;
   logic       [      FE_W-1:0] raw_word;
   logic       [           1:0] raw_idx;
@@ -75,7 +81,9 @@ module tb_fe_seq;
       .i_fe_tag      (fe_tag),
       .i_state       (state),
       .i_expect      (expect_frame),
-      .i_golden_take (1'b0),
+      .i_golden_take (golden_take),
+      .i_ii          (cfg.ii),
+      .i_link_cfg    (link_cfg),
       .o_accept      (accept),
       .o_tag         (acc_tag),
       .o_tag_gap     (tag_gap),
@@ -87,7 +95,7 @@ module tb_fe_seq;
       .o_displaced   (displaced),
       .o_golden_rd   (golden_rd),
       .o_golden_idx  (golden_idx),
-      .i_golden_word ('0),
+      .i_golden_word (golden_word),
       .o_edge_valid  (edge_valid),
       .o_edge_data   (edge_data),
       .o_raw_valid   (raw_valid),
@@ -103,6 +111,8 @@ module tb_fe_seq;
       .o_gain_ue     (gain_ue),
       .o_tmr_mismatch(fe_mismatch)
   );
+
+  assign golden_word = golden_tab[golden_idx];
 
   rp_sequencer u_seq (
       .i_clk         (clk),
@@ -151,9 +161,8 @@ module tb_fe_seq;
     return {ref_check(data), data};
   endfunction
 
-  function automatic link_t [EDGE_LINKS-1:0] ref_edge(input logic [FE_W-1:0] cells,
-                                                      input gain_word_t gains);
-    link_t [EDGE_LINKS-1:0] links;
+  function automatic act_t [FE_CELLS-1:0] ref_act(input cells_t cells, input gain_word_t gains);
+    act_t [FE_CELLS-1:0] acts;
     for (int j = 0; j < FE_CELLS; j++) begin
       int cell_value;
       int gain;
@@ -163,9 +172,9 @@ module tb_fe_seq;
       a = (cell_value * gain + 128) >> 8;
       if (a > 255) a = 255;
       if (gains[j*GAIN_ENTRY_W+GAIN_W]) a = 0;
-      links[j/2][(j%2)*8+:8] = 8'(a);
+      acts[j] = 8'(a);
     end
-    return links;
+    return acts;
   endfunction
 
   // MODEL STATE
@@ -175,6 +184,7 @@ module tb_fe_seq;
     bit   gap;
     bit   invalid;
     bit   ecc;
+    bit   selftest;
     int   acc_cycle;
     int   rd_cycle;
   } frame_t;
@@ -219,8 +229,13 @@ module tb_fe_seq;
   bit                          cap0_plan           [int];
   bit                          cap1_plan           [int];
   sync_t                       sync_plan           [int];
-  link_t      [EDGE_LINKS-1:0] edge_plan           [int];
+  link_t      [  IN_LINKS-1:0] edge_plan           [int];
+  link_mask_t                  edge_mask           [int];
   raw_t                        raw_plan            [int];
+  int                          gold_plan           [int];  // cycle to golden word index
+  bit                          take_plan           [int];
+  bit                          hard_plan           [int];
+  link_cfg_t  [  IN_LINKS-1:0] m_link;
   token_t                      tok_seen            [int];  // last valid token read per tag
   bit                          exit_ok_prev;
   int                          exit_ok_since;
@@ -237,6 +252,9 @@ module tb_fe_seq;
   int                          n_reads_ecc = 0;
   int                          n_stop = 0;
   int                          n_edge = 0;
+  int                          n_edge_dropped = 0;
+  int                          n_golden = 0;
+  int                          n_displaced = 0;
   int                          n_gain_ce = 0;
   int                          n_gain_ue = 0;
   int                          n_starts = 0;
@@ -261,9 +279,11 @@ module tb_fe_seq;
     return 0;
   endfunction
 
-  function automatic void add_boundary(input int c, input bit acc, input tag_t tag, input bit gap);
+  function automatic void add_boundary(input int c, input bit acc, input tag_t tag, input bit gap,
+                                      input bit golden);
     frame_t f;
     f.valid = acc;
+    f.selftest = golden;
     f.tag = tag;
     f.gap = gap;
     f.invalid = 0;
@@ -272,6 +292,43 @@ module tb_fe_seq;
     f.rd_cycle = c + m_ep * m_ii + m_es + READ_OFFSET;
     frames.push_back(f);
     rd_plan[f.rd_cycle] = frames.size() - 1;
+  endfunction
+
+  // Word k of a frame, at the raw tap in cycle c, reaches link l in cycle c + 3 + delay
+  function automatic void plan_links(input int c, input int k, input cells_t cells,
+                                     input gain_word_t gains);
+    act_t [FE_CELLS-1:0] acts;
+    acts = ref_act(cells, gains);
+    for (int l = 0; l < IN_LINKS; l++) begin
+      int d;
+      int q;
+      int t;
+      d = int'(m_link[l].delay);
+      q = int'(m_link[l].pair);
+      t = c + 3 + d;
+      if (k + d > m_ii - 2) begin
+        n_edge_dropped++;
+        continue;
+      end
+      if (!edge_mask.exists(t)) begin
+        edge_mask[t] = '0;
+        edge_plan[t] = '0;
+      end
+      if (edge_mask[t][l]) fail($sformatf("model plans two words on link %0d in cycle %0d", l, t));
+      edge_mask[t][l] = 1'b1;
+      edge_plan[t][l] = {acts[2*q+1], acts[2*q]};
+    end
+  endfunction
+
+  function automatic void check_links(input int c);
+    link_mask_t mask;
+    mask = edge_mask.exists(c) ? edge_mask[c] : '0;
+    if (edge_valid !== mask) fail($sformatf("edge valid %h, model %h", edge_valid, mask));
+    for (int l = 0; l < IN_LINKS; l++) begin
+      if (mask[l] && edge_data[l] !== edge_plan[c][l])
+        fail($sformatf("link %0d: %h, model %h", l, edge_data[l], edge_plan[c][l]));
+    end
+    n_edge += $countones(mask);
   endfunction
 
   function automatic void plan_period(input int c);
@@ -303,13 +360,7 @@ module tb_fe_seq;
         fail("syncs in the soft-reset cycle");
       n_stop += sy.stop;
     end
-    if (edge_plan.exists(c)) begin
-      n_edge++;
-      if (edge_valid !== '1 || edge_data !== edge_plan[c])
-        fail("edge word in the soft-reset cycle");
-    end else if (edge_valid !== '0) begin
-      fail("edge links driven in the soft-reset cycle");
-    end
+    check_links(c);
     n_soft++;
 
     // drop what is in flight
@@ -319,7 +370,9 @@ module tb_fe_seq;
     foreach (cap1_plan[k]) if (k >= c) cap1_plan.delete(k);
     foreach (sync_plan[k]) if (k > c) sync_plan.delete(k);
     foreach (edge_plan[k]) if (k > c) edge_plan.delete(k);
+    foreach (edge_mask[k]) if (k > c) edge_mask.delete(k);
     foreach (raw_plan[k]) if (k >= c) raw_plan.delete(k);
+    foreach (gold_plan[k]) if (k >= c) gold_plan.delete(k);
     m_last_acc = -100;
     if (counting) begin
       sync_t sy;
@@ -347,6 +400,7 @@ module tb_fe_seq;
     bit drop;
     bit miss;
     bit gap;
+    bit gold;
     bit boundary;
     bit counting;
     bit stop_here;
@@ -363,12 +417,14 @@ module tb_fe_seq;
     if (soft_plan.exists(c - 1) && acc_after_soft(s, tg)) n_soft_first++;
     boundary = counting && (c > m_t0) && ((c - m_t0) % m_ii == 0);
     m_expect = (m_state == SEQ_RUN) && boundary;
-    acc = s && ((m_state == SEQ_ARMED) || m_expect);
+    gold = m_expect && take_plan.exists(c);
+    acc = (s && ((m_state == SEQ_ARMED) || m_expect)) || gold;
     infr = s && !acc && (m_last_acc >= 0) && (c - m_last_acc >= 1) && (c - m_last_acc <= 3);
     off = s && !acc && !infr && (m_state == SEQ_RUN);
     drop = s && !acc;
     miss = m_expect && !s;
-    gap = acc && (m_state == SEQ_RUN) && (tg != m_last_tag + 8'd1);
+    gap = s && acc && (m_state == SEQ_RUN) && (tg != m_last_tag + 8'd1);
+    if (gold && !s) tg = m_last_tag + 8'd1;
 
     // classification
     if (state !== m_state) fail($sformatf("state %s, model %s", state.name(), m_state.name()));
@@ -381,6 +437,8 @@ module tb_fe_seq;
     if (offphase !== off) fail($sformatf("off-phase %b, model %b", offphase, off));
     if (dropped !== drop) fail($sformatf("dropped %b, model %b", dropped, drop));
     if (mem_allow !== (m_state == SEQ_CONFIG)) fail("mem_allow");
+    if (golden_slot !== gold) fail($sformatf("golden slot %b, model %b", golden_slot, gold));
+    if (displaced !== (gold && s)) fail($sformatf("displaced %b, model %b", displaced, gold && s));
     if (fe_mismatch || seq_mismatch) fail("TMR mismatch without an upset");
     n_accept += acc;
     n_missing += miss;
@@ -388,6 +446,8 @@ module tb_fe_seq;
     n_inframe += infr;
     n_offphase += off;
     n_dropped += drop;
+    n_golden += gold;
+    n_displaced += gold && s;
 
     // front-end words of an accepted frame
     if (acc) begin
@@ -395,10 +455,11 @@ module tb_fe_seq;
         raw_t r;
         r.pin_cycle = c - 1 + k;
         r.idx = k;
-        raw_plan[c+k] = r;
+        if (gold) gold_plan[c+k] = k;
+        else raw_plan[c+k] = r;
       end
       m_last_acc = c;
-      m_last_tag = tg;
+      if (s) m_last_tag = tg;
     end
 
     // periods and syncs
@@ -407,14 +468,14 @@ module tb_fe_seq;
       m_t0 = c;
       m_tiles = 1;
       frames.delete();
-      add_boundary(c, 1, tg, 0);
+      add_boundary(c, 1, tg, 0, 0);
       sy = '{start: 1, stop: 0, period: 1};
       sync_plan[c+1] = sy;
       plan_period(c);
       n_starts++;
       n_quick_relock += (c == m_stop_cycle + 1);
     end else if (boundary) begin
-      add_boundary(c, acc, tg, gap);
+      add_boundary(c, acc, tg, gap, gold);
       if (m_tiles) begin
         if ((m_state == SEQ_STOPPING) || ((m_state == SEQ_DRAIN) && !in_flight(c))) begin
           sy = '{start: 0, stop: 1, period: 0};
@@ -453,7 +514,7 @@ module tb_fe_seq;
         if (!tok_rd || !token.valid) fail($sformatf("token of tag %h not read", f.tag));
         else if (token.tag !== f.tag || token.flags.tag_gap !== f.gap ||
                  token.flags.invalid !== f.invalid || token.flags.ecc !== f.ecc ||
-                 token.flags.selftest !== 1'b0)
+                 token.flags.selftest !== f.selftest)
           fail($sformatf(
                "token tag %h flags %b, model tag %h gap %b ecc %b invalid %b",
                token.tag,
@@ -489,20 +550,20 @@ module tb_fe_seq;
 
     // raw tap and edge links
     if (raw_plan.exists(c)) begin
-      logic [FE_W-1:0] word;
+      cells_t word;
       word = pin_cells[raw_plan[c].pin_cycle];
       if (!raw_valid || raw_word !== word || int'(raw_idx) != raw_plan[c].idx) fail("raw word");
-      edge_plan[c+3] = ref_edge(word, gain_eff[raw_plan[c].idx]);
+      plan_links(c, raw_plan[c].idx, word, gain_eff[raw_plan[c].idx]);
     end else if (raw_valid) begin
       fail("raw word outside an accepted frame");
     end
-    if (edge_plan.exists(c)) begin
-      n_edge++;
-      if (edge_valid !== '1 || edge_data !== edge_plan[c])
-        fail($sformatf("edge links %h, model %h", edge_data, edge_plan[c]));
-    end else if (edge_valid !== '0) begin
-      fail("edge links driven outside an accepted frame");
+    if (gold_plan.exists(c)) begin
+      if (!golden_rd || int'(golden_idx) != gold_plan[c]) fail("golden word not read");
+      plan_links(c, gold_plan[c], golden_tab[gold_plan[c]], gain_eff[gold_plan[c]]);
+    end else if (golden_rd) begin
+      fail("golden word read outside a golden slot");
     end
+    check_links(c);
     n_gain_ce += gain_ce;
     n_gain_ue += gain_ue;
 
@@ -514,6 +575,7 @@ module tb_fe_seq;
         if (cfg.run_req && cfg_ok(cfg)) begin
           nxt  = SEQ_ARMED;
           m_ii = int'(cfg.ii);
+          m_link = link_cfg;
           m_ep = int'(cfg.egress_periods);
           m_es = int'(cfg.egress_step);
         end
@@ -574,7 +636,8 @@ module tb_fe_seq;
 
   // PIN DRIVER
   always @(negedge clk) begin
-    rst_n <= (cyc >= RESET_CYCLES);
+    rst_n <= (cyc >= RESET_CYCLES) && !hard_plan.exists(cyc);
+    golden_take <= take_plan.exists(cyc);
     fe_strobe <= strobe_plan.exists(cyc);
     fe_tag <= strobe_plan.exists(cyc) ? tag_t'(strobe_plan[cyc]) : tag_t'($urandom);
     for (int j = 0; j < FE_CELLS; j++) fe_cells[j*CELL_W+:CELL_W] <= CELL_W'($urandom);
@@ -641,6 +704,46 @@ module tb_fe_seq;
     wait_state(SEQ_CONFIG, limit);
   endtask
 
+  // LINK SETTINGS
+  function automatic void default_links();
+    for (int l = 0; l < IN_LINKS; l++) link_cfg[l] = '{delay: '0, pair: PAIR_W'(l % PAIRS)};
+  endfunction
+
+  // Pattern n gives link l pair l + n and delay l + 5n, so every pattern holds all 16 delays
+  // and eight patterns give every link every pair.
+  task automatic set_links(input int n);
+    if (state != SEQ_CONFIG) fail("link settings changed outside CONFIG");
+    for (int l = 0; l < IN_LINKS; l++) begin
+      link_cfg[l] = '{delay: LINK_DELAY_W'(l + 5 * n), pair: PAIR_W'(l + n)};
+    end
+  endtask
+
+  // Reset alone for cycles first to first + length - 1. The model restarts as after power-up.
+  task automatic hard_reset(input int first, input int length);
+    for (int c = first; c < first + length; c++) hard_plan[c] = 1;
+    wait_cycle(first + 1);
+    checking = 0;
+    m_state = SEQ_INIT;
+    m_t0 = 0;
+    m_tiles = 0;
+    m_last_acc = -100;
+    m_stop_cycle = -100;
+    m_last_tag = '0;
+    exit_ok_prev = 0;
+    frames.delete();
+    rd_plan.delete();
+    cap0_plan.delete();
+    cap1_plan.delete();
+    sync_plan.delete();
+    edge_plan.delete();
+    edge_mask.delete();
+    raw_plan.delete();
+    gold_plan.delete();
+    for (int k = 0; k < FE_WORDS; k++) gain_eff[k] = '0;
+    wait_cycle(first + length);
+    checking = 1;
+  endtask
+
   function automatic int frame_read(input int strobe_cycle, input int ii, input int ep,
                                     input int es);
     return strobe_cycle + 1 + ep * ii + es + READ_OFFSET;
@@ -652,6 +755,7 @@ module tb_fe_seq;
     int c1;
     int tags[$];
     int reads_before;
+    int sweep_ii[2] = '{16, 64};
 
     rst_n = 1'b0;
     fe_strobe = 1'b0;
@@ -665,6 +769,10 @@ module tb_fe_seq;
     gain_we = 1'b0;
     gain_idx = '0;
     gain_wdata = '0;
+    golden_take = 1'b0;
+    default_links();
+    m_link = link_cfg;
+    for (int k = 0; k < FE_WORDS; k++) golden_tab[k] = '0;
     m_state = SEQ_INIT;
     m_t0 = 0;
     m_ii = 32;
@@ -696,6 +804,7 @@ module tb_fe_seq;
     stop_run(5);
 
     // II 16, step at its limit: missing slot, tag gap, off-phase strobe, relock
+    set_links(3);
     configure(16, 0, 13);
     c0   = cyc + 10;
     tags = {10, 11, 12, -1, 14, 20, 21, 22};
@@ -734,6 +843,7 @@ module tb_fe_seq;
 
     // II 32, six periods to egress, step at its limit, alarms at the edge of flight
     random_gains();
+    set_links(1);
     configure(32, 6, 29);
     c0   = cyc + 4;
     tags = {};
@@ -755,6 +865,7 @@ module tb_fe_seq;
 
     // II 64, no egress delay
     random_gains();
+    set_links(2);
     configure(64, 0, 61);
     c0   = cyc + 9;
     tags = {200, 201, 202, 203, 205};
@@ -850,6 +961,7 @@ module tb_fe_seq;
     // alone in CONFIG, then in ARMED, where a strobe at the pins in the soft-reset cycle is
     // the first one classified after it and starts the array
     stop_run(10);
+    set_links(7);
     soft_plan[cyc+3] = 1;
     wait_cycle(cyc + 8);
     if (state != SEQ_CONFIG) fail("soft reset left CONFIG");
@@ -907,13 +1019,65 @@ module tb_fe_seq;
     if (n_soft != 5 || n_soft_first != 2)
       fail($sformatf("%0d soft resets, %0d first-cycle starts", n_soft, n_soft_first));
 
-    // summary
     wait_cycle(cyc + 5);
     if (n_reads_ecc == 0) fail("no token carried the ECC flag");
     if (n_quick_relock != 1) fail("no relock in the first ARMED cycle");
     if (n_starts != 15) fail($sformatf("%0d starts", n_starts));
-    $display("frames accepted %0d, tokens read %0d (invalid %0d, ecc %0d), edge words %0d",
+
+    // LINK SETTINGS
+    // every pair on every link and every delay at II 16 and II 64
+    random_gains();
+    foreach (sweep_ii[i]) begin
+      for (int n = 0; n < PAIRS; n++) begin
+        int ii;
+        ii = sweep_ii[i];
+        set_links(n);
+        configure(ii, 0, ii - 3);
+        c0 = cyc + 3;
+        plan_frames(c0, ii, '{110 + n, 111 + n, 112 + n});
+        wait_cycle(c0 + 3 * ii + 20);
+        stop_run(200);
+      end
+    end
+
+    // golden frames through the links, one in an empty slot and one displacing a strobe
+    for (int k = 0; k < FE_WORDS; k++) begin
+      for (int j = 0; j < FE_CELLS; j++) golden_tab[k][j*CELL_W+:CELL_W] = CELL_W'($urandom);
+    end
+    set_links(5);
+    configure(16, 1, 13);
+    c0 = cyc + 4;
+    plan_frames(c0, 16, '{30, 31, -1, 32, 33, 34});
+    take_plan[c0+2*16+1] = 1;
+    take_plan[c0+4*16+1] = 1;
+    wait_cycle(c0 + 8 * 16);
+    if (n_golden != 2 || n_displaced != 1)
+      fail($sformatf("%0d golden slots, %0d displaced", n_golden, n_displaced));
+    stop_run(200);
+
+    // reset alone in the middle of a frame, a strobe at the pins in its first cycle, and a
+    // clean start afterwards
+    set_links(4);
+    configure(16, 0, 13);
+    c0 = cyc + 3;
+    plan_frames(c0, 16, '{50, 51, 52});
+    strobe_plan[c0+2*16+9] = 53;
+    hard_reset(c0 + 2 * 16 + 6, 3);
+    wait_state(SEQ_ARMED, 20);
+    if (n_dropped == 0) fail("no strobe dropped after the reset");
+    random_gains();
+    c0 = cyc + 3;
+    plan_frames(c0, 16, '{60, 61, 62});
+    wait_cycle(c0 + 3 * 16 + 20);
+    stop_run(200);
+
+    // summary
+    wait_cycle(cyc + 5);
+    if (n_edge_dropped == 0) fail("no word dropped for the reserved step");
+    $display("frames accepted %0d, tokens read %0d (invalid %0d, ecc %0d), link words %0d",
              n_accept, n_reads, n_reads_invalid, n_reads_ecc, n_edge);
+    $display("link words dropped for the reserved step %0d, golden slots %0d, displaced %0d",
+             n_edge_dropped, n_golden, n_displaced);
     $display("missing %0d, tag gaps %0d, off-phase %0d, in-frame %0d, dropped %0d, stops %0d",
              n_missing, n_gap, n_offphase, n_inframe, n_dropped, n_stop);
     $display("soft resets %0d, starts in the first cycle after one %0d, starts %0d", n_soft,

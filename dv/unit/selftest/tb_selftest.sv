@@ -56,8 +56,9 @@ module tb_selftest;
   logic golden_rd;
   logic [1:0] golden_idx;
   golden_word_t golden_word;
-  logic [EDGE_LINKS-1:0] edge_valid;
-  link_t [EDGE_LINKS-1:0] edge_data;
+  logic [IN_LINKS-1:0] edge_valid;
+  link_t [IN_LINKS-1:0] edge_data;
+  link_cfg_t [IN_LINKS-1:0] link_cfg;
   logic raw_valid;
   logic [FE_W-1:0] raw_word;
   logic [1:0] raw_idx;
@@ -103,6 +104,8 @@ module tb_selftest;
       .i_state       (state),
       .i_expect      (expect_frame),
       .i_golden_take (take),
+      .i_ii          (cfg.ii),
+      .i_link_cfg    (link_cfg),
       .o_accept      (accept),
       .o_tag         (acc_tag),
       .o_tag_gap     (tag_gap),
@@ -295,9 +298,10 @@ module tb_selftest;
     return {check, data};
   endfunction
 
-  function automatic link_t [EDGE_LINKS-1:0] ref_edge(input golden_word_t cells,
-                                                      input gain_word_t gains);
-    link_t [EDGE_LINKS-1:0] links;
+  // Links at their reset setting: link l carries pair l mod 8 at step k
+  function automatic link_t [IN_LINKS-1:0] ref_edge(input golden_word_t cells,
+                                                    input gain_word_t gains);
+    link_t [IN_LINKS-1:0] links;
     for (int j = 0; j < FE_CELLS; j++) begin
       int cell_value;
       int gain;
@@ -308,6 +312,7 @@ module tb_selftest;
       if (a > 255) a = 255;
       if (gains[j*GAIN_ENTRY_W+GAIN_W]) a = 0;
       links[j/2][(j%2)*8+:8] = 8'(a);
+      links[j/2+PAIRS][(j%2)*8+:8] = 8'(a);
     end
     return links;
   endfunction
@@ -331,7 +336,7 @@ module tb_selftest;
   int golden_frames = 0;
   tag_t golden_frame_tag;
   bit golden_frame_gap;
-  link_t [EDGE_LINKS-1:0] edge_expect[int];
+  link_t [IN_LINKS-1:0] edge_expect[int];
 
   // PIN DRIVER
   always @(negedge clk) begin
@@ -705,6 +710,7 @@ module tb_selftest;
     build_crc_table();
     cfg = '0;
     cfg.ii = ii_t'(II);
+    for (int l = 0; l < IN_LINKS; l++) link_cfg[l] = '{delay: '0, pair: PAIR_W'(l % PAIRS)};
     cfg.egress_step = step_t'(EGRESS_STEP);
     for (int r = 0; r < ROWS; r++) egress_data[r] = '0;
     repeat (4) @(negedge clk);
