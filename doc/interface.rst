@@ -579,9 +579,10 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
      - One register per input link ``l`` = address - ``0x0060``. Bits 2:0 pair, bits 6:3
        word delay, bit 7 reads 0 (see `Array timing`_). Datapath configuration.
 
-``II``, ``EGRESS_PERIODS`` and ``EGRESS_STEP`` are datapath configuration. A write to
-them outside ``CONFIG``, or with a value outside its range, is refused: the register keeps
-its value and ``STATUS`` bit 5 is set. ``EGRESS_PERIODS`` stops at 6 because the token of a
+``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP`` and ``LINK_CFG`` are datapath configuration. A
+write to them outside ``CONFIG``, or with a value outside its range, is refused: the
+register keeps its value and ``STATUS`` bit 5 is set. The range of ``LINK_CFG`` is 0 to 127,
+so a write with bit 7 set is refused. ``EGRESS_PERIODS`` stops at 6 because the token of a
 frame must be read before the frame eight periods later reuses its entry in the token table,
 and the flags are read ``ALARM_LAT`` cycles after the second capture, which can fall into the
 next period.
@@ -768,9 +769,10 @@ its reset value at the end of ``S``.
    * - Cleared
      - Kept
    * - Sequencer phase and period, every token, so every frame in flight
-     - ``CTRL``, ``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP``, ``SIGNATURE`` and the
-       configuration of the trigger variant
-   * - Front-end alignment (in-frame window, previous tag) and the gain and edge-link stages
+     - ``CTRL``, ``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP``, ``LINK_CFG``, ``SIGNATURE`` and
+       the configuration of the trigger variant
+   * - Front-end alignment (in-frame window, previous tag), the gain stage and the input
+       links, so no word of a frame accepted before ``S`` is presented after ``S``
      - Tile memories, gain table, golden frame table, their scrub and pending corrections
    * - Egress captures and the uplink serializer
      - Memory access registers and a memory command in progress
@@ -1188,5 +1190,4 @@ Testbench shortcuts
 Most top-level tests load configuration registers into all three copies of their
 triplicated flops and load memories as whole codewords, to keep simulation short. One
 top-level test (``top_i2c_config``) writes registers, the gain table, the golden frame and
-one tile's memories over I2C and reads them back. The input link setting registers
-(``LINK_CFG``, ``0x0060`` to ``0x006F``) are not built yet.
+one tile's memories over I2C and reads them back.

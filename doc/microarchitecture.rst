@@ -59,7 +59,7 @@ Frame pipeline
      - gain multiply, round, saturate
      - sync copies in the tile input registers; read of step 0 issued
    * - 4
-     - edge link register, drives the tile inputs
+     - input link selects from the frame buffer, drive the tile inputs
      - SRAM data out, SECDED decode
    * - 5
      - word 0 in the edge input registers
@@ -450,8 +450,9 @@ triplicated register.
      - Description
    * - ``i_edge_valid``, ``i_edge_data``
      - in
-     - ``[ROWS+COLS-1:0]``
-     - W inputs of column 0 (index = row), then N inputs of row 0
+     - ``[2*(ROWS+COLS)-1:0]``
+     - input links: W inputs of column 0 (index = row), N inputs of row 0, E inputs of the
+       last column, S inputs of the last row
    * - ``o_egress_valid``, ``o_egress_data``
      - out
      - ``[ROWS-1:0]``
@@ -523,10 +524,14 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
      - out
      - ``logic``
      - cycle 1 events; ``o_inframe`` and ``o_offphase`` also raise ``o_dropped``
+   * - ``i_ii``, ``i_link_cfg``
+     - in
+     - ``ii_t``, ``link_cfg_t [15:0]``
+     - voted II and input link settings
    * - ``o_edge_valid``, ``o_edge_data``
      - out
-     - ``logic [7:0]``, ``link_t [7:0]``
-     - edge links, word ``k`` in cycle ``4+k``
+     - ``logic [15:0]``, ``link_t [15:0]``
+     - input links, word ``k`` of link ``l`` in cycle ``4+k+d`` (``d`` its delay)
    * - ``o_raw_valid``, ``o_raw_word``, ``o_raw_idx``
      - out
      -
@@ -541,6 +546,22 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
      - event pulses
 
 The table is ``gain_code_r[0:3]``, 153-bit codewords ``{check, data}``.
+
+The gained words of a frame, front-end or golden, are written into the frame buffer
+``frame_buf_r[0:3]`` at the end of cycle ``3+k``. A position counter (``u_link_count``,
+triplicated) starts at the accept and stops after position 19, the last one a delay of 15
+can use. From the position, each link registers its own word select and valid bit one
+cycle ahead (``g_link[l].sel_word_r``, ``sel_valid_r``). In the link cycle only the word
+multiplexer and the static pair multiplexer lie between the buffer flops and the tile input
+registers, so the 16 links have the same timing and need no register stage of their own.
+A frame accepted while the counter runs restarts it. This is safe because a presented word
+uses a position below II, and the next frame is accepted at position II-1 at the earliest,
+whose selects are still registered before the restart. The assertion
+``a_frame_buffer_words_left`` checks it. A soft reset clears the
+counter, so nothing of the frame is presented after the soft-reset cycle.
+
+The buffer costs 512 flops and every link a 16-bit 32-to-1 multiplexer. The edge link
+register of the first build (128 flops) is gone.
 
 ``rp_sequencer``
 ^^^^^^^^^^^^^^^^
@@ -616,12 +637,13 @@ in the four cycles after it.
 ``rp_cfg_store`` and ``rp_upset_mon``
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``rp_cfg_store`` holds ``CTRL``, ``II``, ``EGRESS_PERIODS`` and ``EGRESS_STEP`` in
-``rp_tmr_reg`` instances ``u_ctrl``, ``u_ii``, ``u_egress_periods`` and
-``u_egress_step``, with a byte write port (``i_wr``, ``i_addr``, ``i_wdata``, ``i_state``)
+``rp_cfg_store`` holds ``CTRL``, ``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP`` and the
+16 ``LINK_CFG`` settings in ``rp_tmr_reg`` instances ``u_ctrl``, ``u_ii``,
+``u_egress_periods``, ``u_egress_step`` and ``u_link_cfg`` (one 112-bit register, link ``l``
+in bits ``7l+6:7l``), with a byte write port (``i_wr``, ``i_addr``, ``i_wdata``, ``i_state``)
 that refuses datapath writes outside ``CONFIG`` and out-of-range values
 (``o_refused``), a read port (``i_addr``, ``o_rdata``), the voted ``o_cfg`` and
-``o_tmr_mismatch``.
+``o_link_cfg``, and ``o_tmr_mismatch``.
 
 ``rp_upset_mon`` keeps the eight 16-bit saturating counters of the register map in
 triplicated registers, from event pulses, and the sticky alarm.

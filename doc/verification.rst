@@ -54,10 +54,12 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - front-end port and sequencer
      - strobe classification, tokens, drain and relock, stopping, alarm at the read
        boundary, gain arithmetic, gain table correction and write-back, soft reset alone, in
-       mid-traffic, in ``DRAIN`` and ``STOPPING``, and a strobe in its first cycle
+       mid-traffic, in ``DRAIN`` and ``STOPPING``, and a strobe in its first cycle, every
+       pair on every input link, every word delay at II 16 and 64, words dropped before the
+       reserved step, golden frames on the links, reset in mid-frame
    * - ``cfg``, ``i2c``
      - configuration store, monitor, register file, I2C target
-     - range refusals, counters, sticky bits, register access over I2C, atomic counter reads
+     - range refusals, link settings and their upsets, counters, sticky bits, register access over I2C, atomic counter reads
        across a carry, gain and golden table read-back, upsets of one copy of the I2C state
        in mid-transfer
    * - ``uplink``

@@ -33,6 +33,10 @@ task automatic bd_write_datapath(int ii, int egress_periods, int egress_step);
   `RP_BD_TMR_WRITE(u_egress_step, egress_step)
 endtask
 
+task automatic bd_write_links(link_cfg_t [IN_LINKS-1:0] links);
+  `RP_BD_TMR_WRITE(u_link_cfg, links)
+endtask
+
 // GAIN TABLE
 task automatic bd_write_gain(int k, logic [152:0] code);
   `RP_BD_GAIN[k] = code;

@@ -126,6 +126,7 @@ module tb_trigger;
   int cfg_ii;
   int cfg_egress_periods;
   int cfg_egress_step;
+  link_cfg_t [IN_LINKS-1:0] cfg_link;
   logic [7:0] ctrl_signed;
 
   string test_name;
@@ -142,6 +143,7 @@ module tb_trigger;
     string name;
     int a;
     int b;
+    int d;
     logic [MEM_W-1:0] word;
     logic [GAIN_CODE_W-1:0] code;
 
@@ -153,6 +155,7 @@ module tb_trigger;
     cfg_ii = -1;
     cfg_egress_periods = -1;
     cfg_egress_step = -1;
+    for (int l = 0; l < IN_LINKS; l++) cfg_link[l] = '{delay: '0, pair: PAIR_W'(l % PAIRS)};
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "FAIL: cannot open configuration %s", path);
@@ -165,6 +168,11 @@ module tb_trigger;
         else if (name == "egress_periods") cfg_egress_periods = a;
         else if (name == "egress_step") cfg_egress_step = a;
         else $fatal(1, "FAIL: unknown register %s in %s", name, path);
+      end else if (key == "link") begin
+        if ($sscanf(line, "link %d %d %d", a, b, d) != 3 || a < 0 || a >= IN_LINKS || b < 0 || b >= PAIRS ||
+            d < 0 || d >= (1 << LINK_DELAY_W))
+          $fatal(1, "FAIL: bad line in %s: %s", path, line);
+        cfg_link[a] = '{delay: LINK_DELAY_W'(d), pair: PAIR_W'(b)};
       end else if (key == "gain") begin
         if ($sscanf(line, "gain %d %h", a, code) != 2 || a >= FE_WORDS) $fatal(1, "FAIL: bad line in %s: %s", path, line);
         gain_image[a] = code;
@@ -237,6 +245,7 @@ module tb_trigger;
       end
     for (int k = 0; k < FE_WORDS; k++) bd_write_gain(k, gain_image[k]);
     bd_write_datapath(cfg_ii, cfg_egress_periods, cfg_egress_step);
+    bd_write_links(cfg_link);
     bd_write_ctrl(ctrl_signed);
     @(negedge clk);
   endtask

@@ -40,6 +40,7 @@ module tb_cfg;
   logic cfg_rhit;
   logic cfg_refused;
   cfg_t cfg;
+  link_cfg_t [IN_LINKS-1:0] link_cfg;
   logic cfg_mismatch;
   reg_data_t mon_rdata;
   logic mon_rhit;
@@ -58,6 +59,7 @@ module tb_cfg;
       .o_rhit        (cfg_rhit),
       .o_refused     (cfg_refused),
       .o_cfg         (cfg),
+      .o_link_cfg    (link_cfg),
       .o_signature   (signature),
       .o_tmr_mismatch(cfg_mismatch)
   );
@@ -103,6 +105,7 @@ module tb_cfg;
   int unsigned m_ii;
   int unsigned m_periods;
   int unsigned m_step;
+  int unsigned m_link[IN_LINKS];  // pair in bits 2:0, delay in bits 6:3
   int unsigned m_count[COUNTERS];
   int unsigned m_frame_count[3];
   int unsigned m_sig;
@@ -131,6 +134,7 @@ module tb_cfg;
     m_ii = 32;
     m_periods = 0;
     m_step = 0;
+    foreach (m_link[l]) m_link[l] = l % 8;
     foreach (m_count[k]) m_count[k] = 0;
     foreach (m_frame_count[k]) m_frame_count[k] = 0;
     m_sig = 0;
@@ -146,8 +150,9 @@ module tb_cfg;
                                        input seq_state_e s);
     bit datapath;
     bit in_range;
-    datapath = (a == 'h08) || (a == 'h09) || (a == 'h0A);
+    datapath = (a == 'h08) || (a == 'h09) || (a == 'h0A) || ((a >= 'h60) && (a <= 'h6F));
     in_range = 1;
+    if ((a >= 'h60) && (a <= 'h6F)) in_range = (d < 128);
     if (a == 'h08) in_range = (d >= 16) && (d <= 64);
     if (a == 'h09) in_range = (d <= 6);
     if (a == 'h0A) in_range = (d + 3 <= m_ii);
@@ -169,7 +174,7 @@ module tb_cfg;
           'h0A: m_step = wdata;
           'h0C: m_sig = (m_sig & 'hFF00) | wdata;
           'h0D: m_sig = (m_sig & 'h00FF) | (wdata << 8);
-          default: ;
+          default: if ((addr >= 'h60) && (addr <= 'h6F)) m_link[addr-'h60] = wdata;
         endcase
       end
     end
@@ -251,6 +256,16 @@ module tb_cfg;
       addr = NOT_CFG[i];
       #1 check_eq($sformatf("no store hit at 0x%04h", NOT_CFG[i]), cfg_rhit, 0);
     end
+    for (int l = 0; l < IN_LINKS; l++) begin
+      check_eq($sformatf("o_link_cfg[%0d]", l), {link_cfg[l].delay, link_cfg[l].pair}, m_link[l]);
+      addr = reg_addr_t'('h60 + l);
+      #1 check_eq($sformatf("LINK_CFG %0d read", l), cfg_rdata, m_link[l]);
+      check_eq($sformatf("LINK_CFG %0d hit", l), cfg_rhit, 1);
+    end
+    addr = 'h5F;
+    #1 check_eq("no store hit at 0x005F", cfg_rhit, 0);
+    addr = 'h70;
+    #1 check_eq("no store hit at 0x0070", cfg_rhit, 0);
     addr = saved;
     #1;
   endtask
@@ -467,7 +482,8 @@ module tb_cfg;
         0: a = 'h02;
         1: a = 'h08;
         2: a = 'h09;
-        3, 4: a = 'h0A;
+        3: a = 'h0A;
+        4: a = 'h60 + $urandom_range(15);
         default: a = $urandom_range(15);
       endcase
       case ($urandom_range(
@@ -481,6 +497,47 @@ module tb_cfg;
       s   = ($urandom_range(3) == 0) ? 3'($urandom_range(5)) : 3'd1;
       exp = model_refuses(a, d, seq_state_e'(s));
       write(reg_addr_t'(a), d, seq_state_e'(s), exp);
+    end
+  endtask
+
+  task automatic test_links();
+    seq_state_e s;
+    for (int l = 0; l < IN_LINKS; l++) begin
+      write(reg_addr_t'('h60 + l), 127, SEQ_CONFIG, 0);
+      write(reg_addr_t'('h60 + l), 0, SEQ_CONFIG, 0);
+      write(reg_addr_t'('h60 + l), 128, SEQ_CONFIG, 1);
+      write(reg_addr_t'('h60 + l), 255, SEQ_CONFIG, 1);
+      write(reg_addr_t'('h60 + l), $urandom_range(127), SEQ_CONFIG, 0);
+    end
+    foreach (OTHER_STATES[i]) begin
+      s = OTHER_STATES[i];
+      write(reg_addr_t'('h60 + i), 'h5A, s, 1);
+    end
+
+    // one copy upset in every link field, repaired and counted once
+    for (int l = 0; l < IN_LINKS; l++) begin
+      logic [$bits(link_cfg)-1:0] good;
+      int unsigned config_before;
+      int c;
+      c = l % 3;
+      good = u_cfg.u_link_cfg.copy0_r;
+      config_before = m_count[CNT_CONFIG_UPSETS];
+      case (c)
+        0: u_cfg.u_link_cfg.copy0_r[l*LINK_CFG_W+:LINK_CFG_W] ^= 7'h49;
+        1: u_cfg.u_link_cfg.copy1_r[l*LINK_CFG_W+:LINK_CFG_W] ^= 7'h49;
+        default: u_cfg.u_link_cfg.copy2_r[l*LINK_CFG_W+:LINK_CFG_W] ^= 7'h49;
+      endcase
+      #1;
+      check_eq($sformatf("link %0d copy %0d upset: o_tmr_mismatch", l, c), cfg_mismatch, 1);
+      check_cfg_regs();
+      extra_config_upset = 1;
+      tick();
+      check_eq($sformatf("link %0d copy %0d repaired", l, c), u_cfg.u_link_cfg.o_copy[c] == good,
+               1);
+      check_eq($sformatf("link %0d: mismatch gone", l), cfg_mismatch, 0);
+      check_cfg_regs();
+      check_eq("CONFIG_UPSETS counts the link upset", m_count[CNT_CONFIG_UPSETS],
+               config_before + 1);
     end
   endtask
 
@@ -683,6 +740,7 @@ module tb_cfg;
     test_reset_values();
     test_ranges();
     test_states();
+    test_links();
     test_random_writes();
     test_cfg_upsets();
     test_count_random();
@@ -693,6 +751,7 @@ module tb_cfg;
     // Reset returns every register to its table value
     write('h08, 20, SEQ_CONFIG, 0);
     write('h02, 3, SEQ_CONFIG, 0);
+    write('h6B, 'h7E, SEQ_CONFIG, 0);
     events = '1;
     alarm_set = 1'b1;
     tick();

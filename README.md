@@ -10,7 +10,7 @@ reads accepted raw frames out on a 16-bit port.
 
 ```
                  +--------------------------------- rp_core ----------------------------------+
- 160b cells ---->| rp_fe_port --8 edge links (W, N)--> rp_array 4x4 --4 east links--> rp_egress |--+
+ 160b cells ---->| rp_fe_port -16 links (W, N, E, S)-> rp_array 4x4 --4 east links--> rp_egress |--+
  strobe, tag     |  aligner, gain    ^   ^  sync x3, II          tiles: switch, compute,       |  |
                  |  table, raw tap   |   |                       memory, control               |  |
                  |  rp_selftest -----+ rp_sequencer <--- tokens (tag, flags) -----------------+|  |
@@ -121,8 +121,8 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   tiles (0,3) and (3,0), which must also pass the next frame's input on in the step it
   arrives, and tile (3,3), whose N, W and compute input registers the ring takes whole.
   Best figures: II 48 at 60 cycles and 52.1% (`top_refnet_ii48`), II 64 at 59 cycles. The
-  next enablers are the per-link input delay (registers reserved at `0x0060`, not built)
-  and an egress through row 0; neither is shown necessary yet.
+  next enablers are the sixteen input links with their pair and word delay (built,
+  `LINK_CFG`) and an egress through row 0 (not built).
 - The scheduler was not run on the first tile as built. The output buffer and group
   accumulation were built first, from the first build's analysis that frames cannot
   overlap in that tile, and the scheduler models only the new datapath.
