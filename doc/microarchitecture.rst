@@ -553,7 +553,9 @@ triplicated) starts at the accept and stops after position 19, the last one a de
 can use. From the position, each link registers its own word select and valid bit one
 cycle ahead (``g_link[l].sel_word_r``, ``sel_valid_r``). In the link cycle only the word
 multiplexer and the static pair multiplexer lie between the buffer flops and the tile input
-registers, so the 16 links have the same timing and need no register stage of their own.
+registers, so the 16 links have the same timing, and they have no register stage of their
+own. The slow-corner timing of this path, which crosses the array to column 3 and row 3, has
+not been checked yet.
 A frame accepted while the counter runs restarts it. This is safe because a presented word
 uses a position below II, and the next frame is accepted at position II-1 at the earliest,
 whose selects are still registered before the restart. The assertion
