@@ -556,14 +556,18 @@ multiplexer and the static pair multiplexer lie between the buffer flops and the
 registers, so the 16 links have the same timing, and they have no register stage of their
 own. The slow-corner timing of this path, which crosses the array to column 3 and row 3, has
 not been checked yet.
+
 A frame accepted while the counter runs restarts it. This is safe because a presented word
 uses a position below II, and the next frame is accepted at position II-1 at the earliest,
 whose selects are still registered before the restart. The assertion
-``a_frame_buffer_words_left`` checks it. A soft reset clears the
-counter, so nothing of the frame is presented after the soft-reset cycle.
+``a_frame_buffer_words_left`` checks it. A soft reset clears the counter, so nothing of the
+frame is presented after the soft-reset cycle.
 
 The buffer costs 512 flops and every link a 16-bit 32-to-1 multiplexer. The edge link
-register of the first build (128 flops) is gone.
+register of the first build (128 flops) is gone. Synthesized alone with Yosys and ABC on the
+typical library, ``rp_fe_port`` grows from 0.173 to 0.315 mm2, and about 0.09 mm2 of the
+growth is the link multiplexers (1,977 ``mux4`` cells). The 336 flops of the link settings
+in ``rp_cfg_store`` come on top.
 
 ``rp_sequencer``
 ^^^^^^^^^^^^^^^^
