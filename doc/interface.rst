@@ -216,7 +216,7 @@ and a word delay ``d`` (0 to 15). Link ``l`` carries activations ``2q`` (low byt
 ``2q+1`` (high byte) of every input word of a frame, and word ``k`` of the frame of period
 ``p`` is present in the link's input register during the execution of step ``k + d`` of
 period ``p``. The register loads in the cycle before that step and then holds until the
-link or the tile's crossbar loads it again. The reset setting of link ``l`` is pair
+link loads it again. The reset setting of link ``l`` is pair
 ``l mod 8`` and delay 0, so links 0 to 7 carry activation ``j`` on link ``j/2`` at step
 ``k``, as in the first build.
 
