@@ -10,7 +10,7 @@ reads accepted raw frames out on a 16-bit port.
 
 ```
                  +--------------------------------- rp_core ----------------------------------+
- 160b cells ---->| rp_fe_port --8 edge links (W, N)--> rp_array 4x4 --4 east links--> rp_egress |--+
+ 160b cells ---->| rp_fe_port -16 links (W, N, E, S)-> rp_array 4x4 --4 east links--> rp_egress |--+
  strobe, tag     |  aligner, gain    ^   ^  sync x3, II          tiles: switch, compute,       |  |
                  |  table, raw tap   |   |                       memory, control               |  |
                  |  rp_selftest -----+ rp_sequencer <--- tokens (tag, flags) -----------------+|  |
@@ -111,10 +111,6 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 
 ## Known issues
 
-- `top_refnet_ii32` fails and is kept: the II 32 image reads the S input links and sets the
-  pair of links 4 to 7 to 0 to 3 (`link` lines of the case file), which the testbench loader
-  and the front end do not apply yet. It reads no W or E link, every word delay is 0, and
-  the row 0 egress edge is not used.
 - The scheduler was not run on the first tile as built. The output buffer and group
   accumulation were built first, from the first build's analysis that frames cannot
   overlap in that tile, and the scheduler models only the new datapath.
