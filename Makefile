@@ -17,11 +17,11 @@ all: lint test elab
 lint:
 	@mkdir -p $(BUILD)/lint
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/array.f --top-module rp_array
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/encoder.f --top-module rp_encoder_top
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/core.f -f rtl/encoder.f --top-module rp_encoder_top
 	$(SLANG) -q --top rp_array $(PKG_FILES) $$(cat rtl/array.f)
-	$(SLANG) -q --top rp_encoder_top $(PKG_FILES) $$(cat rtl/encoder.f)
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/trigger.f --top-module rp_trigger_top
-	$(SLANG) -q --top rp_trigger_top $(PKG_FILES) $$(cat rtl/trigger.f)
+	$(SLANG) -q --top rp_encoder_top $(PKG_FILES) $$(cat rtl/core.f rtl/encoder.f)
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/core.f -f rtl/trigger.f --top-module rp_trigger_top
+	$(SLANG) -q --top rp_trigger_top $(PKG_FILES) $$(cat rtl/core.f rtl/trigger.f)
 	@echo "lint: clean"
 
 # TESTS

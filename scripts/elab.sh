@@ -5,10 +5,11 @@ out=${1:-build/elab}
 mkdir -p "$out"
 pkgs="rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv"
 status=0
-for build in array:rp_array encoder:rp_encoder_top trigger:rp_trigger_top; do
-  list=${build%%:*}
+for build in array:rp_array core,encoder:rp_encoder_top core,trigger:rp_trigger_top; do
+  lists=${build%%:*}
   top=${build##*:}
-  files="$pkgs $(tr '\n' ' ' <rtl/$list.f)"
+  files=$pkgs
+  for list in ${lists//,/ }; do files="$files $(tr '\n' ' ' <rtl/$list.f)"; done
   # The clock gate holds the one intended latch, so it is checked as a black box.
   cat >"$out/$top.ys" <<YS
 read_slang -D SYNTHESIS --blackboxed-module rp_clk_gate --top $top $files

@@ -38,9 +38,11 @@ def classify(name):
     return CLASS_DATAPATH
 
 
-def elaborate(top, file_list, workdir):
-    with open(file_list) as f:
-        sources = [line.strip() for line in f if line.strip() and not line.startswith("#")]
+def elaborate(top, file_lists, workdir):
+    sources = []
+    for file_list in file_lists:
+        with open(file_list) as f:
+            sources += [line.strip() for line in f if line.strip() and not line.startswith("#")]
     json_path = os.path.join(workdir, top + ".json")
     script = "\n".join([
         "read_slang -D SYNTHESIS --blackboxed-module rp_clk_gate --top %s %s" % (top, " ".join(PACKAGES + sources)),
@@ -144,7 +146,7 @@ def write_include(path, top, regs, srams, command):
 def main():
     parser = argparse.ArgumentParser(description="Write the flop list of an elaborated top for the upset campaign")
     parser.add_argument("--top", default="rp_encoder_top")
-    parser.add_argument("--files", default="rtl/encoder.f")
+    parser.add_argument("--files", nargs="+", default=["rtl/core.f", "rtl/encoder.f"])
     parser.add_argument("--out", default="dv/tb/rp_flop_list.svh")
     parser.add_argument("--work", default="build/flop_list", help="folder for the Yosys script, log and netlist")
     args = parser.parse_args()
@@ -154,7 +156,7 @@ def main():
     regs, srams = collect(module)
     if not regs:
         sys.exit("flop_list: no flop found in %s" % args.top)
-    command = "python3 scripts/flop_list.py --top %s --files %s --out %s" % (args.top, args.files, args.out)
+    command = "python3 scripts/flop_list.py --top %s --files %s --out %s" % (args.top, " ".join(args.files), args.out)
     counts = write_include(args.out, args.top, regs, srams, command)
     print("flop_list: %d registers, %d bits (control %d, configuration %d, datapath %d), %d SRAMs -> %s"
           % (len(regs), sum(counts), counts[0], counts[1], counts[2], len(srams), args.out))

@@ -10,7 +10,7 @@ root=$(pwd)
 rm -rf "$work"
 mkdir -p "$work"
 common=""
-for f in rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv $(cat rtl/encoder.f); do
+for f in rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv $(cat rtl/core.f rtl/encoder.f); do
   [ "$(realpath "$f")" = "$gold" ] || common="$common $root/$f"
 done
 cat >"$work/proof.eqy" <<EQY

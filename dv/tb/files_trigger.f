@@ -2,6 +2,7 @@
 rtl/pkg/rp_pkg.sv
 rtl/pkg/rp_sched_pkg.sv
 rtl/pkg/rp_reg_pkg.sv
+-f rtl/core.f
 -f rtl/trigger.f
 +incdir+dv/tb
 dv/tb/rp_scoreboard.sv

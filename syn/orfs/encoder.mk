@@ -14,7 +14,7 @@ export TMPDIR     = /tmp
 export VERILOG_FILES   = $(REPO_ROOT)/rtl/pkg/rp_pkg.sv \
                          $(REPO_ROOT)/rtl/pkg/rp_sched_pkg.sv \
                          $(REPO_ROOT)/rtl/pkg/rp_reg_pkg.sv \
-                         $(addprefix $(REPO_ROOT)/,$(shell cat $(REPO_ROOT)/rtl/encoder.f))
+                         $(addprefix $(REPO_ROOT)/,$(shell cat $(REPO_ROOT)/rtl/core.f $(REPO_ROOT)/rtl/encoder.f))
 export VERILOG_DEFINES = -D RP_SRAM_MACRO -D RP_CELL_LIB
 export SDC_FILE        = $(ORFS_CONFIG)/encoder.sdc
 
