@@ -59,8 +59,9 @@ First review
      - 32 slots, and a frame that finds no slot or a full derandomizer is flagged and
        counted.
      - ``raw_pipe`` (derandomizer full at II 16 with the readout held off, frames left
-       without a slot), ``trig_derand_full`` (every overflow flag checked against the model);
-       no II 16 case with the largest egress offset exists at the top level
+       without a slot), ``trig_derand_full`` and ``trig_ii16_derand_full`` (II 16 at the top
+       level, every overflow flag predicted exactly by the model); the top-level II 16 case
+       egresses at 25 cycles, because no mapping with ``EGRESS_PERIODS`` 6 at II 16 exists
    * - DR5
      - A scrub read of word X finds a single error, a configuration write to X follows, and
        the pending write-back later restores the old word over the new one.

@@ -72,8 +72,9 @@ module rp_readout_monitor
                                             i_ro_first, i_ro_last, i_cycle));
     end
 
-    // Header offered for the first time
+    // Header and trailer offered for the first time
     if (!quiet && i_ro_valid === 1'b1 && i_ro_first === 1'b1 && !stalled) tsb.header_seen(i_cycle);
+    if (!quiet && i_ro_valid === 1'b1 && i_ro_last === 1'b1 && !stalled) tsb.trailer_seen(i_cycle);
 
     ready = !hold && (draw() % 100) < ready_percent;
     o_ro_ready = ready;

@@ -8,7 +8,7 @@ package rp_trigger_pkg;
   localparam int TRIG_FLAGS_W = 5;
   localparam int FLAG_OVERFLOW = 4;
   localparam int LATENCY_LIMIT = 96;  // last input word to o_trig_valid
-  localparam int RAW_SLACK = 8;  // same as RP_MODEL_RAW_SLACK
+  localparam int RAW_SLACK = 8;  // cycles a decision waits for the readout events before it
   localparam int DERAND_DEPTH = 16;
 
   // Trailer outcomes of a planted store fault
@@ -29,6 +29,7 @@ package rp_trigger_pkg;
   import "DPI-C" function void rp_model_raw_trailer(input longint cycle);
   import "DPI-C" function int rp_model_raw_overflow(input longint decision_cycle, input int trigger_bit);
   import "DPI-C" function void rp_model_raw_apply(input longint decision_cycle, input int flags, input int trigger_bit);
+  import "DPI-C" function void rp_model_raw_drop();
   import "DPI-C" function int rp_model_raw_packet(output int words[1+RAW_WORDS]);
   import "DPI-C" function int rp_model_raw_queued();
   import "DPI-C" function int rp_model_trig_phase();
@@ -71,7 +72,6 @@ package rp_trigger_pkg;
     int triggers;
     int passed_frames;
     int overflows;
-    int overflow_open;  // decisions next to a readout boundary, taken as the design gave them
     int packets_seen;
     int packets_corrected;
     int packets_uncorrected;
@@ -143,8 +143,11 @@ package rp_trigger_pkg;
       rp_model_raw_header(cycle);
     endfunction
 
+    function void trailer_seen(longint cycle);
+      rp_model_raw_trailer(cycle);
+    endfunction
+
     function void packet_seen(rp_packet p);
-      rp_model_raw_trailer(p.cycle);
       packets.push_back(p);
     endfunction
 
@@ -162,6 +165,7 @@ package rp_trigger_pkg;
       int seen_latency;
       logic [TRIG_FLAGS_W-1:0] expect_flags;
       logic [TRIG_FLAGS_W-1:0] care;
+      bit golden;
       string where;
 
       outputs_seen++;
@@ -183,11 +187,22 @@ package rp_trigger_pkg;
       end
       f = sb.pending.pop_front();
 
+      // The golden frame takes the place of one front-end frame and keeps its tag
+      golden = o.flags[FLAG_SELFTEST] && sb.golden_armed && f.strobe >= sb.golden_from && f.strobe <= sb.golden_to;
+      if (golden) begin
+        sb.golden_armed = 0;
+        sb.golden_packets++;
+        f.flags[FLAG_SELFTEST] = 1;
+        f.latent = sb.golden_latent;
+        $display("self-test decision tag %0d in the slot of strobe cycle %0d", o.tag, f.strobe);
+      end
+
       // Flags
       care = '1;
       expect_flags = '0;
       expect_flags[FLAG_INVALID] = f.flags[FLAG_INVALID];
       expect_flags[FLAG_TAG_GAP] = f.flags[FLAG_TAG_GAP];
+      expect_flags[FLAG_SELFTEST] = golden;
       ecc = sb.ecc_expected(f);
       if (ecc < 0) care[FLAG_ECC] = 0;
       else expect_flags[FLAG_ECC] = ecc[0];
@@ -209,16 +224,22 @@ package rp_trigger_pkg;
       end
       kept_seen.push_back(int'(o.bit_out));
 
-      // Overflow against the store and derandomizer occupancy seen at the readout port
-      overflow = rp_model_raw_overflow(o.cycle, int'(o.bit_out));
-      if (overflow < 0) begin
-        care[FLAG_OVERFLOW] = 0;
-        overflow_open++;
-      end else expect_flags[FLAG_OVERFLOW] = overflow[0];
+      // Overflow from the store and derandomizer occupancy, given the readout handshakes at the port
+      if (golden) begin
+        overflow = 0;
+        rp_model_raw_drop();
+      end else begin
+        overflow = rp_model_raw_overflow(o.cycle, int'(o.bit_out));
+        sb.check(overflow >= 0, $sformatf("%s: no raw record for the decision", where));
+        if (overflow < 0) care[FLAG_OVERFLOW] = 0;
+      end
+      expect_flags[FLAG_OVERFLOW] = overflow == 1;
       sb.check((o.flags & care) == (expect_flags & care), $sformatf("%s: flags %b, expected %b (mask %b)", where,
                                                                     o.flags, expect_flags, care));
-      if (o.bit_out && !o.flags[FLAG_OVERFLOW]) queued_tags.push_back(o.tag);
-      rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
+      if (!golden) begin
+        if (o.bit_out && !o.flags[FLAG_OVERFLOW]) queued_tags.push_back(o.tag);
+        rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
+      end
 
       // Latency from the last input word
       seen_latency = int'(o.cycle - (f.strobe + FE_WORDS - 1));
@@ -236,7 +257,7 @@ package rp_trigger_pkg;
       end
 
       if (o.bit_out) triggers++;
-      if (o.score > 8'(threshold)) passed_frames++;
+      if (o.score > 8'(threshold) && !golden) passed_frames++;
       if (o.flags[FLAG_OVERFLOW]) overflows++;
       foreach (flag_count[b]) if (o.flags[b]) flag_count[b]++;
     endfunction
@@ -317,8 +338,8 @@ package rp_trigger_pkg;
     endfunction
 
     function void report(string test);
-      $display("%s: %0d trigger outputs, %0d with trigger bit 1, %0d passed, %0d overflows (%0d taken as given)", test,
-               outputs_seen, triggers, passed_frames, overflows, overflow_open);
+      $display("%s: %0d trigger outputs, %0d with trigger bit 1, %0d passed, %0d overflows", test, outputs_seen, triggers,
+               passed_frames, overflows);
       $display("%s: %0d packets, %0d corrected, %0d uncorrectable; trigger latency %0d cycles (min %0d, max %0d)", test,
                packets_seen, packets_corrected, packets_uncorrected, latency, latency_min, latency_max);
     endfunction

@@ -20,6 +20,8 @@ CASE_LIST = (
      None, {}),
     ("local64_late", "local64_late", "locally connected 64 -> 16, egress one period later",
      rp_structured.generate_local64, 3, 20, 20, {}),
+    ("local64_ii16", "local64", "locally connected 64 -> 16",
+     rp_structured.generate_local64, 1, 16, 25, {}),
     ("dense64", "dense64", "dense 64 -> 16", rp_net.generate_dense64, 1, 32, None, {}),
     ("refnet", "refnet", "reference network", rp_net.generate_refnet, 1, 32, None, SCHED_OPTIONS),
     ("refnet_ii48", "refnet", "reference network", rp_net.generate_refnet, 1, 48, None,

@@ -500,77 +500,64 @@ static long long trailer_of(const record_t *r) {
   return r->queue_index >= 0 && r->queue_index < raw.trailers ? raw.trailer[r->queue_index] : NEVER;
 }
 
-/* Earliest and latest cycle at which record R gives its slot back */
-static void release_window(const record_t *r, long long *early, long long *late) {
-  if (r->queued) {
-    long long h = header_of(r);
-    long long t = trailer_of(r);
-    *early = h == NEVER ? NEVER : h - RP_MODEL_RAW_SLACK;
-    *late = t == NEVER ? NEVER : t + RP_MODEL_RAW_SLACK;
-  } else {
-    *early = r->decide - RP_MODEL_RAW_SLACK;
-    *late = r->decide;
-  }
+/* First cycle in which record R's slot is free again: its trailer, or its decision */
+static long long release_of(const record_t *r) {
+  return r->queued ? trailer_of(r) : r->decide;
 }
 
-static int three_state(int low, int high, int limit) {
-  if (low >= limit) return 1;
-  if (high < limit) return 0;
-  return -1;
+/* No slot for record G: every slot taken in its arrival cycle, one after the strobe */
+static int no_slot(const record_t *g) {
+  long long arrive = g->arrive + 1;
+  int held = 0;
+
+  for (int i = 0; i < raw.decided; i++) {
+    const record_t *f = &raw.record[i];
+
+    if (f->stored && f->arrive + 1 < arrive && release_of(f) > arrive) held++;
+  }
+  return held >= RP_MODEL_RAW_SLOTS;
+}
+
+/* Derandomizer full for a decision: frames counted from their trigger output to the cycle
+   before their header, seen in the cycle before the decision */
+static int derand_full(long long decision_cycle) {
+  int depth = 0;
+
+  for (int i = 0; i < raw.decided; i++) {
+    const record_t *f = &raw.record[i];
+
+    if (f->queued && f->decide <= decision_cycle - 1 && header_of(f) >= decision_cycle) depth++;
+  }
+  return depth >= RP_MODEL_RAW_DEPTH;
 }
 
 int rp_model_raw_overflow(long long decision_cycle, int trigger_bit) {
   const record_t *g;
-  int held_min = 0, held_max = 0;
-  int depth_min = 0, depth_max = 0;
-  int no_slot, full;
 
   if (raw.decided >= raw.records) return -2;
   g = &raw.record[raw.decided];
-
-  /* Store occupancy when the frame arrives */
-  for (int i = 0; i < raw.decided; i++) {
-    const record_t *f = &raw.record[i];
-    long long early, late;
-
-    if (!f->stored) continue;
-    release_window(f, &early, &late);
-    if (early > g->arrive + RP_MODEL_RAW_SLACK) held_min++;
-    if (late >= g->arrive) held_max++;
-  }
-  no_slot = three_state(held_min, held_max, RP_MODEL_RAW_SLOTS);
-  if (!trigger_bit) return no_slot;
-
-  /* Derandomizer occupancy at the decision, left by a packet when its readout starts */
-  for (int i = 0; i < raw.decided; i++) {
-    const record_t *f = &raw.record[i];
-    long long h;
-
-    if (!f->queued) continue;
-    h = header_of(f);
-    if (h == NEVER || h - RP_MODEL_RAW_SLACK > decision_cycle) depth_min++;
-    if (h == NEVER || h >= decision_cycle - RP_MODEL_RAW_SLACK) depth_max++;
-  }
-  full = three_state(depth_min, depth_max, RP_MODEL_RAW_DEPTH);
-
-  if (no_slot == 1 || full == 1) return 1;
-  if (no_slot == 0 && full == 0) return 0;
-  return -1;
+  if (no_slot(g)) return 1;
+  return trigger_bit && derand_full(decision_cycle);
 }
 
 void rp_model_raw_apply(long long decision_cycle, int flags, int trigger_bit) {
   record_t *r;
-  int overflow = (flags & RP_MODEL_FLAG_OVERFLOW) != 0;
 
   if (raw.decided >= raw.records) return;
-  r = &raw.record[raw.decided++];
+  r = &raw.record[raw.decided];
+  r->stored = !no_slot(r);
+  r->queued = r->stored && trigger_bit && !derand_full(decision_cycle);
   r->decide = decision_cycle;
   r->flags = flags & 0x1F;
   r->trig = trigger_bit != 0;
-  /* A passing frame with the overflow flag may have held a slot until its decision */
-  r->stored = !overflow || r->trig;
-  r->queued = r->trig && !overflow;
+  raw.decided++;
   if (r->queued) r->queue_index = raw.queued++;
+}
+
+void rp_model_raw_drop(void) {
+  if (raw.decided >= raw.records) return;
+  raw.record[raw.decided].decide = NEVER;
+  raw.decided++;
 }
 
 int rp_model_raw_packet(int *words) {
@@ -693,15 +680,30 @@ int rp_model_self_check(void) {
   }
   failures += expect(rp_model_raw_overflow(0, 1) == -2, "no record left");
 
-  /* A header inside the slack leaves the answer open */
-  rp_model_trig_reset();
-  for (int f = 0; f < 17; f++) {
-    rp_model_raw_arrive(f, 32 * f, cells);
-    if (f == 16) {
-      rp_model_raw_header(100 + 32 * f - 2);
-      failures += expect(rp_model_raw_overflow(100 + 32 * f, 1) == -1, "header near the decision");
+  /* A header in the cycle before the decision frees a place, one in the decision cycle does not */
+  for (int late = 0; late < 2; late++) {
+    rp_model_trig_reset();
+    for (int f = 0; f < 17; f++) {
+      rp_model_raw_arrive(f, 32 * f, cells);
+      if (f == 16) {
+        rp_model_raw_header(100 + 32 * f - 1 + late);
+        failures += expect(rp_model_raw_overflow(100 + 32 * f, 1) == late, "header next to the decision");
+      }
+      rp_model_raw_apply(100 + 32 * f, 0, 1);
     }
-    rp_model_raw_apply(100 + 32 * f, 0, 1);
+  }
+
+  /* A trailer in the arrival cycle frees the slot for that frame, one a cycle later does not */
+  for (int late = 0; late < 2; late++) {
+    rp_model_trig_reset();
+    for (int f = 0; f < 32; f++) {
+      rp_model_raw_arrive(f, 32 * f, cells);
+      rp_model_raw_apply(100 + 32 * f, 0, 1);
+      rp_model_raw_header(100 + 32 * f + 3);
+    }
+    rp_model_raw_arrive(32, 32 * 32, cells);
+    rp_model_raw_trailer(32 * 32 + 1 + late);
+    failures += expect(rp_model_raw_overflow(100 + 32 * 32, 0) == late, "trailer next to the arrival");
   }
 
   rp_model_trig_reset();

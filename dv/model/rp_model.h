@@ -58,23 +58,23 @@ int rp_model_trig_decide(const int *latents, int flags, int *score, int *pass, i
 int rp_model_trig_phase(void);
 
 /* RAW STORE AND DERANDOMIZER */
-/* Events carry the cycle in which they are seen at the pins. The internal cycle of each is
-   taken to lie within RP_MODEL_RAW_SLACK cycles of it, so a decision next to a readout
-   boundary can be answered as open (-1). */
+/* Events carry the cycle in which they are seen at the pins: the strobe, the trigger output,
+   and the first cycle in which a header or a trailer is presented. */
 #define RP_MODEL_RAW_SLOTS 32
 #define RP_MODEL_RAW_DEPTH 16
 #define RP_MODEL_RAW_WORDS 40
-#define RP_MODEL_RAW_SLACK 8
 
 /* Hard or soft reset clears the prescale count, the records and the readout */
 void rp_model_trig_reset(void);
 void rp_model_raw_arrive(int tag, long long strobe_cycle, const int *cells);
 void rp_model_raw_header(long long cycle);
 void rp_model_raw_trailer(long long cycle);
-/* Expected overflow flag of the oldest undecided record, or -1 when either is allowed */
+/* Expected overflow flag of the oldest undecided record, or -2 when there is none */
 int rp_model_raw_overflow(long long decision_cycle, int trigger_bit);
-/* Commits the decision of the oldest record with the outcome seen at the pins */
+/* Commits the decision of the oldest record; the flags go into its packet header */
 void rp_model_raw_apply(long long decision_cycle, int flags, int trigger_bit);
+/* The oldest record was displaced by the golden frame, which is neither stored nor queued */
+void rp_model_raw_drop(void);
 /* Next expected packet: header and 40 raw words; returns 0 when none is queued */
 int rp_model_raw_packet(int *words);
 int rp_model_raw_records(void);

@@ -5,24 +5,13 @@ module tb_encoder;
   import rp_reg_pkg::*;
   import rp_scoreboard_pkg::*;
 
-  localparam int GAIN_CODE_W = 153;
   localparam int GAIN_DATA_W = GAIN_WORD_W;
-  localparam int SAFE_DISTANCE = 3;  // cycles kept between a backdoor write and the event it must not race
   localparam int LATENCY_LIMIT = 80;
   localparam int UTILIZATION_LIMIT = 75;  // percent of the MAC slots at II 32
-  localparam int MAX_CELL = (1 << CELL_W) - 1;
-  localparam int GOLDEN_DATA_W = FE_W;
-  localparam logic [6:0] I2C_DEVICE = {I2C_ADDR_HIGH, 3'd0};
 
 `define RP_FLOP_TOP dut
 
-  // CLOCK AND RESET
-  logic clk = 0;
-  logic rst_n = 0;
-  longint cycle = 0;
-
-  always #5 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
+  `include "rp_tb_setup.svh"
 
   // DUT
   logic [FE_W-1:0] fe_cells;
@@ -78,114 +67,18 @@ module tb_encoder;
     .o_sda(master_sda)
   );
 
-  `include "rp_backdoor.svh"
+  `include "rp_tb_host.svh"
   `include "rp_flop_list.svh"
 
-  // CONFIGURATION IMAGE
-  logic [MEM_W-1:0] sched_image[TILES][STEPS];
-  logic [MEM_W-1:0] wgt_image[TILES][STEPS];
-  logic [GAIN_CODE_W-1:0] gain_image[FE_WORDS];
-  int cfg_ii;
-  int cfg_egress_periods;
-  int cfg_egress_step;
-  logic [7:0] ctrl_signed;
-
+  // TEST STATE
   string test_name;
   string net_path;
   int unsigned seed;
   longint max_cycles;
-  longint armed_strobe;  // cycle 0 of the frame accepted in ARMED
   bit uplink_quiet;
   int quiet_violations;
 
-  function automatic void read_cfg(string path);
-    int fd;
-    string line;
-    string key;
-    string name;
-    int a;
-    int b;
-    logic [MEM_W-1:0] word;
-    logic [GAIN_CODE_W-1:0] code;
-
-    foreach (sched_image[t, s]) begin
-      sched_image[t][s] = '0;
-      wgt_image[t][s] = '0;
-    end
-    foreach (gain_image[k]) gain_image[k] = '0;
-    cfg_ii = -1;
-    cfg_egress_periods = -1;
-    cfg_egress_step = -1;
-
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "FAIL: cannot open configuration %s", path);
-    while ($fgets(line, fd) > 0) begin
-      key = "";
-      if ($sscanf(line, "%s", key) != 1 || key.substr(0, 0) == "#") continue;
-      if (key == "reg") begin
-        void'($sscanf(line, "reg %s %d", name, a));
-        if (name == "ii") cfg_ii = a;
-        else if (name == "egress_periods") cfg_egress_periods = a;
-        else if (name == "egress_step") cfg_egress_step = a;
-        else $fatal(1, "FAIL: unknown register %s in %s", name, path);
-      end else if (key == "gain") begin
-        if ($sscanf(line, "gain %d %h", a, code) != 2 || a >= FE_WORDS) $fatal(1, "FAIL: bad line in %s: %s", path, line);
-        gain_image[a] = code;
-      end else if (key == "sched" || key == "wgt") begin
-        if ($sscanf(line, "%s %d %d %h", name, a, b, word) != 4 || a >= TILES || b >= STEPS)
-          $fatal(1, "FAIL: bad line in %s: %s", path, line);
-        if (key == "sched") sched_image[a][b] = word;
-        else wgt_image[a][b] = word;
-      end else $fatal(1, "FAIL: unknown key %s in %s", key, path);
-    end
-    $fclose(fd);
-    if (cfg_ii < II_MIN_DEFAULT || cfg_ii > II_MAX || cfg_egress_periods < 0 || cfg_egress_step < 0)
-      $fatal(1, "FAIL: %s lacks ii, egress_periods or egress_step", path);
-  endfunction
-
   // SEQUENCING HELPERS
-  task automatic wait_state(seq_state_e target, int limit, string what);
-    int waited = 0;
-    @(negedge clk);
-    while (bd_state() != target && waited < limit) begin
-      @(negedge clk);
-      waited++;
-    end
-    sb.check(bd_state() == target, $sformatf("%s: state %0d after %0d cycles, expected %s", what, bd_state(), waited,
-                                             target.name()));
-    if (bd_state() != target) finish_test();
-  endtask
-
-  task automatic apply_reset(int cycles);
-    @(negedge clk);
-    rst_n = 0;
-    repeat (cycles) @(negedge clk);
-    rst_n = 1;
-  endtask
-
-  task automatic load_configuration();
-    @(negedge clk);
-    for (int t = 0; t < TILES; t++)
-      for (int s = 0; s < STEPS; s++) begin
-        bd_write_mem(t, 0, s, sched_image[t][s]);
-        bd_write_mem(t, 1, s, wgt_image[t][s]);
-      end
-    for (int k = 0; k < FE_WORDS; k++) bd_write_gain(k, gain_image[k]);
-    bd_write_datapath(cfg_ii, cfg_egress_periods, cfg_egress_step);
-    bd_write_ctrl(ctrl_signed);
-    @(negedge clk);
-  endtask
-
-  // Sets RUN and starts traffic three cycles after ARMED is reached
-  task automatic arm();
-    @(negedge clk);
-    bd_write_ctrl(ctrl_signed | 8'h01);
-    wait_state(SEQ_ARMED, 16, "arm");
-    sb.arm();
-    armed_strobe = cycle + 3;
-    u_fe.start_at(armed_strobe);
-  endtask
-
   task automatic bring_up();
     apply_reset(4);
     wait_state(SEQ_CONFIG, 200, "end of INIT");
@@ -199,32 +92,9 @@ module tb_encoder;
     repeat (8) @(negedge clk);
   endtask
 
-  function automatic longint slot(int period);
-    return armed_strobe + longint'(period) * cfg_ii;
-  endfunction
-
   function automatic longint exec_cycle(int period, int step);
     return slot(period) + START_LAT + step;
   endfunction
-
-  // First cycle from FROM at least SAFE_DISTANCE away from every AVOID cycle, modulo II
-  function automatic longint safe_cycle(longint from, longint avoid[$]);
-    for (longint c = from; c < from + cfg_ii; c++) begin
-      bit ok = 1;
-      foreach (avoid[i]) begin
-        longint d = ((c - avoid[i]) % cfg_ii + cfg_ii) % cfg_ii;
-        if (d < SAFE_DISTANCE || d > cfg_ii - SAFE_DISTANCE) ok = 0;
-      end
-      if (ok) return c;
-    end
-    $fatal(1, "FAIL: no safe cycle in period from %0d", from);
-    return from;
-  endfunction
-
-  task automatic wait_until(longint target);
-    @(negedge clk);
-    while (cycle < target) @(negedge clk);
-  endtask
 
   task automatic check_counter(int index, int expected, string name);
     int value = bd_counter(index);
@@ -434,94 +304,6 @@ module tb_encoder;
 
   task automatic force_pending(int copy, int bit_sel);
     `RP_FORCE_COPY(`RP_BD_MEM(0, 0).u_maint.u_pend, copy, bit_sel)
-  endtask
-
-  // HOST ACCESS OVER I2C
-  // Transfers run in this one process, so the bus-functional model is built once
-  bit i2c_request;
-  bit i2c_read;
-  reg_addr_t i2c_addr;
-  int i2c_count;
-
-  initial begin
-    i2c_request = 0;
-    forever begin
-      wait (i2c_request);
-      if (i2c_read) u_i2c.read_regs(I2C_DEVICE, i2c_addr, i2c_count);
-      else u_i2c.write_regs(I2C_DEVICE, i2c_addr, i2c_count);
-      i2c_request = 0;
-    end
-  end
-
-  task automatic host_transfer(bit read, reg_addr_t addr, int count);
-    i2c_read = read;
-    i2c_addr = addr;
-    i2c_count = count;
-    i2c_request = 1;
-    wait (!i2c_request);
-  endtask
-
-  task automatic host_write(reg_addr_t addr, byte unsigned data[$], string what);
-    foreach (data[i]) u_i2c.data_buf[i] = data[i];
-    host_transfer(0, addr, data.size());
-    sb.check(u_i2c.last_ack && u_i2c.data_ok, $sformatf("I2C write of %s at %h not acknowledged", what, addr));
-  endtask
-
-  task automatic host_read(reg_addr_t addr, int count, output byte unsigned data[$]);
-    data.delete();
-    host_transfer(1, addr, count);
-    sb.check(u_i2c.last_ack, $sformatf("I2C read at %h not acknowledged", addr));
-    for (int i = 0; i < count; i++) data.push_back(u_i2c.data_buf[i]);
-  endtask
-
-  task automatic host_write_byte(reg_addr_t addr, byte unsigned value, string what);
-    byte unsigned data[$];
-    data.push_back(value);
-    host_write(addr, data, what);
-  endtask
-
-  task automatic host_read_byte(reg_addr_t addr, output byte unsigned value);
-    byte unsigned data[$];
-    host_read(addr, 1, data);
-    value = data[0];
-  endtask
-
-  // Low byte first, in one transfer
-  task automatic host_read_counter(reg_addr_t addr, output int value);
-    byte unsigned data[$];
-    host_read(addr, 2, data);
-    value = {data[1], data[0]};
-  endtask
-
-  // Writes one memory word through the staging bytes and checks MEM_STATUS
-  task automatic host_write_mem(logic [1:0] kind, int tile, int addr, logic [255:0] data, int width);
-    byte unsigned bytes[$];
-    byte unsigned status;
-    for (int k = 0; k < (width + 7) / 8; k++) bytes.push_back(data[8*k+:8]);
-    host_write(ADDR_MEM_DATA_FIRST, bytes, "staging bytes");
-    bytes.delete();
-    bytes.push_back({kind, 4'(tile)});
-    bytes.push_back(8'(addr));
-    bytes.push_back(8'(1 << MEM_CMD_WRITE));
-    host_write(ADDR_MEM_TARGET, bytes, "memory command");
-    host_read_byte(ADDR_MEM_STATUS, status);
-    sb.check(status[MEM_STATUS_DONE] && !status[MEM_STATUS_REFUSED] && !status[MEM_STATUS_BUSY],
-             $sformatf("memory write kind %0d tile %0d word %0d: MEM_STATUS %b", kind, tile, addr, status));
-  endtask
-
-  task automatic host_read_mem(logic [1:0] kind, int tile, int addr, int width, output logic [255:0] data);
-    byte unsigned bytes[$];
-    byte unsigned status;
-    bytes.push_back({kind, 4'(tile)});
-    bytes.push_back(8'(addr));
-    bytes.push_back(8'(1 << MEM_CMD_READ));
-    host_write(ADDR_MEM_TARGET, bytes, "memory read command");
-    host_read_byte(ADDR_MEM_STATUS, status);
-    sb.check(status[MEM_STATUS_DONE] && !status[MEM_STATUS_REFUSED],
-             $sformatf("memory read kind %0d tile %0d word %0d: MEM_STATUS %b", kind, tile, addr, status));
-    host_read(ADDR_MEM_DATA_FIRST, MEM_DATA_BYTES, bytes);
-    data = '0;
-    foreach (bytes[k]) data[8*k+:8] = bytes[k];
   endtask
 
   // UPLINK QUIET CHECK
@@ -1022,28 +804,6 @@ module tb_encoder;
     drain();
   endtask
 
-  // COMMAND TIMING AT THE I2C PINS
-  // The command of a one-byte write acts in cycle S, six cycles after the first edge that
-  // samples SCL low at the end of the eighth data bit, which is the 35th SCL high phase of
-  // the transfer. This needs the master to change its lines at falling edges.
-  localparam int CMD_SCL_HIGHS = 35;
-  localparam int CMD_ACT_EDGES = 6;
-  logic scl_seen;
-  logic sda_seen;
-  int scl_highs = -1;
-  longint command_cycle = -1;  // S of the last one-byte write
-
-  always @(posedge clk) begin
-    if (scl === 1'b1 && scl_seen === 1'b1 && sda_seen === 1'b1 && sda_line === 1'b0) scl_highs = 0;
-    else if (scl_highs >= 0 && scl === 1'b1 && scl_seen === 1'b0) scl_highs++;
-    else if (scl_highs == CMD_SCL_HIGHS && scl === 1'b0) begin
-      command_cycle = cycle + 1 + CMD_ACT_EDGES;
-      scl_highs = -1;
-    end
-    scl_seen = scl;
-    sda_seen = sda_line;
-  end
-
   // SOFT RESET
   longint soft_reset_at = -1;
   int soft_resets;
@@ -1053,18 +813,6 @@ module tb_encoder;
       soft_reset_at = cycle;
       soft_resets++;
     end
-
-  // Writes a CMD bit and returns S at least three cycles before it comes
-  task automatic command(int cmd_bit, output longint acted);
-    command_cycle = -1;
-    fork
-      host_write_byte(ADDR_CMD, 8'(1 << cmd_bit), "CMD");
-    join_none
-    wait (i2c_request);
-    while (command_cycle < 0 && i2c_request) @(negedge clk);
-    sb.check(command_cycle > cycle + 2, $sformatf("CMD write: S at %0d, found at %0d", command_cycle, cycle));
-    acted = command_cycle;
-  endtask
 
   task automatic check_pulse(longint acted, int pulses);
     wait_until(acted + 2);
@@ -1179,44 +927,6 @@ module tb_encoder;
   endtask
 
   // SELF-TEST
-  task automatic load_golden(output int cells[CELLS]);
-    logic [GOLDEN_DATA_W-1:0] word;
-    foreach (cells[i]) cells[i] = $urandom_range(0, MAX_CELL);
-    for (int k = 0; k < FE_WORDS; k++) begin
-      for (int j = 0; j < FE_CELLS; j++) word[CELL_W*j+:CELL_W] = CELL_W'(cells[FE_CELLS*k+j]);
-      host_write_mem(MEM_KIND_GOLDEN, 0, k, 256'(word), GOLDEN_DATA_W);
-    end
-  endtask
-
-  task automatic write_signature(logic [15:0] value);
-    byte unsigned bytes[$];
-    bytes = '{value[7:0], value[15:8]};
-    host_write(ADDR_SIGNATURE_LO, bytes, "SIGNATURE");
-  endtask
-
-  // Starts a self-test in RUN and waits for its packet
-  task automatic run_selftest(int cells[CELLS], bit expect_pass, logic [15:0] expected);
-    byte unsigned status;
-    longint issued;
-    longint limit;
-    int value;
-
-    command(CMD_SELFTEST, issued);
-    sb.expect_golden(cells, issued, issued + cfg_ii - 1);
-    wait (!i2c_request);
-    limit = cycle + sb.timeout + 4 * cfg_ii;
-    while (sb.golden_armed && cycle < limit) @(negedge clk);
-    sb.check(!sb.golden_armed, $sformatf("no self-test packet within %0d cycles of the command", limit - issued));
-    repeat (cfg_ii) @(negedge clk);
-
-    host_read_byte(ADDR_SELFTEST_STATUS, status);
-    sb.check(status[SELFTEST_STATUS_DONE] && !status[SELFTEST_STATUS_BUSY] && status[SELFTEST_STATUS_PASS] == expect_pass &&
-             status[SELFTEST_STATUS_FAIL] == !expect_pass,
-             $sformatf("SELFTEST_STATUS %b, expected done and %s", status, expect_pass ? "pass" : "fail"));
-    host_read_counter(ADDR_SIGNATURE_SEEN_LO, value);
-    sb.check(value == expected, $sformatf("SIGNATURE_SEEN %h, model %h", value, expected));
-  endtask
-
   bit traffic_stop;
 
   task automatic test_selftest();
@@ -1564,6 +1274,23 @@ module tb_encoder;
     endcase
     finish_test();
   end
+
+  // COVER POINTS
+  logic [2:0] seq_state;
+  logic soft_reset;
+
+  assign seq_state = bd_state();
+  assign soft_reset = bd_soft_reset();
+
+  cp_uplink_packet: cover property (@(posedge clk) up_valid && up_first);
+  cp_alarm_raised: cover property (@(posedge clk) $rose(alarm));
+  cp_state_drain: cover property (@(posedge clk) seq_state == SEQ_DRAIN);
+  cp_state_stopping: cover property (@(posedge clk) seq_state == SEQ_STOPPING);
+  cp_reset_in_run: cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(seq_state) == SEQ_RUN);
+  cp_reset_cuts_packet: cover property (@(posedge clk) !rst_n && $past(rst_n && up_valid && !up_first));
+  cp_strobe_after_reset: cover property (@(posedge clk) fe_strobe && rst_n && (!$past(rst_n, 2) || !$past(rst_n, 3)));
+  cp_soft_reset_in_run: cover property (@(posedge clk) soft_reset && $past(seq_state) == SEQ_RUN);
+  cp_i2c_target_drives: cover property (@(posedge clk) sda_oe);
 
   // WATCHDOG
   initial begin

@@ -6,21 +6,12 @@ module tb_trigger;
   import rp_scoreboard_pkg::*;
   import rp_trigger_pkg::*;
 
-  localparam int GAIN_CODE_W = 153;
-  localparam int SAFE_DISTANCE = 3;  // cycles kept between a backdoor write and the event it must not race
-  localparam logic [6:0] DEVICE = {I2C_ADDR_HIGH, 3'd0};
   localparam int SCORER_BYTES = 2 * LATENTS + 3;
   localparam int CALIBRATION_FRAMES = 64;
   localparam int MISSING_AFTER = LATENCY_LIMIT + RAW_SLACK + 16;
   localparam int RAW_STATUS_BUSY = 5;
 
-  // CLOCK AND RESET
-  logic clk = 0;
-  logic rst_n = 0;
-  longint cycle = 0;
-
-  always #5 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
+  `include "rp_tb_setup.svh"
 
   // DUT
   logic [FE_W-1:0] fe_cells;
@@ -29,6 +20,7 @@ module tb_trigger;
   logic scl;
   logic master_sda;
   logic sda_oe;
+  logic sda_line;
   logic alarm;
   logic trig_valid;
   logic trig_bit;
@@ -41,6 +33,8 @@ module tb_trigger;
   logic ro_first;
   logic ro_last;
 
+  assign sda_line = master_sda & ~sda_oe;
+
   rp_trigger_top dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -48,7 +42,7 @@ module tb_trigger;
     .i_fe_strobe(fe_strobe),
     .i_fe_tag(fe_tag),
     .i_scl(scl),
-    .i_sda(master_sda & ~sda_oe),
+    .i_sda(sda_line),
     .o_sda_oe(sda_oe),
     .i_i2c_addr(3'd0),
     .o_alarm(alarm),
@@ -94,12 +88,13 @@ module tb_trigger;
 
   rp_i2c_master u_i2c (
     .i_clk(clk),
-    .i_sda(master_sda & ~sda_oe),
+    .i_sda(sda_line),
     .o_scl(scl),
     .o_sda(master_sda)
   );
 
-  `include "rp_backdoor.svh"
+  `include "rp_tb_host.svh"
+
   `include "rp_upsets.svh"
 
   // One copy of a triplicated register of the scorer or the raw pipe
@@ -119,66 +114,12 @@ module tb_trigger;
     endcase
   endtask
 
-  // CONFIGURATION IMAGE
-  logic [MEM_W-1:0] sched_image[TILES][STEPS];
-  logic [MEM_W-1:0] wgt_image[TILES][STEPS];
-  logic [GAIN_CODE_W-1:0] gain_image[FE_WORDS];
-  int cfg_ii;
-  int cfg_egress_periods;
-  int cfg_egress_step;
-  logic [7:0] ctrl_signed;
-
+  // TEST STATE
   string test_name;
   int unsigned seed;
   int unsigned scorer_state;
   longint max_cycles;
-  longint armed_strobe;
   int ready_percent;
-
-  function automatic void read_cfg(string path);
-    int fd;
-    string line;
-    string key;
-    string name;
-    int a;
-    int b;
-    logic [MEM_W-1:0] word;
-    logic [GAIN_CODE_W-1:0] code;
-
-    foreach (sched_image[t, s]) begin
-      sched_image[t][s] = '0;
-      wgt_image[t][s] = '0;
-    end
-    foreach (gain_image[k]) gain_image[k] = '0;
-    cfg_ii = -1;
-    cfg_egress_periods = -1;
-    cfg_egress_step = -1;
-
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "FAIL: cannot open configuration %s", path);
-    while ($fgets(line, fd) > 0) begin
-      key = "";
-      if ($sscanf(line, "%s", key) != 1 || key.substr(0, 0) == "#") continue;
-      if (key == "reg") begin
-        void'($sscanf(line, "reg %s %d", name, a));
-        if (name == "ii") cfg_ii = a;
-        else if (name == "egress_periods") cfg_egress_periods = a;
-        else if (name == "egress_step") cfg_egress_step = a;
-        else $fatal(1, "FAIL: unknown register %s in %s", name, path);
-      end else if (key == "gain") begin
-        if ($sscanf(line, "gain %d %h", a, code) != 2 || a >= FE_WORDS) $fatal(1, "FAIL: bad line in %s: %s", path, line);
-        gain_image[a] = code;
-      end else if (key == "sched" || key == "wgt") begin
-        if ($sscanf(line, "%s %d %d %h", name, a, b, word) != 4 || a >= TILES || b >= STEPS)
-          $fatal(1, "FAIL: bad line in %s: %s", path, line);
-        if (key == "sched") sched_image[a][b] = word;
-        else wgt_image[a][b] = word;
-      end else $fatal(1, "FAIL: unknown key %s in %s", key, path);
-    end
-    $fclose(fd);
-    if (cfg_ii < II_MIN_DEFAULT || cfg_ii > II_MAX || cfg_egress_periods < 0 || cfg_egress_step < 0)
-      $fatal(1, "FAIL: %s lacks ii, egress_periods or egress_step", path);
-  endfunction
 
   // RAW FRAME CAPTURE AT THE PINS
   int capture_cells[CELLS];
@@ -209,75 +150,12 @@ module tb_trigger;
   always @(negedge clk) if (tsb != null) tsb.tick(cycle, MISSING_AFTER);
 
   // SEQUENCING HELPERS
-  task automatic wait_state(seq_state_e target, int limit, string what);
-    int waited = 0;
-    @(negedge clk);
-    while (bd_state() != target && waited < limit) begin
-      @(negedge clk);
-      waited++;
-    end
-    sb.check(bd_state() == target, $sformatf("%s: state %0d after %0d cycles, expected %s", what, bd_state(), waited,
-                                             target.name()));
-    if (bd_state() != target) finish_test();
-  endtask
-
-  task automatic apply_reset(int cycles);
-    @(negedge clk);
-    rst_n = 0;
-    repeat (cycles) @(negedge clk);
-    rst_n = 1;
-  endtask
-
-  task automatic load_configuration();
-    @(negedge clk);
-    for (int t = 0; t < TILES; t++)
-      for (int s = 0; s < STEPS; s++) begin
-        bd_write_mem(t, 0, s, sched_image[t][s]);
-        bd_write_mem(t, 1, s, wgt_image[t][s]);
-      end
-    for (int k = 0; k < FE_WORDS; k++) bd_write_gain(k, gain_image[k]);
-    bd_write_datapath(cfg_ii, cfg_egress_periods, cfg_egress_step);
-    bd_write_ctrl(ctrl_signed);
-    @(negedge clk);
-  endtask
-
-  task automatic arm();
-    @(negedge clk);
-    bd_write_ctrl(ctrl_signed | 8'h01);
-    wait_state(SEQ_ARMED, 16, "arm");
-    sb.arm();
-    armed_strobe = cycle + 3;
-    u_fe.start_at(armed_strobe);
-  endtask
-
-  function automatic longint slot(int period);
-    return armed_strobe + longint'(period) * cfg_ii;
-  endfunction
-
-  function automatic longint safe_cycle(longint from, longint avoid[$]);
-    for (longint c = from; c < from + cfg_ii; c++) begin
-      bit ok = 1;
-      foreach (avoid[i]) begin
-        longint d = ((c - avoid[i]) % cfg_ii + cfg_ii) % cfg_ii;
-        if (d < SAFE_DISTANCE || d > cfg_ii - SAFE_DISTANCE) ok = 0;
-      end
-      if (ok) return c;
-    end
-    $fatal(1, "FAIL: no safe cycle in period from %0d", from);
-    return from;
-  endfunction
-
   // First free slot a few cycles ahead, keeping the phase
   function automatic longint next_slot();
     longint c = armed_strobe;
     while (c < cycle + 4) c += cfg_ii;
     return c;
   endfunction
-
-  task automatic wait_until(longint target);
-    @(negedge clk);
-    while (cycle < target) @(negedge clk);
-  endtask
 
   // Every accepted frame decided and every queued packet read
   task automatic drain();
@@ -289,19 +167,6 @@ module tb_trigger;
   endtask
 
   // REGISTER ACCESS OVER I2C
-  task automatic reg_write(reg_addr_t addr, byte unsigned values[$], string what);
-    foreach (values[i]) u_i2c.data_buf[i] = values[i];
-    u_i2c.write_regs(DEVICE, addr, values.size());
-    sb.check(u_i2c.last_ack && u_i2c.data_ok, $sformatf("%s: write at %h not acknowledged", what, addr));
-  endtask
-
-  // Bytes land in u_i2c.data_buf
-  task automatic reg_read(reg_addr_t addr, int count, string what);
-    foreach (u_i2c.data_buf[i]) u_i2c.data_buf[i] = 8'hxx;
-    u_i2c.read_regs(DEVICE, addr, count);
-    sb.check(u_i2c.last_ack, $sformatf("%s: read at %h not acknowledged", what, addr));
-  endtask
-
   function automatic int read_word(int index);
     return int'({u_i2c.data_buf[index+1], u_i2c.data_buf[index]});
   endfunction
@@ -311,7 +176,7 @@ module tb_trigger;
   endfunction
 
   task automatic check_counters(string what);
-    reg_read(ADDR_CNT_TRIGGERS, 10, what);
+    host_fetch(ADDR_CNT_TRIGGERS, 10, what);
     sb.check(read_word(0) == saturate16(tsb.triggers), $sformatf("%s: CNT_TRIGGERS %0d, expected %0d", what,
                                                                  read_word(0), tsb.triggers));
     sb.check(read_word(2) == saturate16(tsb.passed_frames), $sformatf("%s: CNT_PASSED %0d, expected %0d", what,
@@ -326,7 +191,7 @@ module tb_trigger;
 
   task automatic check_raw_status(int occupancy, bit busy, string what);
     byte unsigned expected = byte'(occupancy) | (busy << RAW_STATUS_BUSY);
-    reg_read(ADDR_RAW_STATUS, 1, what);
+    host_fetch(ADDR_RAW_STATUS, 1, what);
     sb.check(u_i2c.data_buf[0] == expected, $sformatf("%s: RAW_STATUS %h, expected %h", what, u_i2c.data_buf[0],
                                                       expected));
   endtask
@@ -375,8 +240,8 @@ module tb_trigger;
     bytes.push_back(byte'(shift));
     bytes.push_back(byte'(threshold));
     bytes.push_back(byte'(prescale_value));
-    reg_write(ADDR_SCORE_MEAN_FIRST, bytes, "scorer configuration");
-    reg_read(ADDR_SCORE_MEAN_FIRST, SCORER_BYTES, "scorer configuration");
+    host_write(ADDR_SCORE_MEAN_FIRST, bytes, "scorer configuration");
+    host_fetch(ADDR_SCORE_MEAN_FIRST, SCORER_BYTES, "scorer configuration");
     for (int i = 0; i < SCORER_BYTES; i++)
       sb.check(u_i2c.data_buf[i] == bytes[i], $sformatf("scorer register %h reads %h, written %h",
                                                         ADDR_SCORE_MEAN_FIRST + i, u_i2c.data_buf[i], bytes[i]));
@@ -395,7 +260,7 @@ module tb_trigger;
     drain();
     check_counters("end of test");
     check_raw_status(0, 0, "end of test");
-    reg_read(ADDR_VARIANT, 1, "VARIANT");
+    host_fetch(ADDR_VARIANT, 1, "VARIANT");
     sb.check(u_i2c.data_buf[0] == 8'd1, $sformatf("VARIANT reads %0d, expected 1", u_i2c.data_buf[0]));
   endtask
 
@@ -624,7 +489,7 @@ module tb_trigger;
              tsb.queued_tags.size());
     sb.check(rp_model_trig_phase() != 0, "prescale count already 0 at the soft reset");
     u_ro.cut_allowed = 1;
-    reg_write(ADDR_CMD, '{byte'(1 << CMD_SOFT_RESET)}, "soft reset");
+    host_write(ADDR_CMD, '{byte'(1 << CMD_SOFT_RESET)}, "soft reset");
     repeat (8) @(negedge clk);
     u_ro.cut_allowed = 0;
     tsb.soft_reset();
@@ -673,13 +538,13 @@ module tb_trigger;
       u_fe.stray_strobes(released + 2, 3);
       begin
         wait_until(released + 2);
-        reg_read(ADDR_VARIANT, 1, "first access after reset");
+        host_fetch(ADDR_VARIANT, 1, "first access after reset");
         sb.check(u_i2c.data_buf[0] == 8'd1, $sformatf("VARIANT reads %0d after reset", u_i2c.data_buf[0]));
       end
     join
     wait_state(SEQ_CONFIG, 200, "end of INIT after reset");
     sb.check(bd_counter(CNT_DROPPED) == 3, $sformatf("DROPPED %0d after reset, expected 3", bd_counter(CNT_DROPPED)));
-    reg_read(ADDR_SCORE_SHIFT, 4, "scorer after reset");
+    host_fetch(ADDR_SCORE_SHIFT, 4, "scorer after reset");
     for (int i = 0; i < 4; i++)
       sb.check(u_i2c.data_buf[i] == 0, $sformatf("register %h reads %h after reset", ADDR_SCORE_SHIFT + i,
                                                  u_i2c.data_buf[i]));
@@ -692,6 +557,70 @@ module tb_trigger;
     set_scorer(1, 70, ctrl_signed[CTRL_LATENT_SIGNED]);
     arm();
     u_fe.run(30);
+    final_checks();
+  endtask
+
+  // Self-test at full rate: the golden frame displaces one front-end frame, is decided with the
+  // self-test flag and trigger bit 0, and is neither stored nor read out
+  task automatic test_selftest();
+    int cells[CELLS];
+    logic [15:0] signature;
+    bit traffic_stop = 0;
+    int value;
+
+    apply_reset(4);
+    wait_state(SEQ_CONFIG, 200, "end of INIT");
+    load_configuration();
+    load_golden(cells);
+    begin
+      int latents[LATENTS];
+      rp_model_frame(cells, latents);
+      signature = 16'(rp_model_signature(latents));
+    end
+    write_signature(signature);
+    set_scorer(2, 70, ctrl_signed[CTRL_LATENT_SIGNED]);
+    arm();
+
+    // Command timing is taken at the pins, which needs the slow bus driven at falling edges
+    u_i2c.half = 8;
+    u_i2c.negedge_drive = 1;
+    fork
+      while (!traffic_stop) u_fe.run(1);
+      begin
+        wait_until(slot(10));
+        run_selftest(cells, 1, signature);
+        write_signature(~signature);
+        run_selftest(cells, 0, signature);
+        traffic_stop = 1;
+      end
+    join
+    final_checks();
+
+    sb.check(sb.golden_packets == 2, $sformatf("%0d self-test decisions, expected 2", sb.golden_packets));
+    host_read_counter(ADDR_CNT_SELFTEST_PASS, value);
+    sb.check(value == 1, $sformatf("SELFTEST_PASS %0d, expected 1", value));
+    host_read_counter(ADDR_CNT_SELFTEST_FAIL, value);
+    sb.check(value == 1, $sformatf("SELFTEST_FAIL %0d, expected 1", value));
+    host_read_counter(ADDR_CNT_DISPLACED, value);
+    sb.check(value == 2, $sformatf("DISPLACED %0d, expected 2", value));
+  endtask
+
+  // Derandomizer full at II 16 with the readout held off, then read out at random
+  task automatic test_derand_full_ii16();
+    sb.check(cfg_ii == 16, $sformatf("II %0d in the configuration, expected 16", cfg_ii));
+    u_ro.hold = 1;
+    bring_up(0, 100);
+    u_fe.run(3 * DERAND_DEPTH);
+    repeat (MISSING_AFTER) @(negedge clk);
+    sb.check(tsb.overflows == tsb.triggers - DERAND_DEPTH - 1, $sformatf("%0d overflows with %0d triggers",
+                                                                           tsb.overflows, tsb.triggers));
+    check_raw_status(DERAND_DEPTH, 1, "readout held off");
+    check_counters("readout held off");
+
+    // Back-to-back frames while the readout drains at random
+    u_ro.hold = 0;
+    u_fe.start_at(next_slot());
+    u_fe.run(200);
     final_checks();
   endtask
 
@@ -748,10 +677,34 @@ module tb_trigger;
       "soft_reset": test_soft_reset();
       "flags": test_flags();
       "upsets": test_upsets();
+      "selftest": test_selftest();
+      "derand_full_ii16": test_derand_full_ii16();
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();
   end
+
+  // COVER POINTS
+  logic [2:0] seq_state;
+  logic soft_reset;
+
+  assign seq_state = bd_state();
+  assign soft_reset = bd_soft_reset();
+
+  cp_trigger_pass: cover property (@(posedge clk) trig_valid && trig_bit);
+  cp_trigger_fail: cover property (@(posedge clk) trig_valid && !trig_bit);
+  cp_overflow_flag: cover property (@(posedge clk) trig_valid && trig_flags[FLAG_OVERFLOW]);
+  cp_overflow_ii16: cover property (@(posedge clk) trig_valid && trig_flags[FLAG_OVERFLOW] && cfg_ii == 16);
+  cp_selftest_decision: cover property (@(posedge clk) trig_valid && trig_flags[FLAG_SELFTEST]);
+  cp_tag_gap_decision: cover property (@(posedge clk) trig_valid && trig_flags[FLAG_TAG_GAP]);
+  cp_invalid_decision: cover property (@(posedge clk) trig_valid && trig_flags[FLAG_INVALID]);
+  cp_readout_stall: cover property (@(posedge clk) ro_valid && !ro_ready);
+  cp_packet_end: cover property (@(posedge clk) ro_valid && ro_ready && ro_last);
+  cp_packet_cut: cover property (@(posedge clk) !ro_valid && $past(ro_valid && !ro_last));
+  cp_reset_in_packet: cover property (@(posedge clk) !rst_n && $past(rst_n && ro_valid && !ro_first));
+  cp_strobe_after_reset: cover property (@(posedge clk) fe_strobe && rst_n && (!$past(rst_n, 2) || !$past(rst_n, 3)));
+  cp_soft_reset_in_run: cover property (@(posedge clk) soft_reset && $past(seq_state) == SEQ_RUN);
+  cp_state_stopping: cover property (@(posedge clk) seq_state == SEQ_STOPPING);
 
   // WATCHDOG
   initial begin

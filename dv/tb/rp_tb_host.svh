@@ -1,0 +1,171 @@
+  localparam int MAX_CELL = (1 << CELL_W) - 1;
+  localparam int GOLDEN_DATA_W = FE_W;
+  localparam logic [6:0] I2C_DEVICE = {I2C_ADDR_HIGH, 3'd0};
+
+  // HOST ACCESS OVER I2C
+  // Transfers run in this one process, so the bus-functional model is built once
+  bit i2c_request;
+  bit i2c_read;
+  reg_addr_t i2c_addr;
+  int i2c_count;
+
+  initial begin
+    i2c_request = 0;
+    forever begin
+      wait (i2c_request);
+      if (i2c_read) u_i2c.read_regs(I2C_DEVICE, i2c_addr, i2c_count);
+      else u_i2c.write_regs(I2C_DEVICE, i2c_addr, i2c_count);
+      i2c_request = 0;
+    end
+  end
+
+  task automatic host_transfer(bit read, reg_addr_t addr, int count);
+    i2c_read = read;
+    i2c_addr = addr;
+    i2c_count = count;
+    i2c_request = 1;
+    wait (!i2c_request);
+  endtask
+
+  task automatic host_write(reg_addr_t addr, byte unsigned data[$], string what);
+    foreach (data[i]) u_i2c.data_buf[i] = data[i];
+    host_transfer(0, addr, data.size());
+    sb.check(u_i2c.last_ack && u_i2c.data_ok, $sformatf("I2C write of %s at %h not acknowledged", what, addr));
+  endtask
+
+  task automatic host_read(reg_addr_t addr, int count, output byte unsigned data[$]);
+    data.delete();
+    host_transfer(1, addr, count);
+    sb.check(u_i2c.last_ack, $sformatf("I2C read at %h not acknowledged", addr));
+    for (int i = 0; i < count; i++) data.push_back(u_i2c.data_buf[i]);
+  endtask
+
+  // Bytes land in u_i2c.data_buf
+  task automatic host_fetch(reg_addr_t addr, int count, string what);
+    foreach (u_i2c.data_buf[i]) u_i2c.data_buf[i] = 8'hxx;
+    host_transfer(1, addr, count);
+    sb.check(u_i2c.last_ack, $sformatf("I2C read of %s at %h not acknowledged", what, addr));
+  endtask
+
+  task automatic host_write_byte(reg_addr_t addr, byte unsigned value, string what);
+    byte unsigned data[$];
+    data.push_back(value);
+    host_write(addr, data, what);
+  endtask
+
+  task automatic host_read_byte(reg_addr_t addr, output byte unsigned value);
+    byte unsigned data[$];
+    host_read(addr, 1, data);
+    value = data[0];
+  endtask
+
+  // Low byte first, in one transfer
+  task automatic host_read_counter(reg_addr_t addr, output int value);
+    byte unsigned data[$];
+    host_read(addr, 2, data);
+    value = {data[1], data[0]};
+  endtask
+
+  // Writes one memory word through the staging bytes and checks MEM_STATUS
+  task automatic host_write_mem(logic [1:0] kind, int tile, int addr, logic [255:0] data, int width);
+    byte unsigned bytes[$];
+    byte unsigned status;
+    for (int k = 0; k < (width + 7) / 8; k++) bytes.push_back(data[8*k+:8]);
+    host_write(ADDR_MEM_DATA_FIRST, bytes, "staging bytes");
+    bytes.delete();
+    bytes.push_back({kind, 4'(tile)});
+    bytes.push_back(8'(addr));
+    bytes.push_back(8'(1 << MEM_CMD_WRITE));
+    host_write(ADDR_MEM_TARGET, bytes, "memory command");
+    host_read_byte(ADDR_MEM_STATUS, status);
+    sb.check(status[MEM_STATUS_DONE] && !status[MEM_STATUS_REFUSED] && !status[MEM_STATUS_BUSY],
+             $sformatf("memory write kind %0d tile %0d word %0d: MEM_STATUS %b", kind, tile, addr, status));
+  endtask
+
+  task automatic host_read_mem(logic [1:0] kind, int tile, int addr, int width, output logic [255:0] data);
+    byte unsigned bytes[$];
+    byte unsigned status;
+    bytes.push_back({kind, 4'(tile)});
+    bytes.push_back(8'(addr));
+    bytes.push_back(8'(1 << MEM_CMD_READ));
+    host_write(ADDR_MEM_TARGET, bytes, "memory read command");
+    host_read_byte(ADDR_MEM_STATUS, status);
+    sb.check(status[MEM_STATUS_DONE] && !status[MEM_STATUS_REFUSED],
+             $sformatf("memory read kind %0d tile %0d word %0d: MEM_STATUS %b", kind, tile, addr, status));
+    host_read(ADDR_MEM_DATA_FIRST, MEM_DATA_BYTES, bytes);
+    data = '0;
+    foreach (bytes[k]) data[8*k+:8] = bytes[k];
+  endtask
+
+  // COMMAND TIMING AT THE I2C PINS
+  // The command of a one-byte write acts in cycle S, six cycles after the first edge that
+  // samples SCL low at the end of the eighth data bit, which is the 35th SCL high phase of
+  // the transfer. This needs the master to change its lines at falling edges.
+  localparam int CMD_SCL_HIGHS = 35;
+  localparam int CMD_ACT_EDGES = 6;
+  logic scl_seen;
+  logic sda_seen;
+  int scl_highs = -1;
+  longint command_cycle = -1;  // S of the last one-byte write
+
+  always @(posedge clk) begin
+    if (scl === 1'b1 && scl_seen === 1'b1 && sda_seen === 1'b1 && sda_line === 1'b0) scl_highs = 0;
+    else if (scl_highs >= 0 && scl === 1'b1 && scl_seen === 1'b0) scl_highs++;
+    else if (scl_highs == CMD_SCL_HIGHS && scl === 1'b0) begin
+      command_cycle = cycle + 1 + CMD_ACT_EDGES;
+      scl_highs = -1;
+    end
+    scl_seen = scl;
+    sda_seen = sda_line;
+  end
+
+  // Writes a CMD bit and returns S at least three cycles before it comes
+  task automatic command(int cmd_bit, output longint acted);
+    command_cycle = -1;
+    fork
+      host_write_byte(ADDR_CMD, 8'(1 << cmd_bit), "CMD");
+    join_none
+    wait (i2c_request);
+    while (command_cycle < 0 && i2c_request) @(negedge clk);
+    sb.check(command_cycle > cycle + 2, $sformatf("CMD write: S at %0d, found at %0d", command_cycle, cycle));
+    acted = command_cycle;
+  endtask
+
+  // GOLDEN FRAME
+  task automatic load_golden(output int cells[CELLS]);
+    logic [GOLDEN_DATA_W-1:0] word;
+    foreach (cells[i]) cells[i] = $urandom_range(0, MAX_CELL);
+    for (int k = 0; k < FE_WORDS; k++) begin
+      for (int j = 0; j < FE_CELLS; j++) word[CELL_W*j+:CELL_W] = CELL_W'(cells[FE_CELLS*k+j]);
+      host_write_mem(MEM_KIND_GOLDEN, 0, k, 256'(word), GOLDEN_DATA_W);
+    end
+  endtask
+
+  task automatic write_signature(logic [15:0] value);
+    byte unsigned bytes[$];
+    bytes = '{value[7:0], value[15:8]};
+    host_write(ADDR_SIGNATURE_LO, bytes, "SIGNATURE");
+  endtask
+
+  // Starts a self-test in RUN and waits for its packet
+  task automatic run_selftest(int cells[CELLS], bit expect_pass, logic [15:0] expected);
+    byte unsigned status;
+    longint issued;
+    longint limit;
+    int value;
+
+    command(CMD_SELFTEST, issued);
+    sb.expect_golden(cells, issued, issued + cfg_ii - 1);
+    wait (!i2c_request);
+    limit = cycle + sb.timeout + 4 * cfg_ii;
+    while (sb.golden_armed && cycle < limit) @(negedge clk);
+    sb.check(!sb.golden_armed, $sformatf("no self-test packet within %0d cycles of the command", limit - issued));
+    repeat (cfg_ii) @(negedge clk);
+
+    host_read_byte(ADDR_SELFTEST_STATUS, status);
+    sb.check(status[SELFTEST_STATUS_DONE] && !status[SELFTEST_STATUS_BUSY] && status[SELFTEST_STATUS_PASS] == expect_pass &&
+             status[SELFTEST_STATUS_FAIL] == !expect_pass,
+             $sformatf("SELFTEST_STATUS %b, expected done and %s", status, expect_pass ? "pass" : "fail"));
+    host_read_counter(ADDR_SIGNATURE_SEEN_LO, value);
+    sb.check(value == expected, $sformatf("SIGNATURE_SEEN %h, model %h", value, expected));
+  endtask

@@ -1,0 +1,135 @@
+  localparam int GAIN_CODE_W = 153;
+  localparam int SAFE_DISTANCE = 3;  // cycles kept between a backdoor write and the event it must not race
+
+  // CLOCK AND RESET
+  logic clk = 0;
+  logic rst_n = 0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  `include "rp_backdoor.svh"
+
+  // CONFIGURATION IMAGE
+  logic [MEM_W-1:0] sched_image[TILES][STEPS];
+  logic [MEM_W-1:0] wgt_image[TILES][STEPS];
+  logic [GAIN_CODE_W-1:0] gain_image[FE_WORDS];
+  int cfg_ii;
+  int cfg_egress_periods;
+  int cfg_egress_step;
+  logic [7:0] ctrl_signed;
+
+  longint armed_strobe;  // cycle 0 of the frame accepted in ARMED
+
+  // CONFIGURATION FILE
+  function automatic void read_cfg(string path);
+    int fd;
+    string line;
+    string key;
+    string name;
+    int a;
+    int b;
+    logic [MEM_W-1:0] word;
+    logic [GAIN_CODE_W-1:0] code;
+
+    foreach (sched_image[t, s]) begin
+      sched_image[t][s] = '0;
+      wgt_image[t][s] = '0;
+    end
+    foreach (gain_image[k]) gain_image[k] = '0;
+    cfg_ii = -1;
+    cfg_egress_periods = -1;
+    cfg_egress_step = -1;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "FAIL: cannot open configuration %s", path);
+    while ($fgets(line, fd) > 0) begin
+      key = "";
+      if ($sscanf(line, "%s", key) != 1 || key.substr(0, 0) == "#") continue;
+      if (key == "reg") begin
+        void'($sscanf(line, "reg %s %d", name, a));
+        if (name == "ii") cfg_ii = a;
+        else if (name == "egress_periods") cfg_egress_periods = a;
+        else if (name == "egress_step") cfg_egress_step = a;
+        else $fatal(1, "FAIL: unknown register %s in %s", name, path);
+      end else if (key == "gain") begin
+        if ($sscanf(line, "gain %d %h", a, code) != 2 || a >= FE_WORDS) $fatal(1, "FAIL: bad line in %s: %s", path, line);
+        gain_image[a] = code;
+      end else if (key == "sched" || key == "wgt") begin
+        if ($sscanf(line, "%s %d %d %h", name, a, b, word) != 4 || a >= TILES || b >= STEPS)
+          $fatal(1, "FAIL: bad line in %s: %s", path, line);
+        if (key == "sched") sched_image[a][b] = word;
+        else wgt_image[a][b] = word;
+      end else $fatal(1, "FAIL: unknown key %s in %s", key, path);
+    end
+    $fclose(fd);
+    if (cfg_ii < II_MIN_DEFAULT || cfg_ii > II_MAX || cfg_egress_periods < 0 || cfg_egress_step < 0)
+      $fatal(1, "FAIL: %s lacks ii, egress_periods or egress_step", path);
+  endfunction
+
+  // SEQUENCING HELPERS
+  task automatic wait_state(seq_state_e target, int limit, string what);
+    int waited = 0;
+    @(negedge clk);
+    while (bd_state() != target && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    sb.check(bd_state() == target, $sformatf("%s: state %0d after %0d cycles, expected %s", what, bd_state(), waited,
+                                             target.name()));
+    if (bd_state() != target) finish_test();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  task automatic load_configuration();
+    @(negedge clk);
+    for (int t = 0; t < TILES; t++)
+      for (int s = 0; s < STEPS; s++) begin
+        bd_write_mem(t, 0, s, sched_image[t][s]);
+        bd_write_mem(t, 1, s, wgt_image[t][s]);
+      end
+    for (int k = 0; k < FE_WORDS; k++) bd_write_gain(k, gain_image[k]);
+    bd_write_datapath(cfg_ii, cfg_egress_periods, cfg_egress_step);
+    bd_write_ctrl(ctrl_signed);
+    @(negedge clk);
+  endtask
+
+  // Sets RUN and starts traffic three cycles after ARMED is reached
+  task automatic arm();
+    @(negedge clk);
+    bd_write_ctrl(ctrl_signed | 8'h01);
+    wait_state(SEQ_ARMED, 16, "arm");
+    sb.arm();
+    armed_strobe = cycle + 3;
+    u_fe.start_at(armed_strobe);
+  endtask
+
+  function automatic longint slot(int period);
+    return armed_strobe + longint'(period) * cfg_ii;
+  endfunction
+
+  // First cycle from FROM at least SAFE_DISTANCE away from every AVOID cycle, modulo II
+  function automatic longint safe_cycle(longint from, longint avoid[$]);
+    for (longint c = from; c < from + cfg_ii; c++) begin
+      bit ok = 1;
+      foreach (avoid[i]) begin
+        longint d = ((c - avoid[i]) % cfg_ii + cfg_ii) % cfg_ii;
+        if (d < SAFE_DISTANCE || d > cfg_ii - SAFE_DISTANCE) ok = 0;
+      end
+      if (ok) return c;
+    end
+    $fatal(1, "FAIL: no safe cycle in period from %0d", from);
+    return from;
+  endfunction
+
+  task automatic wait_until(longint target);
+    @(negedge clk);
+    while (cycle < target) @(negedge clk);
+  endtask
