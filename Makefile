@@ -9,7 +9,7 @@ JOBS         ?= 4
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab mutants mutants-ci schedules synth synth-trigger synth-tile pnr-tile ci clean
+.PHONY: all lint test coverage elab mutants mutants-ci schedules synth synth-trigger synth-tile pnr-tile ci clean
 
 all: lint test elab
 
@@ -28,6 +28,11 @@ lint:
 test:
 	@bash scripts/run_tests.sh $(BUILD)/test $(JOBS)
 
+# COVERAGE
+# Merges the databases of the last make test (and runs it when there are none).
+coverage:
+	@bash scripts/coverage.sh $(BUILD)/test $(BUILD)/coverage $(JOBS)
+
 # ELABORATION
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -41,10 +46,10 @@ schedules:
 
 # MUTANTS
 mutants:
-	@bash scripts/mutants.sh run all $(BUILD)/mutants
+	@bash scripts/mutants.sh run all $(BUILD)/mutants $(JOBS)
 
 mutants-ci:
-	@bash scripts/mutants.sh run ci $(BUILD)/mutants
+	@bash scripts/mutants.sh run ci $(BUILD)/mutants $(JOBS)
 
 # SYNTHESIS (outside CI)
 synth:
@@ -64,7 +69,7 @@ pnr-tile:
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/tile.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs $(ORFS_TARGET)
 
-ci: lint test elab mutants-ci
+ci: lint test coverage elab formal mutants-ci
 
 clean:
 	rm -rf $(BUILD)

@@ -125,13 +125,108 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - scores, decisions, flags and readout packets by tag against the model with random
        readout backpressure, the derandomizer full, a prescale sequence, reconfiguration
        with the derandomizer full, single and double errors in the raw store, resets and
-       soft resets in traffic, and the trigger latency on every frame
+       soft resets in traffic, and the trigger latency on every frame; the derandomizer full
+       at II 16 and then drained at random under back-to-back frames
+       (``trig_ii16_derand_full``); a self-test slot at full rate with signature pass and
+       fail (``trig_selftest``). Every overflow flag is predicted exactly by the model from
+       the trigger outputs and the first cycle in which each header and trailer is presented
+       at the readout port
+
+Coverage
+--------
+
+Every simulation build of ``make test`` carries Verilator line and user coverage, and every
+passing run writes its own database. ``make coverage`` merges them per variant, the unit tests
+with the encoder tests for ``rp_encoder_top`` and with the trigger tests for
+``rp_trigger_top``, and reports lines and branches over the variant's RTL (the packages, the
+common file list and the variant's list). The target is 90% of the lines and 90% of the
+branches of each variant. Branches are Verilator's branch points, one per arm of an ``if`` or
+``case``. The annotated sources land in ``build/coverage/annotated_<variant>``.
+
+Lines are left out only through ``dv/coverage/exclusions.tsv``, which gives a reason for each
+rule. Holes are closed by tests, not by exclusions. ``make coverage`` fails when a passing
+test has no database, a report line does not parse, a figure is below its target, or a cover
+point below is missed.
+
+Cover points
+^^^^^^^^^^^^
+
+The cover points are cover properties in the top-level testbenches, sampled on the rising
+clock edge, and are read by name from the coverage database.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Testbench
+     - Event
+   * - ``cp_uplink_packet``
+     - ``tb_encoder``
+     - an uplink header
+   * - ``cp_alarm_raised``
+     - ``tb_encoder``
+     - ``o_alarm`` rises
+   * - ``cp_state_drain``
+     - ``tb_encoder``
+     - the sequencer in ``DRAIN``
+   * - ``cp_state_stopping``
+     - ``tb_encoder``, ``tb_trigger``
+     - the sequencer in ``STOPPING``
+   * - ``cp_reset_in_run``
+     - ``tb_encoder``
+     - hard reset asserted while the sequencer is in ``RUN``
+   * - ``cp_reset_cuts_packet``
+     - ``tb_encoder``
+     - hard reset asserted after the header of an uplink packet and before its end
+   * - ``cp_strobe_after_reset``
+     - ``tb_encoder``, ``tb_trigger``
+     - a strobe in one of the first two cycles after the reset is released
+   * - ``cp_soft_reset_in_run``
+     - ``tb_encoder``, ``tb_trigger``
+     - soft reset acting while the sequencer is in ``RUN``
+   * - ``cp_i2c_target_drives``
+     - ``tb_encoder``
+     - the I2C target drives SDA
+   * - ``cp_trigger_pass``
+     - ``tb_trigger``
+     - a trigger output with trigger bit 1
+   * - ``cp_trigger_fail``
+     - ``tb_trigger``
+     - a trigger output with trigger bit 0
+   * - ``cp_overflow_flag``
+     - ``tb_trigger``
+     - a trigger output with the overflow flag
+   * - ``cp_overflow_ii16``
+     - ``tb_trigger``
+     - the overflow flag at II 16
+   * - ``cp_selftest_decision``
+     - ``tb_trigger``
+     - a trigger output with the self-test flag
+   * - ``cp_tag_gap_decision``
+     - ``tb_trigger``
+     - a trigger output with the tag-gap flag
+   * - ``cp_invalid_decision``
+     - ``tb_trigger``
+     - a trigger output with the invalid flag
+   * - ``cp_readout_stall``
+     - ``tb_trigger``
+     - a readout word presented and not taken
+   * - ``cp_packet_end``
+     - ``tb_trigger``
+     - a trailer taken
+   * - ``cp_packet_cut``
+     - ``tb_trigger``
+     - ``o_ro_valid`` falls after a word that is not a trailer
+   * - ``cp_reset_in_packet``
+     - ``tb_trigger``
+     - hard reset asserted in the middle of a readout packet
 
 Not covered
 -----------
 
 * The reference network at II 32, because no II 32 image exists.
-* A self-test slot at the top level of the trigger variant.
-* An II 16 case with the largest egress offset at the top level; the derandomizer-full and
-  overflow rules are checked at II 16 in ``raw_pipe`` and at II 32 in ``trig_derand_full``.
-* The ``coverage`` and ``formal`` targets are not built.
+* An II 16 case with the largest egress offset (``EGRESS_PERIODS`` 6) at the top level. The
+  structured mapper keeps no value longer than II, so at II 16 it reaches an egress time of
+  25 cycles (``EGRESS_PERIODS`` 1, ``EGRESS_STEP`` 9), and ``trig_ii16_derand_full`` runs
+  on that case.
+* The ``formal`` target is not built on this branch.

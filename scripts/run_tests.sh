@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # Builds and runs every test of dv/tests/tests.list in parallel and prints the tally.
+# Simulation builds carry line and user coverage (COVERAGE=0 leaves it out); every run
+# writes OUT/coverage/NAME.dat for make coverage.
 set -u
 out=${1:-build/test}
 jobs=${2:-4}
@@ -10,8 +12,13 @@ verilator_bin=${VERILATOR:-verilator}
 vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
         -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY -Wno-GENUNNAMED -j 2 -O2
         --x-initial unique --x-assign unique)
+[ "${COVERAGE:-1}" = 0 ] || vflags+=(--coverage-line --coverage-user)
 top_flags="--timescale 1ns/1ps -CFLAGS -O1 -CFLAGS -I$PWD/dv/model $PWD/dv/model/rp_model.c"
-mkdir -p "$out"
+mkdir -p "$out" "$out/coverage"
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+fi
 
 command -v "$verilator_bin" >/dev/null || { echo "verilator not found"; echo "0 passed, 1 failed"; exit 1; }
 [ -f "$list" ] || { echo "$list missing"; echo "0 passed, 1 failed"; exit 1; }
@@ -78,9 +85,11 @@ run() {
         top) dir="$out/build_top_encoder" exe="$dir/tb_encoder" ;;
         trig) dir="$out/build_top_trigger" exe="$dir/tb_trigger" ;;
       esac
+      rm -f "$out/coverage/$name.dat"
       if [ ! -f "$dir/ok" ]; then
         cp "$dir/build.log" "$log"
-      elif timeout 900 "$exe" $rest >"$log" 2>&1 && grep -q PASS "$log" && ! grep -q FAIL "$log"; then
+      elif timeout 900 "$exe" $rest +verilator+coverage+file+"$out/coverage/$name.dat" >"$log" 2>&1 &&
+          grep -q PASS "$log" && ! grep -q FAIL "$log"; then
         status=pass
       fi
       ;;
