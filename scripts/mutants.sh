@@ -2,7 +2,7 @@
 # Draws one-line RTL faults into the mutant table and runs them against their tests.
 #   mutants.sh draw N SEED [RE] add N rows drawn with shuf over the unit files
 #                              (only those matching the regular expression RE)
-#   mutants.sh run all|ci OUT  apply each row to a copy of the tree and run its test
+#   mutants.sh run all|ci OUT [JOBS]  apply each row to a copy of the tree and run its test
 #                              (a row whose test is "eqy" needs a proof of equivalence)
 set -uo pipefail
 table=dv/mutants/mutants.tsv
@@ -133,6 +133,7 @@ one() {
     rm -rf "$tree"
     return
   fi
+  # Only the test's own unit bench is built; its cycle watchdog ends a hung run.
   if ! (cd "$tree" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -j 2 -f "dv/unit/$test/files.f" --top-module "tb_$test" -Mdir obj -o tb >"$log" 2>&1); then
     echo "NOBUILD $id $file:$line" >"$result"
@@ -153,6 +154,11 @@ one() {
 
 run() {
   local which=$1 out=$2 jobs=${3:-4}
+  # The runtime library objects are the same in every build, so ccache keeps them.
+  if command -v ccache >/dev/null; then
+    export OBJCACHE=ccache
+    export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  fi
   local ids=()
   mkdir -p "$out"
   out=$(cd "$out" && pwd)
@@ -198,6 +204,6 @@ run() {
 
 case "$cmd" in
   draw) draw "${2:-30}" "${3:-1}" "${4:-.}" ;;
-  run) run "${2:-all}" "${3:-build/mutants}" ;;
-  *) echo "usage: mutants.sh draw N SEED [RE] | run all|ci OUT"; exit 2 ;;
+  run) run "${2:-all}" "${3:-build/mutants}" "${4:-4}" ;;
+  *) echo "usage: mutants.sh draw N SEED [RE] | run all|ci OUT [JOBS]"; exit 2 ;;
 esac

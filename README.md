@@ -60,9 +60,10 @@ The tools are those of the OpenROAD-flow machine image: Verilator 5, slang, Yosy
 ```
 make lint        # Verilator -Wall and slang on the array and both tops
 make test        # unit tests, mapper tests, model check, encoder and trigger top-level tests
+make coverage    # line, branch and cover-point figures per variant, merged from the last make test
 make elab        # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make mutants     # every deliberate one-line fault in dv/mutants/mutants.tsv
-make ci          # lint, test, elab and the mutants marked for CI, as CI runs it
+make ci          # lint, test, coverage, elab, formal and the mutants marked for CI
 make schedules   # solve the reference-network cases again (outside CI, minutes per case)
 make synth       # the encoder in SG13G2 standard cells with the flow's synthesis script
 make synth-trigger  # the trigger variant, the same way
@@ -71,7 +72,10 @@ make pnr-tile ORFS_TARGET=grt   # one tile through the OpenROAD flow (outside CI
 ```
 
 CI runs `bash .ci/run`, which installs and checks the tools, runs `make lint`, `make elab`,
-`make test` and `make mutants-ci`, and ends with a line `N passed, N failed`.
+`make test`, `make coverage`, `make formal` and `make mutants-ci`, and ends with a line
+`N passed, N failed`. The simulation builds of `make test` carry coverage, so `make coverage`
+only merges and reports their databases. Each mutant builds only the unit testbench named in
+its row, and Verilator's runtime objects are kept by ccache under `build/ccache`.
 
 Test schedules come from the mapper in `dv/mapper/` (test scaffolding). One-layer networks
 (`local64`, `dense64`) are mapped by structured patterns. The reference network is mapped
@@ -136,8 +140,8 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - Timing: the Booth mapping of this round lowered the compute slack before placement (the
   requant product path from 4.95 to 4.49 ns). `make pnr-tile` was not run again, so the
   earlier +0.001 ns after global route no longer describes the tile. The whole encoder has
-  not been through the OpenROAD flow, and the `pnr`, `coverage` and `formal` targets are not
-  built; there is no SymbiYosys proof.
+  not been through the OpenROAD flow, and the `pnr` and `formal` targets are not built;
+  there is no SymbiYosys proof.
 - A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
   fresh solve reaches the committed II and egress time and reproduces the reference, not
   that it equals the committed image.
@@ -167,7 +171,6 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   snapshot the high byte of a 16-bit counter by slightly different rules, both specified.
 - Mutants M01 and M25 are waived, with their reasons in `dv/mutants/mutants.tsv`.
 - The gain table in `rp_fe_port` and the golden table in `rp_selftest` repeat about 55 lines
-  of SECDED table logic (scrub timer, read arbitration, decode and write-back), and the two
-  top-level testbenches repeat their setup code. A shared table module was not made in
-  this round because the testbench backdoor and the generated flop list name the flops of
-  both copies.
+  of SECDED table logic (scrub timer, read arbitration, decode and write-back). A shared
+  table module was not made in this round because the testbench backdoor and the generated
+  flop list name the flops of both copies.
