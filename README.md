@@ -163,12 +163,12 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   read; the weight error is found by a later read.
 - Soft reset stops the tiles in mid-period and masks the one lockstep report this causes;
   a real lockstep error in that same cycle is not counted.
-- Trigger variant: there is no II 16 top-level case with the largest egress offset (the
-  rule is tested at II 16 in `raw_pipe` and at II 32 at the top level); the overflow check
-  of the trigger tests accepts either decision within 8 cycles of a readout event; a
-  self-test slot is not exercised at the trigger top level; the scorer relies on frames at
-  least 16 cycles apart, checked by an assertion only. The core and the trigger variant
-  snapshot the high byte of a 16-bit counter by slightly different rules, both specified.
+- Trigger variant: the II 16 top-level case (`trig_ii16_derand_full`) egresses at 25
+  cycles (`EGRESS_PERIODS` 1, `EGRESS_STEP` 9), the latest the structured mapper reaches at
+  II 16 because it keeps no value longer than II; no mapping with `EGRESS_PERIODS` 6 at
+  II 16 exists. The scorer relies on frames at least 16 cycles apart, checked by an
+  assertion only. The core and the trigger variant snapshot the high byte of a 16-bit
+  counter by slightly different rules, both specified.
 - Mutants M01 and M25 are waived, with their reasons in `dv/mutants/mutants.tsv`.
 - The gain table in `rp_fe_port` and the golden table in `rp_selftest` repeat about 55 lines
   of SECDED table logic (scrub timer, read arbitration, decode and write-back). A shared
