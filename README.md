@@ -170,6 +170,10 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   II 16 exists. The scorer relies on frames at least 16 cycles apart, checked by an
   assertion only. The core and the trigger variant snapshot the high byte of a 16-bit
   counter by slightly different rules, both specified.
+- `make coverage` has not yet completed a full run on this branch, so the figures per
+  variant are not known. No trigger test applies a soft reset while the sequencer is in
+  `RUN`, so the cover point `cp_soft_reset_in_run` of `tb_trigger` will be missed and
+  `make coverage` will fail until such a test exists.
 - Mutants M01 and M25 are waived, with their reasons in `dv/mutants/mutants.tsv`.
 - The gain table in `rp_fe_port` and the golden table in `rp_selftest` repeat about 55 lines
   of SECDED table logic (scrub timer, read arbitration, decode and write-back). A shared
