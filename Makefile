@@ -9,7 +9,7 @@ JOBS         ?= 4
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab formal mutants mutants-ci schedules synth synth-trigger synth-tile pnr-tile ci clean
+.PHONY: all lint test coverage elab formal mutants mutants-ci schedules synth synth-trigger synth-tile pnr-tile ci clean
 
 all: lint test elab
 
@@ -17,16 +17,21 @@ all: lint test elab
 lint:
 	@mkdir -p $(BUILD)/lint
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/array.f --top-module rp_array
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/encoder.f --top-module rp_encoder_top
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/core.f -f rtl/encoder.f --top-module rp_encoder_top
 	$(SLANG) -q --top rp_array $(PKG_FILES) $$(cat rtl/array.f)
-	$(SLANG) -q --top rp_encoder_top $(PKG_FILES) $$(cat rtl/encoder.f)
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/trigger.f --top-module rp_trigger_top
-	$(SLANG) -q --top rp_trigger_top $(PKG_FILES) $$(cat rtl/trigger.f)
+	$(SLANG) -q --top rp_encoder_top $(PKG_FILES) $$(cat rtl/core.f rtl/encoder.f)
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(PKG_FILES) -f rtl/core.f -f rtl/trigger.f --top-module rp_trigger_top
+	$(SLANG) -q --top rp_trigger_top $(PKG_FILES) $$(cat rtl/core.f rtl/trigger.f)
 	@echo "lint: clean"
 
 # TESTS
 test:
 	@bash scripts/run_tests.sh $(BUILD)/test $(JOBS)
+
+# COVERAGE
+# Merges the databases of the last make test (and runs it when there are none).
+coverage:
+	@bash scripts/coverage.sh $(BUILD)/test $(BUILD)/coverage $(JOBS)
 
 # ELABORATION
 elab:
@@ -46,10 +51,10 @@ schedules:
 
 # MUTANTS
 mutants:
-	@bash scripts/mutants.sh run all $(BUILD)/mutants
+	@bash scripts/mutants.sh run all $(BUILD)/mutants $(JOBS)
 
 mutants-ci:
-	@bash scripts/mutants.sh run ci $(BUILD)/mutants
+	@bash scripts/mutants.sh run ci $(BUILD)/mutants $(JOBS)
 
 # SYNTHESIS (outside CI)
 synth:
@@ -69,7 +74,7 @@ pnr-tile:
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/tile.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs $(ORFS_TARGET)
 
-ci: lint test elab mutants-ci
+ci: lint test coverage elab formal mutants-ci
 
 clean:
 	rm -rf $(BUILD)

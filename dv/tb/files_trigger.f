@@ -2,6 +2,7 @@
 rtl/pkg/rp_pkg.sv
 rtl/pkg/rp_sched_pkg.sv
 rtl/pkg/rp_reg_pkg.sv
+-f rtl/core.f
 -f rtl/trigger.f
 dv/formal/rp_tmr_reg_sva.sv
 dv/formal/rp_array_sva.sv

@@ -60,9 +60,10 @@ The tools are those of the OpenROAD-flow machine image: Verilator 5, slang, Yosy
 ```
 make lint        # Verilator -Wall and slang on the array and both tops
 make test        # unit tests, mapper tests, model check, encoder and trigger top-level tests
+make coverage    # line, branch and cover-point figures per variant, merged from the last make test
 make elab        # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make mutants     # every deliberate one-line fault in dv/mutants/mutants.tsv
-make ci          # lint, test, elab and the mutants marked for CI, as CI runs it
+make ci          # lint, test, coverage, elab, formal and the mutants marked for CI
 make schedules   # solve the reference-network cases again (outside CI, minutes per case)
 make synth       # the encoder in SG13G2 standard cells with the flow's synthesis script
 make synth-trigger  # the trigger variant, the same way
@@ -71,7 +72,10 @@ make pnr-tile ORFS_TARGET=grt   # one tile through the OpenROAD flow (outside CI
 ```
 
 CI runs `bash .ci/run`, which installs and checks the tools, runs `make lint`, `make elab`,
-`make test` and `make mutants-ci`, and ends with a line `N passed, N failed`.
+`make test`, `make coverage`, `make formal` and `make mutants-ci`, and ends with a line
+`N passed, N failed`. The simulation builds of `make test` carry coverage, so `make coverage`
+only merges and reports their databases. Each mutant builds only the unit testbench named in
+its row, and Verilator's runtime objects are kept by ccache under `build/ccache`.
 
 Test schedules come from the mapper in `dv/mapper/` (test scaffolding). One-layer networks
 (`local64`, `dense64`) are mapped by structured patterns. The reference network is mapped
@@ -103,6 +107,7 @@ reference model in `dv/model/`.
 | Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (86 control, 77 configuration, 93 datapath, 62 single and 78 double SRAM) in 200,000 cycles; 6,250 frames, 12 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
 | Upset campaign, trigger variant (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Trigger latency, reference network at II 48 | at most 96 cycles | 77 cycles on every frame | `make test` (`trig_refnet_ii48`) |
+| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | not measured yet | `make coverage` |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows: 42 killed, 2 proved equivalent by eqy (M27, M55), 2 waived (M01, M25) | `make mutants` |
 
 `make synth` and `make synth-tile` run the OpenROAD flow's own synthesis script
@@ -125,8 +130,8 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - Timing: the Booth mapping of this round lowered the compute slack before placement (the
   requant product path from 4.95 to 4.49 ns). `make pnr-tile` was not run again, so the
   earlier +0.001 ns after global route no longer describes the tile. The whole encoder has
-  not been through the OpenROAD flow, and the `pnr`, `coverage` and `formal` targets are not
-  built; there is no SymbiYosys proof.
+  not been through the OpenROAD flow, and the `pnr` and `formal` targets are not built;
+  there is no SymbiYosys proof.
 - A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
   fresh solve reaches the committed II and egress time and reproduces the reference, not
   that it equals the committed image.
@@ -148,12 +153,16 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   read; the weight error is found by a later read.
 - Soft reset stops the tiles in mid-period and masks the one lockstep report this causes;
   a real lockstep error in that same cycle is not counted.
-- Trigger variant: there is no II 16 top-level case with the largest egress offset (the
-  rule is tested at II 16 in `raw_pipe` and at II 32 at the top level); the overflow check
-  of the trigger tests accepts either decision within 8 cycles of a readout event; a
-  self-test slot is not exercised at the trigger top level; the scorer relies on frames at
-  least 16 cycles apart, checked by an assertion only. The core and the trigger variant
-  snapshot the high byte of a 16-bit counter by slightly different rules, both specified.
+- Trigger variant: the II 16 top-level case (`trig_ii16_derand_full`) egresses at 25
+  cycles (`EGRESS_PERIODS` 1, `EGRESS_STEP` 9), the latest the structured mapper reaches at
+  II 16 because it keeps no value longer than II; no mapping with `EGRESS_PERIODS` 6 at
+  II 16 exists. The scorer relies on frames at least 16 cycles apart, checked by an
+  assertion only. The core and the trigger variant snapshot the high byte of a 16-bit
+  counter by slightly different rules, both specified.
+- `make coverage` has not yet completed a full run on this branch, so the figures per
+  variant are not known. No trigger test applies a soft reset while the sequencer is in
+  `RUN`, so the cover point `cp_soft_reset_in_run` of `tb_trigger` will be missed and
+  `make coverage` will fail until such a test exists.
 - Mutants M01 and M25 are waived, with their reasons in `dv/mutants/mutants.tsv`.
 - The two top-level testbenches repeat their setup code.
 - The gain and golden table words are latches. Their simulation model takes the word when
