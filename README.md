@@ -10,7 +10,7 @@ reads accepted raw frames out on a 16-bit port.
 
 ```
                  +--------------------------------- rp_core ----------------------------------+
- 160b cells ---->| rp_fe_port --8 edge links (W, N)--> rp_array 4x4 --4 east links--> rp_egress |--+
+ 160b cells ---->| rp_fe_port -16 links (W, N, E, S)-> rp_array 4x4 --4 east links--> rp_egress |--+
  strobe, tag     |  aligner, gain    ^   ^  sync x3, II          tiles: switch, compute,       |  |
                  |  table, raw tap   |   |                       memory, control               |  |
                  |  rp_selftest -----+ rp_sequencer <--- tokens (tag, flags) -----------------+|  |
