@@ -126,7 +126,7 @@ First review
        the trigger.
      - ``top_dense_random`` measures 33 cycles on every frame of the one-layer network,
        ``top_refnet_ii48`` 60 and ``top_refnet_ii64`` 59 cycles on the reference network,
-       and ``trig_refnet_ii48`` a trigger latency of 77 cycles; ``mapper_refnet_ii32``
+       and ``trig_refnet_ii48`` a trigger latency of 77 cycles; ``top_refnet_ii32``
        measures 55 cycles on the II 32 image
 
 Second review
@@ -214,8 +214,8 @@ Review of the revision after the first build
        bank, and an exact modulo scheduler (CP-SAT) over the tile resources with the latency
        bound as a constraint.
      - ``mapper_refnet_ii32`` checks the II 32 image of the ring template (55 cycles,
-       78.1%), which needs the S input links and the pair setting of the N links.
-       ``top_refnet_ii32`` fails and is kept until the front end applies them. II 48 maps at
+       78.1%), which needs the S input links and the pair setting of the N links, and
+       ``top_refnet_ii32`` measures the same 55 cycles at the top level. II 48 maps at
        60 cycles (``top_refnet_ii48``) and II 64 at 59 (``top_refnet_ii64``)
    * - RV1
      - The listed area cuts stop near 0.145 mm2 per tile and 2.5 mm2 for the encoder, and

@@ -88,8 +88,8 @@ reference model in `dv/model/`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, reference network at II 32 | at most 80 cycles, constant | 55 cycles in the mapper (egress at time 45, array simulator bit-exact); not yet run at the top level | `make test` (`mapper_refnet_ii32`; `top_refnet_ii32` is a known failure) |
-| MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs in 4,096 slots) | `make test` (`mapper_refnet_ii32`) |
+| Latency, reference network at II 32 | at most 80 cycles, constant | 55 cycles on every one of 300 random frames, bit-exact against the model (egress at time 45) | `make test` (`top_refnet_ii32`; `mapper_refnet_ii32` gives the same 55 cycles) |
+| MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs, padding taps included, in 4,096 slots). The loaded schedule enables 3,016 MAC lanes (73.6%), which hold all 2,959 non-zero products of the network | `make test` (`top_refnet_ii32`, `mapper_refnet_ii32`) |
 | Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots (3,200 network MACs; 49.1% by executed products) | `make test` (`top_refnet_ii48` for the latency, `mapper` for the utilization) |
 | Reference network at II 64 | | 59 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Scheduler solve time | | II 48: 264 s, II 64: about 420 s, both optimal for the model (3 workers); II 32 ring template: 1.7 s to build, 3.3 s for CP-SAT (1 worker) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
@@ -111,10 +111,9 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 
 ## Known issues
 
-- `top_refnet_ii32` fails and is kept: the II 32 image reads the S input links and sets the
-  pair of links 4 to 7 to 0 to 3 (`link` lines of the case file), which the testbench loader
-  and the front end do not apply yet. It reads no W or E link, every word delay is 0, and
-  the row 0 egress edge is not used.
+- The 75% utilization target is met only by the requirement's count of network MACs, which
+  includes the padding taps of the convolutions. The II 32 schedule does not execute those
+  taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
 - The scheduler was not run on the first tile as built. The output buffer and group
   accumulation were built first, from the first build's analysis that frames cannot
   overlap in that tile, and the scheduler models only the new datapath.
