@@ -101,6 +101,7 @@ reference model in `dv/model/`.
 | Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.547 ns (sequencer phase register to the golden table) | `make synth` |
 | TMR copies kept through synthesis | three per register | 238 registers, 2,607 flops in each copy | `make synth` |
 | Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (86 control, 77 configuration, 93 datapath, 62 single and 78 double SRAM) in 200,000 cycles; 6,250 frames, 12 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
+| Upset campaign, reference network at II 32 | as above | 396 upsets (79 control, 82 configuration, 88 datapath, 66 single and 81 double SRAM) in 200,000 cycles; 6,250 frames, 19 corrupted by datapath upsets, at most one per upset; 51 double errors in executed words flagged 89 frames, 30 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
 | Upset campaign, trigger variant (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Trigger latency, reference network at II 48 | at most 96 cycles | 77 cycles on every frame | `make test` (`trig_refnet_ii48`) |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows: 42 killed, 2 proved equivalent by eqy (M27, M55), 2 waived (M01, M25) | `make mutants` |
@@ -132,8 +133,8 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
   fresh solve reaches the committed II and egress time and reproduces the reference, not
   that it equals the committed image.
-- The upset campaign with every flop (`top_upset_full`) runs on the dense 64 -> 16 case at
-  II 32, not on the reference network at II 32. It switches assertions off for a short
+- The upset campaign with every flop runs on the dense 64 -> 16 case (`top_upset_full`) and
+  on the reference network (`top_refnet32_upset_full`), both at II 32. It switches assertions off for a short
   window after each datapath upset, because a link-register upset trips the switch's hold
   assertion. The trigger variant's campaign (`trig_upsets`) hits single copies of
   triplicated registers and single SRAM bits of the tiles only, not datapath flops, double
