@@ -15,6 +15,7 @@ package rp_trigger_pkg;
   localparam int ECC_NONE = 0;
   localparam int ECC_SINGLE_MAYBE = 1;
   localparam int ECC_DOUBLE_MAYBE = 2;
+  localparam int ECC_DOUBLE = 3;
 
   import "DPI-C" function int rp_model_self_check();
   import "DPI-C" function void rp_model_trig_config(input int means[LATENTS], input int weights[LATENTS],
@@ -64,7 +65,9 @@ package rp_trigger_pkg;
     int latency_min;
     int latency_max;
     logic [TAG_W-1:0] queued_tags[$];  // frames queued for readout, oldest first
+    rp_frame queued_frames[$];
     int ecc_expect[int];  // tag -> ECC_* outcome of a planted store fault, for its next packet
+    logic [CELLS*CELL_W-1:0] raw_seen[int];  // tag -> raw frame at the pins
 
     // TALLIES SINCE THE LAST RESET
     int outputs_seen;
@@ -75,6 +78,7 @@ package rp_trigger_pkg;
     int packets_seen;
     int packets_corrected;
     int packets_uncorrected;
+    int doubles_read;
     int flag_count[TRIG_FLAGS_W];
 
     // COVERAGE
@@ -106,6 +110,7 @@ package rp_trigger_pkg;
       packets.delete();
       ecc_expect.delete();
       queued_tags.delete();
+      queued_frames.delete();
       rp_model_trig_reset();
       last_output = -1;
       outputs_seen = 0;
@@ -116,18 +121,21 @@ package rp_trigger_pkg;
       packets_corrected = 0;
       packets_uncorrected = 0;
       foreach (flag_count[b]) flag_count[b] = 0;
+      raw_seen.delete();
     endfunction
 
     // Soft reset: the records, prescale count and readout restart, the counters keep counting
     function void soft_reset();
       packets.delete();
       queued_tags.delete();
+      queued_frames.delete();
       ecc_expect.delete();
       rp_model_trig_reset();
     endfunction
 
     // EVENTS FROM THE MONITORS
     function void arrive(logic [TAG_W-1:0] tag, longint strobe, int cells[CELLS]);
+      foreach (cells[j]) raw_seen[int'(tag)][CELL_W*j+:CELL_W] = CELL_W'(cells[j]);
       rp_model_raw_arrive(int'(tag), strobe, cells);
     endfunction
 
@@ -172,7 +180,8 @@ package rp_trigger_pkg;
           break;
         end
       if (index < 0) begin
-        sb.check(0, $sformatf("trigger output %s, flags %b, without an accepted frame", where, o.flags));
+        string text = $sformatf("trigger output %s, flags %b, without an accepted frame", where, o.flags);
+        if (!(sb.pending.size() > 0 && sb.tolerate_until(sb.pending[0], o.cycle, text))) sb.check(0, text);
         rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
         return;
       end
@@ -182,6 +191,7 @@ package rp_trigger_pkg;
         index--;
       end
       f = sb.pending.pop_front();
+      sb.deferring = 1;
 
       // Flags
       care = '1;
@@ -217,7 +227,10 @@ package rp_trigger_pkg;
       end else expect_flags[FLAG_OVERFLOW] = overflow[0];
       sb.check((o.flags & care) == (expect_flags & care), $sformatf("%s: flags %b, expected %b (mask %b)", where,
                                                                     o.flags, expect_flags, care));
-      if (o.bit_out && !o.flags[FLAG_OVERFLOW]) queued_tags.push_back(o.tag);
+      if (o.bit_out && !o.flags[FLAG_OVERFLOW]) begin
+        queued_tags.push_back(o.tag);
+        queued_frames.push_back(f);
+      end else ecc_expect.delete(int'(o.tag));
       rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
 
       // Latency from the last input word
@@ -235,6 +248,8 @@ package rp_trigger_pkg;
                                                     seen_latency, latency));
       end
 
+      settle(f, o.cycle);
+
       if (o.bit_out) triggers++;
       if (o.score > 8'(threshold)) passed_frames++;
       if (o.flags[FLAG_OVERFLOW]) overflows++;
@@ -248,7 +263,8 @@ package rp_trigger_pkg;
       int pass;
       int phase;
 
-      sb.check(0, $sformatf("no trigger output for tag %0d (strobe cycle %0d)", f.tag, f.strobe));
+      string text = $sformatf("no trigger output for tag %0d (strobe cycle %0d)", f.tag, f.strobe);
+      if (!sb.tolerate_until(f, cycle, text)) sb.check(0, text);
       foreach (latents[n]) latents[n] = int'(f.latent[n]);
       void'(rp_model_trig_decide(latents, int'(f.flags), score, pass, phase));
       rp_model_raw_apply(cycle, 0, 0);
@@ -262,8 +278,13 @@ package rp_trigger_pkg;
       int outcome = ECC_NONE;
       int wrong = 0;
       string text = "";
+      rp_frame f = null;
 
-      if (queued_tags.size() > 0) void'(queued_tags.pop_front());
+      if (queued_tags.size() > 0) begin
+        void'(queued_tags.pop_front());
+        f = queued_frames.pop_front();
+      end
+      if (f != null) sb.deferring = 1;
       if (ecc_expect.exists(int'(tag))) begin
         outcome = ecc_expect[int'(tag)];
         ecc_expect.delete(int'(tag));
@@ -284,13 +305,27 @@ package rp_trigger_pkg;
       case (outcome)
         ECC_SINGLE_MAYBE: sb.check(!trailer[1], $sformatf("%s: trailer %b, expected 0x", where, trailer));
         ECC_DOUBLE_MAYBE: ;
+        ECC_DOUBLE: begin
+          doubles_read++;
+          sb.check(trailer[1], $sformatf("%s: trailer %b after a double store error, expected 1x", where, trailer));
+        end
         default: sb.check(trailer == 2'b00, $sformatf("%s: trailer %b, expected 00", where, trailer));
       endcase
 
       // Data behind an uncorrectable word is not defined
-      if (!trailer[1] || outcome != ECC_DOUBLE_MAYBE)
+      if (!trailer[1] || (outcome != ECC_DOUBLE_MAYBE && outcome != ECC_DOUBLE))
         sb.check(wrong == 0, $sformatf("%s: %0d raw words differ, seen/expected%s", where, wrong, text));
       else if (wrong > 0) $display("%s: %0d raw words differ after an uncorrectable error", where, wrong);
+      if (f != null) settle(f, p.cycle);
+    endfunction
+
+    // Checks that failed while deferred stand unless a datapath upset in the frame's lifetime explains them
+    function void settle(rp_frame f, longint last);
+      string failures[$] = sb.deferred;
+      sb.deferring = 0;
+      sb.deferred.delete();
+      if (failures.size() > 0 && !sb.tolerate_until(f, last, failures[0]))
+        foreach (failures[i]) sb.check(0, failures[i]);
     endfunction
 
     // A decision is taken once every header near it has been seen

@@ -63,6 +63,8 @@ package rp_scoreboard_pkg;
     int upset_frame[$];  // sequence number of the frame it corrupted, -1 for none yet
     int corrupted;
     int framing_errors;
+    bit deferring;  // failed checks are kept in DEFERRED until the caller has tried an upset
+    string deferred[$];
 
     function new();
       latency = -1;
@@ -84,6 +86,7 @@ package rp_scoreboard_pkg;
     // CHECK BOOKKEEPING
     function void check(bit ok, string what);
       if (ok) passed++;
+      else if (deferring) deferred.push_back(what);
       else begin
         failed++;
         $display("ERROR: %s", what);
@@ -183,8 +186,12 @@ package rp_scoreboard_pkg;
 
     // Claims the upset that can explain a corrupted frame, or returns 0 when none can
     function bit tolerate(rp_frame f, string what);
+      return tolerate_until(f, lifetime_end(f), what);
+    endfunction
+
+    function bit tolerate_until(rp_frame f, longint last, string what);
       foreach (upset_at[i])
-        if (upset_at[i] >= f.strobe - UPSET_SLACK && upset_at[i] <= lifetime_end(f)) begin
+        if (upset_at[i] >= f.strobe - UPSET_SLACK && upset_at[i] <= last) begin
           if (upset_frame[i] == int'(f.seq)) return 1;
           if (upset_frame[i] < 0) begin
             upset_frame[i] = f.seq;

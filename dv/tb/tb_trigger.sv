@@ -704,6 +704,10 @@ module tb_trigger;
     final_checks();
   endtask
 
+`define RP_FLOP_TOP dut
+  `include "rp_flop_list_trigger.svh"
+  `include "rp_trig_campaign.svh"
+
   // RUN AND REPORT
   task automatic finish_test();
     int failed;
@@ -757,6 +761,7 @@ module tb_trigger;
       "soft_reset": test_soft_reset();
       "flags": test_flags();
       "upsets": test_upsets();
+      "upset_full": test_upset_full();
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();

@@ -102,7 +102,9 @@ reference model in `dv/model/`.
 | TMR copies kept through synthesis | three per register | 238 registers, 2,607 flops in each copy | `make synth` |
 | Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (86 control, 77 configuration, 93 datapath, 62 single and 78 double SRAM) in 200,000 cycles; 6,250 frames, 12 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
 | Upset campaign, reference network at II 32 | as above | 396 upsets (79 control, 82 configuration, 88 datapath, 66 single and 81 double SRAM) in 200,000 cycles; 6,250 frames, 19 corrupted by datapath upsets, at most one per upset; 51 double errors in executed words flagged 89 frames, 30 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
-| Upset campaign, trigger variant (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
+| Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (71 control, 76 configuration, 75 datapath, 86 single SRAM with 19 in the raw store, 89 double SRAM with 26 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted by datapath upsets, at most one per upset; 34 double errors in executed tile words flagged 57 decisions, 29 found by scrub, none missed; all 8 packets read from a row with a double error flagged | `make test` (`trig_upset_full`) |
+| Trigger latency, reference network at II 32 | at most 96 cycles | 72 cycles on every frame | `make test` (`trig_refnet_ii32`) |
+| Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Trigger latency, reference network at II 48 | at most 96 cycles | 77 cycles on every frame | `make test` (`trig_refnet_ii48`) |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows: 42 killed, 2 proved equivalent by eqy (M27, M55), 2 waived (M01, M25) | `make mutants` |
 
@@ -133,12 +135,16 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
   fresh solve reaches the committed II and egress time and reproduces the reference, not
   that it equals the committed image.
-- The upset campaign with every flop runs on the dense 64 -> 16 case (`top_upset_full`) and
-  on the reference network (`top_refnet32_upset_full`), both at II 32. It switches assertions off for a short
-  window after each datapath upset, because a link-register upset trips the switch's hold
-  assertion. The trigger variant's campaign (`trig_upsets`) hits single copies of
-  triplicated registers and single SRAM bits of the tiles only, not datapath flops, double
-  errors or the raw store.
+- The upset campaigns with every flop (`top_upset_full`, `top_refnet32_upset_full`,
+  `trig_upset_full`) switch assertions off for a short window after each datapath upset,
+  because a link-register upset trips the switch's hold assertion.
+- In `trig_upset_full` a raw store upset is tied to a frame by matching the row's data
+  against the input words of the frames still waiting for a decision or a readout. A double
+  error in a row of no such frame is not checked, because the specification never reads
+  such a row before it is written again. A corrupted decision or packet is accepted when a
+  datapath upset fell between the frame's strobe and that output, which for a packet read
+  out late is a long window. The overflow flag is taken as given in the 598 decisions
+  that fall near a readout event (1,068 decisions carry it).
 - Flops that the flop list shows as single and not triplicated: the reset synchronizer (an
   upset resets the block), the array alarm register and each tile's `exec_ue_r` (an upset
   can flag a frame or set the sticky alarm), the uplink formatter's counters and valid
