@@ -135,9 +135,10 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
   fresh solve reaches the committed II and egress time and reproduces the reference, not
   that it equals the committed image.
-- In `tb_encoder` the `+seed` argument does not reach `$urandom` in forked processes, so the
-  upset draws of `top_upset_full` do not change with it. `top_refnet32_upset_full` sets
-  `+verilator+seed` as well to draw a sequence of its own.
+- The `+seed` argument does not change the upset draws of the encoder's full campaign (seeds
+  45 and 59 drew the same sequence), so `top_refnet32_upset_full` also sets
+  `+verilator+seed` to draw a sequence of its own. Other `$urandom` draws of `tb_encoder`
+  have not been checked for the same effect.
 - The upset campaigns with every flop (`top_upset_full`, `top_refnet32_upset_full`,
   `trig_upset_full`) switch assertions off for a short window after each datapath upset,
   because a link-register upset trips the switch's hold assertion.
