@@ -624,6 +624,10 @@ module tb_trigger;
     final_checks();
   endtask
 
+`define RP_FLOP_TOP dut
+  `include "rp_flop_list_trigger.svh"
+  `include "rp_trig_campaign.svh"
+
   // RUN AND REPORT
   task automatic finish_test();
     int failed;
@@ -679,6 +683,7 @@ module tb_trigger;
       "upsets": test_upsets();
       "selftest": test_selftest();
       "derand_full_ii16": test_derand_full_ii16();
+      "upset_full": test_upset_full();
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();

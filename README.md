@@ -92,8 +92,8 @@ reference model in `dv/model/`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, reference network at II 32 | at most 80 cycles, constant | 55 cycles in the mapper (egress at time 45, array simulator bit-exact); not yet run at the top level | `make test` (`mapper_refnet_ii32`; `top_refnet_ii32` is a known failure) |
-| MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs in 4,096 slots) | `make test` (`mapper_refnet_ii32`) |
+| Latency, reference network at II 32 | at most 80 cycles, constant | 55 cycles on every one of 300 random frames, bit-exact against the model (egress at time 45) | `make test` (`top_refnet_ii32`; `mapper_refnet_ii32` gives the same 55 cycles) |
+| MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs, padding taps included, in 4,096 slots). The loaded schedule enables 3,016 MAC lanes (73.6%), which hold all 2,959 non-zero products of the network | `make test` (`top_refnet_ii32`, `mapper_refnet_ii32`) |
 | Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots (3,200 network MACs; 49.1% by executed products) | `make test` (`top_refnet_ii48` for the latency, `mapper` for the utilization) |
 | Reference network at II 64 | | 59 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Scheduler solve time | | II 48: 264 s, II 64: about 420 s, both optimal for the model (3 workers); II 32 ring template: 1.7 s to build, 3.3 s for CP-SAT (1 worker) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
@@ -102,10 +102,13 @@ reference model in `dv/model/`.
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.44 mm2 after two measured attempts (first attempt 3.78 mm2 in the same flow); 32 SRAM macros, 1.62 mm2 | `make synth` |
 | Trigger variant standard-cell area, SRAM macros apart | | 3.73 mm2 (scorer 0.118, raw-frame pipeline 0.178); 35 SRAM macros, 1.87 mm2; worst path +0.350 ns before placement; 316 TMR registers with three copies | `make synth-trigger` |
 | One tile, standard cells | about 0.105 mm2 (share of the target) | 0.178 mm2: compute 0.103, memory 0.062, switch 0.010, control 0.003 | `make synth-tile` |
-| Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.722 ns (self-test latent register to an upset counter) | `make synth` |
-| TMR copies kept through synthesis | three per register | 239 registers, 2,612 flops in each copy | `make synth` |
-| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (86 control, 77 configuration, 93 datapath, 62 single and 78 double SRAM) in 200,000 cycles; 6,250 frames, 12 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
-| Upset campaign, trigger variant (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
+| Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.547 ns (sequencer phase register to the golden table) | `make synth` |
+| TMR copies kept through synthesis | three per register | 238 registers, 2,607 flops in each copy | `make synth` |
+| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (79 control, 82 configuration, 88 datapath, 66 single and 81 double SRAM) in 200,000 cycles; 6,250 frames, 9 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
+| Upset campaign, reference network at II 32 | as above | 396 upsets (81 control, 88 configuration, 67 datapath, 81 single and 79 double SRAM) in 200,000 cycles; 6,250 frames, 21 corrupted by datapath upsets, at most one per upset; 48 double errors in executed words flagged 83 frames, 31 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
+| Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (71 control, 76 configuration, 75 datapath, 86 single SRAM with 19 in the raw store, 89 double SRAM with 26 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted by datapath upsets, at most one per upset; 34 double errors in executed tile words flagged 57 decisions, 29 found by scrub, none missed; all 8 packets read from a row with a double error flagged | `make test` (`trig_upset_full`) |
+| Trigger latency, reference network at II 32 | at most 96 cycles | 72 cycles on every frame | `make test` (`trig_refnet_ii32`) |
+| Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Trigger latency, reference network at II 48 | at most 96 cycles | 77 cycles on every frame | `make test` (`trig_refnet_ii48`) |
 | Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | not measured yet | `make coverage` |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows: 42 killed, 2 proved equivalent by eqy (M27, M55), 2 waived (M01, M25) | `make mutants` |
@@ -116,6 +119,9 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 
 ## Known issues
 
+- The 75% utilization target is met only by the requirement's count of network MACs, which
+  includes the padding taps of the convolutions. The II 32 schedule does not execute those
+  taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
 - The scheduler was not run on the first tile as built. The output buffer and group
   accumulation were built first, from the first build's analysis that frames cannot
   overlap in that tile, and the scheduler models only the new datapath.
@@ -135,12 +141,20 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
   fresh solve reaches the committed II and egress time and reproduces the reference, not
   that it equals the committed image.
-- The upset campaign with every flop (`top_upset_full`) runs on the dense 64 -> 16 case at
-  II 32, not on the reference network at II 32. It switches assertions off for a short
-  window after each datapath upset, because a link-register upset trips the switch's hold
-  assertion. The trigger variant's campaign (`trig_upsets`) hits single copies of
-  triplicated registers and single SRAM bits of the tiles only, not datapath flops, double
-  errors or the raw store.
+- The `+seed` argument does not change the upset draws of the encoder's full campaign (seeds
+  45 and 59 drew the same sequence), so `top_refnet32_upset_full` also sets
+  `+verilator+seed` to draw a sequence of its own. Other `$urandom` draws of `tb_encoder`
+  have not been checked for the same effect.
+- The upset campaigns with every flop (`top_upset_full`, `top_refnet32_upset_full`,
+  `trig_upset_full`) switch assertions off for a short window after each datapath upset,
+  because a link-register upset trips the switch's hold assertion.
+- In `trig_upset_full` a raw store upset is tied to a frame by matching the row's data
+  against the input words of the frames still waiting for a decision or a readout. A double
+  error in a row of no such frame is not checked, because the specification never reads
+  such a row before it is written again. A corrupted decision or packet is accepted when a
+  datapath upset fell between the frame's strobe and that output, which for a packet read
+  out late is a long window. The overflow flag is taken as given in the 598 decisions
+  that fall near a readout event (1,068 decisions carry it).
 - Flops that the flop list shows as single and not triplicated: the reset synchronizer (an
   upset resets the block), the array alarm register and each tile's `exec_ue_r` (an upset
   can flag a frame or set the sticky alarm), and the maintenance check value. None was hit
