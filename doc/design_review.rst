@@ -5,7 +5,7 @@ The architecture was reviewed before design by reviewers who had no part in it a
 read only the requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second review of the plan, by reading only, added six cases.
 A third review read the revised reference mapping and area sections against the figures of
-the first build.
+the first build, and a fourth read the third-round sections on the II 32 mapping and on area.
 Every finding below is folded into the design or the specification. The last column names
 the test or run that covers it, or says plainly that nothing covers it yet.
 
@@ -111,6 +111,7 @@ First review
      - The configuration tables are scrubbed in the background and corrected words are
        written back.
      - ``fe_seq`` (gain table correction, write-back and background scrub), ``selftest``
+       (golden table single and double errors, scrub write-back)
        (golden table single and double errors, scrub write-back)
    * - DR11
      - A count from IHP cell areas gives 2.6 mm2 for the encoder against 2.0 mm2.
@@ -255,3 +256,61 @@ Review of the revision after the first build
      - not applicable yet: the scrub pointer stays in every tile, so no report crosses the
        sync; the rule applies when the pointer moves into the sequencer
 
+Review of the third round
+-------------------------
+
+One reviewer read the requirements and the whole plan with its third-round sections on the
+II 32 mapping and on area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Repeating the near input links on the far edges gives the E input of tile (0,3)
+       columns 0 and 1 of the even image rows and the W input of tile (3,0) columns 6 and 7.
+       Neither tile's window uses them, so both still need taps through ring registers, and
+       tile (3,3) still needs column 5 through one.
+     - high
+     - Each of the 16 input links carries a configured activation pair of the word (8:1),
+       with the first build's order as the reset value of links 0 to 7. The scheduler
+       models the real link contents.
+     - the scheduler run recorded in the microarchitecture note (the II 32 template is
+       infeasible with every link at its reset pair and maps with the pairs of links 4 to
+       7 changed), ``fe_seq`` (every pair on every link), ``top_refnet_ii32`` and the
+       ``top_refnet32_*`` corner cases on the II 32 image
+   * - T2
+     - On the plan's own figures a tile after the cuts is about 0.151 mm2, so 16 tiles alone
+       are 2.42 mm2, and a lean tile of 0.12 mm2 with the 0.26 mm2 control periphery is
+       2.18 mm2 before the front end and self-test.
+     - high
+     - Further cuts in compute and the control periphery, and the enabler cost counted. The
+       larger options (a shared requantizer, a codeword register in place of the decode
+       register, fewer TMR fields) break a requirement or save too little, so the target
+       stays and the miss is listed.
+     - ``make synth`` per-unit table after each cut; the target is missed and listed in the
+       known issues with the best figure
+   * - T3
+     - In each cycle of a golden slot, golden word k and gain word k are both read and both
+       must be corrected. One shared corrector can decode only one of them, so one table
+       would be used uncorrected or the frame path would stall.
+     - medium
+     - One SECDED table module, instantiated once per table, each instance with its own
+       read corrector.
+     - ``selftest`` (a golden slot with a single error planted in every golden word and every
+       gain word it reads, bit-exact, both correctors writing back); no top-level test
+   * - T4
+     - A field taken from the next step's word is lost at the reserved step: a dense MAC at
+       step 30 of II 32 would take its accumulate control from word 31, so its product is
+       never accumulated and nothing is flagged.
+     - medium
+     - Every field of a step comes from that step's own words and is carried in TMR to its
+       last stage, then dropped.
+     - ``tile_compute`` (MACs and requants in the last usable steps at II 16 and II 32, with
+       the reserved step after them), ``top_refnet_ii32`` (every tile runs MACs at steps 28
+       to 30 of each period)
