@@ -27,11 +27,20 @@ add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
 add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
 # SRAM GRID
-# Horizontal Metal5 straps cross the vertical Metal4 supply pins of the macro and reach
+# Horizontal Metal5 straps cross the vertical Metal4 supply pins of each macro and reach
 # the TopMetal1 core stripes above it. The pitch keeps a strap over both the periphery
 # (VDD!) and the array (VDDARRAY!) pin groups.
-define_pdn_grid -name {sram} -voltage_domains {CORE} -macro \
-  -cells {RM_IHPSG13_1P_64x64_c2_bm_bist} -halo {2.0 2.0 2.0 2.0}
-add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -pitch {10.0} -offset {3.0}
-add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
-add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
+set sram_masters {}
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] && [lsearch $sram_masters [$master getName]] < 0 } {
+    lappend sram_masters [$master getName]
+  }
+}
+if { [llength $sram_masters] > 0 } {
+  define_pdn_grid -name {sram} -voltage_domains {CORE} -macro -cells $sram_masters \
+    -halo {2.0 2.0 2.0 2.0}
+  add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -pitch {10.0} -offset {3.0}
+  add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
+  add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
+}

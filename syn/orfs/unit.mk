@@ -1,0 +1,62 @@
+# One layout unit of the encoder, named by UNIT (for example make pnr-unit UNIT=rp_tile).
+UNIT ?= rp_tile
+
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export PLATFORM        = ihp-sg13g2
+
+REPO_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+ORFS_CONFIG := $(REPO_ROOT)/syn/orfs
+
+export PDK_ROOT  ?= /opt/pdk
+export WORK_HOME ?= $(REPO_ROOT)/build/pnr/$(UNIT)
+export NUM_CORES ?= 3
+export TMPDIR     = /tmp
+
+# SOURCES
+# Every unit reads the union of both variants' file lists, and the flow elaborates DESIGN_NAME only.
+UNIT_FILES := $(sort $(shell cat $(REPO_ROOT)/rtl/encoder.f $(REPO_ROOT)/rtl/trigger.f))
+
+export VERILOG_FILES   = $(REPO_ROOT)/rtl/pkg/rp_pkg.sv \
+                         $(REPO_ROOT)/rtl/pkg/rp_sched_pkg.sv \
+                         $(REPO_ROOT)/rtl/pkg/rp_reg_pkg.sv \
+                         $(addprefix $(REPO_ROOT)/,$(UNIT_FILES))
+export VERILOG_DEFINES = -D RP_SRAM_MACRO -D RP_CELL_LIB
+export SDC_FILE        = $(ORFS_CONFIG)/unit.sdc
+
+# FLOORPLAN PER UNIT
+# Units with SRAMs get a fixed die around their macros. The others are sized from their
+# area, with a lower bound on the core because the IHP power ring needs 100 um or more.
+ifeq ($(UNIT),rp_tile)
+  SRAMS = RM_IHPSG13_1P_64x64_c2_bm_bist
+  export DIE_AREA  = 0 0 900 660
+  export CORE_AREA = 20 20 880 640
+  # The SRAMs leave only the die margin at top and bottom, and port wires overflow it there.
+  export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+else ifeq ($(UNIT),rp_raw_pipe)
+  SRAMS = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist
+  export DIE_AREA  = 0 0 900 900
+  export CORE_AREA = 20 20 880 880
+  export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+else
+  SRAMS =
+  export CORE_UTILIZATION ?= 40
+  export CORE_MARGIN       = 20
+  export CORE_ASPECT_RATIO = 1
+endif
+
+include $(ORFS_CONFIG)/synth.mk
+
+ifneq ($(SRAMS),)
+  export MACRO_PLACEMENT_TCL = $(ORFS_CONFIG)/unit_macros.tcl
+  export MACRO_PLACE_HALO    = 10 10
+endif
+export PDN_TCL = $(ORFS_CONFIG)/unit_pdn.tcl
+
+# PLACEMENT AND TIMING
+export PRE_FLOORPLAN_TCL  = $(ORFS_CONFIG)/unit_reset_off.tcl
+export POST_FLOORPLAN_TCL = $(ORFS_CONFIG)/unit_reset_on.tcl
+export PLACE_DENSITY     ?= 0.60
+export CORNERS            = slow fast
+export HOLD_SLACK_MARGIN  = 0.2
+export TNS_END_PERCENT    = 100

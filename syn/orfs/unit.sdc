@@ -1,0 +1,34 @@
+# 96 MHz, rounded down to a 10.4 ns period
+set clock_period 10.4
+
+# Every port of a unit faces a register in the neighbouring unit, so 30 % of the period is
+# left outside for the far register and the wire between the units, and the minimum delay
+# of zero assumes no hold margin from outside.
+set io_max [expr {0.3 * $clock_period}]
+set io_min 0.0
+
+create_clock -name clk -period $clock_period [get_ports i_clk]
+
+# PORTS
+set inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $io_max -clock clk $inputs
+set_input_delay  -min $io_min -clock clk $inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
+
+# MEMORY WRITE DATA
+# The register file loads the write data with the command and holds it until the tile has
+# answered, and commands run only while the array is stopped. A tile writes the data one
+# cycle after the command reaches it, so the bus from the register file to the SRAM data
+# pins has two cycles, on either side of the unit boundary.
+set wdata_in [get_ports -quiet i_mem_wdata*]
+if { [llength $wdata_in] > 0 } {
+  set_multicycle_path -setup 2 -from $wdata_in
+  set_multicycle_path -hold 1 -from $wdata_in
+}
+set wdata_out [get_ports -quiet o_mem_wdata*]
+if { [llength $wdata_out] > 0 } {
+  set_multicycle_path -setup 2 -to $wdata_out
+  set_multicycle_path -hold 1 -to $wdata_out
+}
