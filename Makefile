@@ -9,7 +9,7 @@ JOBS         ?= 4
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab mutants mutants-ci schedules synth synth-trigger synth-tile pnr-tile ci clean
+.PHONY: all lint test elab mutants mutants-ci schedules synth synth-trigger synth-tile pnr pnr-unit gate ci clean
 
 all: lint test elab
 
@@ -59,10 +59,25 @@ synth-tile:
 	@mkdir -p $(BUILD)/synth
 	bash syn/synth.sh $(BUILD)/synth rp_tile
 
-pnr-tile:
-	@mkdir -p $(BUILD)/orfs
-	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/tile.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs $(ORFS_TARGET)
+# LAYOUT (outside CI, hours)
+# The encoder is laid out unit by unit, two flow runs at a time.
+PNR_UNITS ?= rp_tile rp_core_periphery
+PNR_JOBS  ?= 2
+PNR_CORES ?= 3
+UNIT      ?= rp_tile
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	rc=0; printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I{} $(MAKE) --no-print-directory pnr-unit UNIT={} || rc=1; \
+	python3 syn/pnr_report.py --build $(BUILD)/pnr $(PNR_UNITS) || rc=1; exit $$rc
+
+pnr-unit:
+	@mkdir -p $(BUILD)/pnr
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
+	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) >$(BUILD)/pnr/$(UNIT).log 2>&1
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
+	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/orfs/unit_report.tcl RUN_LOG_NAME_STEM=unit_report >/dev/null 2>&1
 
 ci: lint test elab mutants-ci
 

@@ -28,7 +28,6 @@ export SDC_FILE        = $(ORFS_CONFIG)/unit.sdc
 # Units with SRAMs get a fixed die around their macros. The others are sized from their
 # area, with a lower bound on the core because the IHP power ring needs 100 um or more.
 ifeq ($(UNIT),rp_tile)
-  SRAMS = RM_IHPSG13_1P_64x64_c2_bm_bist
   export DIE_AREA  = 0 0 900 660
   export CORE_AREA = 20 20 880 640
   # The SRAMs leave only the die margin at top and bottom, and port wires overflow it there.
@@ -39,15 +38,14 @@ else ifeq ($(UNIT),rp_raw_pipe)
   export CORE_AREA = 20 20 880 880
   export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 else
-  SRAMS =
-  export CORE_UTILIZATION ?= 40
+  export CORE_UTILIZATION ?= 45
   export CORE_MARGIN       = 20
   export CORE_ASPECT_RATIO = 1
 endif
 
 include $(ORFS_CONFIG)/synth.mk
 
-ifneq ($(SRAMS),)
+ifneq ($(filter rp_tile rp_raw_pipe,$(UNIT)),)
   export MACRO_PLACEMENT_TCL = $(ORFS_CONFIG)/unit_macros.tcl
   export MACRO_PLACE_HALO    = 10 10
 endif

@@ -1,0 +1,33 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+# The flow extracts the routed parasitics in its final step, and timing without them would
+# be an estimate, so a missing file stops the report.
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { ![file exists $spef] } {
+  error "no extracted parasitics at $spef"
+}
+read_spef $spef
+
+# TIMING PER CORNER
+foreach corner $::env(CORNERS) {
+  puts "SECTION setup $corner"
+  report_checks -path_delay max -scenes $corner -format full -digits 3
+  puts "SECTION hold $corner"
+  report_checks -path_delay min -scenes $corner -format full -digits 3
+}
+
+# UNROUTED NETS
+# A signal net with two or more terminals and no wire in the routed database
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set terminals [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if { $terminals > 1 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts "SECTION routing"
+puts "unrouted nets $unrouted"
