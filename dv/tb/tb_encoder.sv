@@ -1510,6 +1510,71 @@ module tb_encoder;
   endtask
 
 
+  // GATE-LEVEL VECTORS
+  // Configures the registers and the gain table over I2C and the tile memories by backdoor,
+  // then runs a few frames. With +vectors=DIR it writes the inputs of every cycle and the
+  // packets that the model expects, for the netlist testbench to replay.
+  int vector_stim;
+  int vector_expect;
+  int unsigned vector_seq;
+
+  always @(posedge clk)
+    if (vector_stim != 0) begin
+      $fdisplay(vector_stim, "%b %b %h %h %b %b", rst_n, fe_strobe, fe_tag, fe_cells, scl, master_sda);
+      if (sb != null)
+        foreach (sb.pending[i])
+          if (sb.pending[i].seq == vector_seq) begin
+            logic [31:0] words[5];
+            words[0] = {8'hA5, sb.pending[i].tag, 12'h000, sb.pending[i].flags};
+            for (int n = 0; n < LATENTS; n++) words[1+n/4][8*(n%4)+:8] = sb.pending[i].latent[n];
+            $fdisplay(vector_expect, "%h %h %h %h %h", words[0], words[1], words[2], words[3], words[4]);
+            vector_seq++;
+          end
+    end
+
+  task automatic test_gate_vectors();
+    string dir;
+    byte unsigned bytes[$];
+    int frames;
+
+    if (!$value$plusargs("frames=%d", frames)) frames = 4;
+    if ($value$plusargs("vectors=%s", dir)) begin
+      vector_stim = $fopen({dir, "/stimulus.txt"}, "w");
+      vector_expect = $fopen({dir, "/expected.txt"}, "w");
+      if (vector_stim == 0 || vector_expect == 0) $fatal(1, "FAIL: cannot write vectors to %s", dir);
+    end
+    u_i2c.half = 8;
+    u_i2c.negedge_drive = 1'b1;
+    apply_reset(4);
+    wait_state(SEQ_CONFIG, 200, "end of INIT");
+
+    // The netlist testbench loads the same words into the SRAM macros at this line.
+    if (vector_stim != 0) $fdisplay(vector_stim, "load");
+    for (int t = 0; t < TILES; t++)
+      for (int s = 0; s < STEPS; s++) begin
+        bd_write_mem(t, 0, s, sched_image[t][s]);
+        bd_write_mem(t, 1, s, wgt_image[t][s]);
+      end
+
+    bytes = '{8'(cfg_ii), 8'(cfg_egress_periods), 8'(cfg_egress_step)};
+    host_write(ADDR_II, bytes, "datapath registers");
+    for (int k = 0; k < FE_WORDS; k++) host_write_mem(MEM_KIND_GAIN, 0, k, 256'(gain_image[k][GAIN_DATA_W-1:0]), GAIN_DATA_W);
+    host_write_byte(ADDR_CTRL, ctrl_signed | 8'h01, "CTRL");
+    wait_state(SEQ_ARMED, 64, "arm over I2C");
+    sb.arm();
+    armed_strobe = cycle + 3;
+    u_fe.start_at(armed_strobe);
+    u_fe.run(frames);
+    drain();
+    sb.check(vector_seq == sb.accepted || vector_stim == 0,
+             $sformatf("%0d expected packets written for %0d frames", vector_seq, sb.accepted));
+    if (vector_stim != 0) begin
+      $fclose(vector_stim);
+      $fclose(vector_expect);
+      vector_stim = 0;
+    end
+  endtask
+
   // RUN AND REPORT
   task automatic finish_test();
     int failed = sb.report(test_name);
@@ -1560,6 +1625,7 @@ module tb_encoder;
       "upset_pending": test_upset_pending();
       "selftest": test_selftest();
       "soft_reset": test_soft_reset();
+      "gate_vectors": test_gate_vectors();
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();
