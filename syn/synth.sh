@@ -10,9 +10,10 @@ export TMPDIR=/tmp
 
 case "$top" in
   rp_tile)
-    config=$root/syn/orfs/tile.mk
-    sdc=$root/syn/orfs/tile.sdc
+    config=$root/syn/orfs/unit.mk
+    sdc=$root/syn/orfs/unit.sdc
     nickname=rp_tile
+    export UNIT=rp_tile
     ;;
   rp_encoder_top)
     config=$root/syn/orfs/encoder.mk
