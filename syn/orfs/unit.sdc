@@ -2,10 +2,14 @@
 set clock_period 10.4
 
 # Every port of a unit faces a register in the neighbouring unit, so 30 % of the period is
-# left outside for the far register and the wire between the units, and the minimum delay
-# of zero assumes no hold margin from outside.
+# left outside for the far register and the wire between the units.
 set io_max [expr {0.3 * $clock_period}]
-set io_min 0.0
+
+# The far register sits behind the same clock tree, and a tenth of the period is taken for
+# its insertion delay. An input changes no earlier than that after the edge, and an output
+# must hold for as long. With zero here the flow pads every input with hold buffers to cover
+# this unit's own insertion delay, which on the chip the neighbour's tree already covers.
+set io_latency [expr {0.1 * $clock_period}]
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 
@@ -13,9 +17,9 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 set inputs [all_inputs -no_clocks]
 
 set_input_delay  -max $io_max -clock clk $inputs
-set_input_delay  -min $io_min -clock clk $inputs
+set_input_delay  -min $io_latency -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+set_output_delay -min [expr {-$io_latency}] -clock clk [all_outputs]
 
 # MEMORY WRITE DATA
 # The register file loads the write data with the command and holds it until the tile has
