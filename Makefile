@@ -79,6 +79,11 @@ pnr-unit:
 	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/orfs/unit_report.tcl RUN_LOG_NAME_STEM=unit_report >/dev/null 2>&1
 
+# GATE LEVEL (outside CI, after make synth)
+gate:
+	@mkdir -p $(BUILD)/gate
+	bash scripts/gate.sh $(BUILD)/gate
+
 ci: lint test elab mutants-ci
 
 clean:
