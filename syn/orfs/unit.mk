@@ -33,9 +33,10 @@ ifeq ($(UNIT),rp_tile)
   # The SRAMs leave only the die margin at top and bottom, and port wires overflow it there.
   export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 else ifeq ($(UNIT),rp_raw_pipe)
+  # Banks 0 and 2 share the bottom edge, 784 and 596 um wide, and bank 1 takes the top.
   SRAMS = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist
-  export DIE_AREA  = 0 0 900 900
-  export CORE_AREA = 20 20 880 880
+  export DIE_AREA  = 0 0 1480 640
+  export CORE_AREA = 20 20 1460 620
   export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 else
   export CORE_UTILIZATION ?= 45
