@@ -32,19 +32,18 @@ def sections(lines, path):
     return found
 
 
-def placed_area(reports):
-    path = reports / "3_detailed_place.rpt"
-    lines = read(path)
-    for index, line in enumerate(lines):
-        if line.strip() == "detailed place report_design_area":
-            for follow in lines[index + 1:]:
-                match = re.match(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$", follow.strip())
-                if match:
-                    return float(match.group(1)), float(match.group(2))
-                if follow.startswith("=====") or follow.startswith("-----"):
-                    continue
-                raise ReportError(f"{path}: cannot parse '{follow.strip()}'")
-    raise ReportError(f"{path} lacks the design area section")
+def placed_area(logs):
+    path = logs / "3_5_place_dp.log"
+    found = None
+    for line in read(path):
+        if line.startswith("Design area"):
+            match = re.match(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$", line.strip())
+            if not match:
+                raise ReportError(f"{path}: cannot parse '{line.strip()}'")
+            found = float(match.group(1)), float(match.group(2))
+    if found is None:
+        raise ReportError(f"{path} lacks the design area after detailed placement")
+    return found
 
 
 def route_violations(logs):
@@ -78,10 +77,9 @@ def slack(found, name, path):
 
 def unit_result(build, unit):
     base = Path("ihp-sg13g2") / unit / "base"
-    reports = build / unit / "reports" / base
     logs = build / unit / "logs" / base
     result = {"unit": unit}
-    result["area"], result["utilization"] = placed_area(reports)
+    result["area"], result["utilization"] = placed_area(logs)
     result["drc"] = route_violations(logs)
 
     path = logs / "unit_report.log"
