@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 set -euo pipefail
 out=${1:-build/gate}
+# A few frames only, because the I2C configuration alone takes about 19,000 cycles.
 frames=${GATE_FRAMES:-4}
 net=dv/tests/cases/dense64.net
 cfg=dv/tests/cases/dense64.cfg
@@ -38,6 +39,8 @@ srams=$(grep -oE 'RM_IHPSG13_1P_[0-9]+x[0-9]+_c2_bm_bist' "$netlist" | sort -u)
 [ -n "$srams" ] || { echo "gate: no SRAM macro in $netlist"; exit 1; }
 models=()
 for m in $srams; do models+=("$sram_dir/$m.v"); done
+# The SRAM models drive their timing-checked inputs from the specify block, which Icarus
+# leaves out here, so their functional view is taken instead.
 iverilog -g2012 -gno-specify -DFUNCTIONAL -I "$out" -s tb_gate -o "$out/tb_gate.vvp" "$udp" \
   "$cells" "$sram_dir/RM_IHPSG13_1P_core_behavioral_bm_bist.v" "${models[@]}" "$netlist" \
   dv/gate/tb_gate.sv >"$out/iverilog.log" 2>&1 || { tail -20 "$out/iverilog.log"; echo "gate: compile failed"; exit 1; }
