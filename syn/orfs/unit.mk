@@ -25,8 +25,9 @@ export VERILOG_DEFINES = -D RP_SRAM_MACRO -D RP_CELL_LIB
 export SDC_FILE        = $(ORFS_CONFIG)/unit.sdc
 
 # FLOORPLAN PER UNIT
-# Units with SRAMs get a fixed die around their macros. The others are sized from their
-# area, with a lower bound on the core because the IHP power ring needs 100 um or more.
+# Units with SRAMs get a fixed die around their macros, and the others are sized from their
+# area. The two smallest get a fixed core of 140 um, because the IHP power ring needs a
+# core of 100 um or more and 45 % would leave them close to that.
 ifeq ($(UNIT),rp_tile)
   export DIE_AREA  = 0 0 900 660
   export CORE_AREA = 20 20 880 640
@@ -38,6 +39,9 @@ else ifeq ($(UNIT),rp_raw_pipe)
   export DIE_AREA  = 0 0 1480 640
   export CORE_AREA = 20 20 1460 620
   export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+else ifneq ($(filter rp_i2c_target rp_cfg_store,$(UNIT)),)
+  export DIE_AREA  = 0 0 180 180
+  export CORE_AREA = 20 20 160 160
 else
   export CORE_UTILIZATION ?= 45
   export CORE_MARGIN       = 20
