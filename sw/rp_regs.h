@@ -32,8 +32,6 @@
 #define RP_ADDR_LINK_CFG_LAST       0x006Fu
 #define RP_LINK_CFG_PAIR_LSB        0u
 #define RP_LINK_CFG_PAIR_MASK       0x07u
-#define RP_LINK_CFG_DELAY_LSB       3u
-#define RP_LINK_CFG_DELAY_MASK      0x78u
 
 /* Trigger variant */
 #define RP_ADDR_SCORE_MEAN_FIRST    0x0100u

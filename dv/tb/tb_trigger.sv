@@ -155,7 +155,7 @@ module tb_trigger;
     cfg_ii = -1;
     cfg_egress_periods = -1;
     cfg_egress_step = -1;
-    for (int l = 0; l < IN_LINKS; l++) cfg_link[l] = '{delay: '0, pair: PAIR_W'(l % PAIRS)};
+    for (int l = 0; l < IN_LINKS; l++) cfg_link[l] = '{pair: PAIR_W'(l % PAIRS)};
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "FAIL: cannot open configuration %s", path);
@@ -170,9 +170,9 @@ module tb_trigger;
         else $fatal(1, "FAIL: unknown register %s in %s", name, path);
       end else if (key == "link") begin
         if ($sscanf(line, "link %d %d %d", a, b, d) != 3 || a < 0 || a >= IN_LINKS || b < 0 || b >= PAIRS ||
-            d < 0 || d >= (1 << LINK_DELAY_W))
+            d != 0)
           $fatal(1, "FAIL: bad line in %s: %s", path, line);
-        cfg_link[a] = '{delay: LINK_DELAY_W'(d), pair: PAIR_W'(b)};
+        cfg_link[a] = '{pair: PAIR_W'(b)};
       end else if (key == "gain") begin
         if ($sscanf(line, "gain %d %h", a, code) != 2 || a >= FE_WORDS) $fatal(1, "FAIL: bad line in %s: %s", path, line);
         gain_image[a] = code;

@@ -24,12 +24,11 @@ module rp_cfg_store
   localparam int SIGNATURE_W = 16;
   localparam int LINK_IDX_W = $clog2(IN_LINKS);
 
-  // Reset setting of every link: pair l mod 8, delay 0
+  // Reset setting of every link: pair l mod 8
   function automatic link_cfg_t [IN_LINKS-1:0] link_reset();
     link_cfg_t [IN_LINKS-1:0] links;
     for (int l = 0; l < IN_LINKS; l++) begin
-      links[l].delay = '0;
-      links[l].pair  = PAIR_W'(l % PAIRS);
+      links[l].pair = PAIR_W'(l % PAIRS);
     end
     return links;
   endfunction

@@ -343,7 +343,6 @@ module rp_core
       .i_state       (state),
       .i_expect      (expect_strobe),
       .i_golden_take (golden_take),
-      .i_ii          (cfg.ii),
       .i_link_cfg    (link_cfg),
       .o_accept      (accept),
       .o_tag         (accept_tag),

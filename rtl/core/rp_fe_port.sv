@@ -11,7 +11,6 @@ module rp_fe_port
     input  seq_state_e                   i_state,
     input  logic                         i_expect,
     input  logic                         i_golden_take,
-    input  ii_t                          i_ii,
     input  link_cfg_t  [   IN_LINKS-1:0] i_link_cfg,
     output logic                         o_accept,
     output tag_t                         o_tag,
@@ -47,15 +46,7 @@ module rp_fe_port
   localparam int RAW_ACT_W = CELL_W + GAIN_W;
   localparam logic [RAW_ACT_W-1:0] ROUND_HALF = RAW_ACT_W'(1 << (GAIN_FRAC - 1));
 
-  localparam int LINK_POS_W = 5;
-  localparam logic [LINK_POS_W-1:0] LINK_POS_LAST = LINK_POS_W'(FE_WORDS + (1 << LINK_DELAY_W) - 1);
-
   typedef logic [WORD_IDX_W-1:0] word_idx_t;
-
-  typedef struct packed {
-    logic [LINK_POS_W-1:0] pos;
-    logic                  busy;
-  } link_count_t;
 
   // verilator lint_off PINCONNECTEMPTY
   // Only the voted value of the triplicated registers is used.
@@ -290,83 +281,31 @@ module rp_fe_port
     end
   end
 
-  // FRAME POSITION
-  // Counts from the accept of a frame, so word k is in the gain stage at position k + 1. A
-  // frame accepted before the count ends restarts it, which is safe because every word a link
-  // still presents lies below position II.
-  link_count_t link_count;
-  link_count_t link_count_nxt;
-  logic        link_count_mismatch;
+  assign o_tmr_mismatch = strobe_mismatch | prev_tag_mismatch | inframe_mismatch | golden_mismatch;
 
-  always_comb begin
-    link_count_nxt.pos  = link_count.pos + 1'b1;
-    link_count_nxt.busy = link_count.busy & (link_count.pos != LINK_POS_LAST);
-    if (accept) link_count_nxt = '{pos: '0, busy: 1'b1};
-    if (i_soft_reset) link_count_nxt = '{pos: '0, busy: 1'b0};
-  end
-
-  // verilator lint_off PINCONNECTEMPTY
-  rp_tmr_reg #(
-      .WIDTH($bits(link_count_t))
-  ) u_link_count (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_en      (accept | link_count.busy | i_soft_reset),
-      .i_d       (link_count_nxt),
-      .o_q       (link_count),
-      .o_copy    (),
-      .o_mismatch(link_count_mismatch)
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign o_tmr_mismatch = strobe_mismatch | prev_tag_mismatch | inframe_mismatch | golden_mismatch |
-      link_count_mismatch;
-
-  // FRAME BUFFER
-  word_idx_t                gain_idx_r;
-  act_t      [FE_CELLS-1:0] frame_buf_r[FE_WORDS];
+  // LINK OUTPUTS
+  // Every link presents the same word in the same step, so one activation register serves the
+  // pair selects of all links.
+  logic                edge_valid_r;
+  act_t [FE_CELLS-1:0] edge_act_r;
 
   always_ff @(posedge i_clk) begin
-    gain_idx_r <= word_idx_r;
-  end
-
-  for (genvar k = 0; k < FE_WORDS; k++) begin : g_frame_buf
-    always_ff @(posedge i_clk) begin
-      if (gain_valid_r && (gain_idx_r == word_idx_t'(k))) begin
-        frame_buf_r[k] <= act;
-      end
+    if (!i_rst_n) begin
+      edge_valid_r <= 1'b0;
+    end else begin
+      edge_valid_r <= gain_valid_r & live;
     end
   end
 
-  // LINK SELECTS
-  // The select of each link is registered one cycle ahead from the position, so only the word
-  // and pair multiplexers sit between the buffer and the tile input registers.
-  logic pos_legal;
-
-  assign pos_legal = (II_W'(link_count.pos) < i_ii);
+  always_ff @(posedge i_clk) begin
+    edge_act_r <= act;
+  end
 
   for (genvar l = 0; l < IN_LINKS; l++) begin : g_link
-    logic      [LINK_POS_W:0] offset;  // position less delay and one, negative before word 0
-    logic                     sel_valid_r;
-    word_idx_t                sel_word_r;
-    act_t      [         1:0] pair_act;
+    act_t [1:0] pair_act;
 
-    assign offset = {1'b0, link_count.pos} - (LINK_POS_W + 1)'(i_link_cfg[l].delay) - 1'b1;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        sel_valid_r <= 1'b0;
-      end else begin
-        sel_valid_r <= link_count.busy & live & pos_legal & (offset[LINK_POS_W:WORD_IDX_W] == '0);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      sel_word_r <= offset[WORD_IDX_W-1:0];
-    end
-
-    assign pair_act        = frame_buf_r[sel_word_r][2*i_link_cfg[l].pair+:2];
-    assign o_edge_valid[l] = sel_valid_r;
+    assign pair_act        = edge_act_r[2*i_link_cfg[l].pair+:2];
+    assign o_edge_valid[l] = edge_valid_r;
     assign o_edge_data[l]  = {pair_act[1], pair_act[0]};
   end
 
@@ -396,32 +335,33 @@ module rp_fe_port
   a_expect_outside_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_expect |-> !inframe_open);
 
-  // Every word a link may still present has left the buffer when the next frame starts.
-  logic [LINK_DELAY_W-1:0] delay_max;
-  int                      pos_done;
+  // Word order on the links
+  word_idx_t gain_idx_r;
+  word_idx_t edge_idx_r;
 
-  always_comb begin
-    delay_max = '0;
-    for (int l = 0; l < IN_LINKS; l++) begin
-      if (i_link_cfg[l].delay > delay_max) delay_max = i_link_cfg[l].delay;
-    end
-    pos_done = FE_WORDS + int'(delay_max);
-    if (pos_done > int'(i_ii) - 1) pos_done = int'(i_ii) - 1;
+  always_ff @(posedge i_clk) begin
+    gain_idx_r <= word_idx_r;
+    edge_idx_r <= gain_idx_r;
   end
 
-  a_frame_buffer_words_left :
+  a_edge_first_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_accept && link_count.busy |-> int'(link_count.pos) >= pos_done);
+      edge_valid_r && (edge_idx_r == '0) |-> $past(
+      o_accept, 3
+  ));
+
+  a_edge_next_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      edge_valid_r && (edge_idx_r != '0) |-> $past(
+      edge_valid_r
+  ) && ($past(
+      edge_idx_r
+  ) == edge_idx_r - 1'b1));
 
   for (genvar l = 0; l < IN_LINKS; l++) begin : g_sva_link
-    a_link_needs_frame :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_edge_valid[l] |-> $past(
-        link_count.busy
-    ));
-
     a_link_default_timing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
-        o_accept && (i_link_cfg[l].delay == '0) |-> ##3 o_edge_valid[l] [* FE_WORDS]);
+        o_accept |-> ##3 o_edge_valid[l] [* FE_WORDS]);
   end
 `endif
 

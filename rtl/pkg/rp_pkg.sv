@@ -47,7 +47,6 @@ package rp_pkg;
   localparam int GAIN_WORD_W = FE_CELLS * GAIN_ENTRY_W;
   localparam int PAIRS = FE_CELLS / 2;  // activation pairs of one input word
   localparam int PAIR_W = 3;
-  localparam int LINK_DELAY_W = 4;  // word k of a link is presented at step k + delay
 
   // UPLINK AND SLOW CONTROL
   localparam int UPLINK_W = 32;
@@ -92,11 +91,8 @@ package rp_pkg;
   typedef logic [II_W-1:0] ii_t;
   typedef logic [TAG_W-1:0] tag_t;
 
-  // Input link setting: activation pair and word delay
-  typedef struct packed {
-    logic [LINK_DELAY_W-1:0] delay;
-    logic [PAIR_W-1:0]       pair;
-  } link_cfg_t;
+  // Input link setting
+  typedef struct packed {logic [PAIR_W-1:0] pair;} link_cfg_t;
 
   typedef struct packed {
     logic selftest;

@@ -102,8 +102,7 @@ package rp_reg_pkg;
   localparam int STATUS_SELFTEST_REFUSED = 7;
 
   localparam int LINK_CFG_PAIR_LSB = 0;
-  localparam int LINK_CFG_DELAY_LSB = 3;
-  localparam int LINK_CFG_W = 7;
+  localparam int LINK_CFG_W = 3;
 
   localparam int CMD_SOFT_RESET = 0;
   localparam int CMD_SELFTEST = 1;

@@ -105,7 +105,7 @@ module tb_cfg;
   int unsigned m_ii;
   int unsigned m_periods;
   int unsigned m_step;
-  int unsigned m_link[IN_LINKS];  // pair in bits 2:0, delay in bits 6:3
+  int unsigned m_link[IN_LINKS];  // pair in bits 2:0
   int unsigned m_count[COUNTERS];
   int unsigned m_frame_count[3];
   int unsigned m_sig;
@@ -152,7 +152,7 @@ module tb_cfg;
     bit in_range;
     datapath = (a == 'h08) || (a == 'h09) || (a == 'h0A) || ((a >= 'h60) && (a <= 'h6F));
     in_range = 1;
-    if ((a >= 'h60) && (a <= 'h6F)) in_range = (d < 128);
+    if ((a >= 'h60) && (a <= 'h6F)) in_range = (d < 8);
     if (a == 'h08) in_range = (d >= 16) && (d <= 64);
     if (a == 'h09) in_range = (d <= 6);
     if (a == 'h0A) in_range = (d + 3 <= m_ii);
@@ -257,7 +257,7 @@ module tb_cfg;
       #1 check_eq($sformatf("no store hit at 0x%04h", NOT_CFG[i]), cfg_rhit, 0);
     end
     for (int l = 0; l < IN_LINKS; l++) begin
-      check_eq($sformatf("o_link_cfg[%0d]", l), {link_cfg[l].delay, link_cfg[l].pair}, m_link[l]);
+      check_eq($sformatf("o_link_cfg[%0d]", l), link_cfg[l].pair, m_link[l]);
       addr = reg_addr_t'('h60 + l);
       #1 check_eq($sformatf("LINK_CFG %0d read", l), cfg_rdata, m_link[l]);
       check_eq($sformatf("LINK_CFG %0d hit", l), cfg_rhit, 1);
@@ -503,11 +503,13 @@ module tb_cfg;
   task automatic test_links();
     seq_state_e s;
     for (int l = 0; l < IN_LINKS; l++) begin
-      write(reg_addr_t'('h60 + l), 127, SEQ_CONFIG, 0);
+      write(reg_addr_t'('h60 + l), 7, SEQ_CONFIG, 0);
       write(reg_addr_t'('h60 + l), 0, SEQ_CONFIG, 0);
-      write(reg_addr_t'('h60 + l), 128, SEQ_CONFIG, 1);
+      for (int b = 3; b < 8; b++) begin
+        write(reg_addr_t'('h60 + l), (1 << b) | $urandom_range(7), SEQ_CONFIG, 1);
+      end
       write(reg_addr_t'('h60 + l), 255, SEQ_CONFIG, 1);
-      write(reg_addr_t'('h60 + l), $urandom_range(127), SEQ_CONFIG, 0);
+      write(reg_addr_t'('h60 + l), $urandom_range(7), SEQ_CONFIG, 0);
     end
     foreach (OTHER_STATES[i]) begin
       s = OTHER_STATES[i];
@@ -523,9 +525,9 @@ module tb_cfg;
       good = u_cfg.u_link_cfg.copy0_r;
       config_before = m_count[CNT_CONFIG_UPSETS];
       case (c)
-        0: u_cfg.u_link_cfg.copy0_r[l*LINK_CFG_W+:LINK_CFG_W] ^= 7'h49;
-        1: u_cfg.u_link_cfg.copy1_r[l*LINK_CFG_W+:LINK_CFG_W] ^= 7'h49;
-        default: u_cfg.u_link_cfg.copy2_r[l*LINK_CFG_W+:LINK_CFG_W] ^= 7'h49;
+        0: u_cfg.u_link_cfg.copy0_r[l*LINK_CFG_W+:LINK_CFG_W] ^= 3'h5;
+        1: u_cfg.u_link_cfg.copy1_r[l*LINK_CFG_W+:LINK_CFG_W] ^= 3'h5;
+        default: u_cfg.u_link_cfg.copy2_r[l*LINK_CFG_W+:LINK_CFG_W] ^= 3'h5;
       endcase
       #1;
       check_eq($sformatf("link %0d copy %0d upset: o_tmr_mismatch", l, c), cfg_mismatch, 1);
@@ -751,7 +753,7 @@ module tb_cfg;
     // Reset returns every register to its table value
     write('h08, 20, SEQ_CONFIG, 0);
     write('h02, 3, SEQ_CONFIG, 0);
-    write('h6B, 'h7E, SEQ_CONFIG, 0);
+    write('h6B, 'h06, SEQ_CONFIG, 0);
     events = '1;
     alarm_set = 1'b1;
     tick();

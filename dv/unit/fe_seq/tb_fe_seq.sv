@@ -82,7 +82,6 @@ module tb_fe_seq;
       .i_state       (state),
       .i_expect      (expect_frame),
       .i_golden_take (golden_take),
-      .i_ii          (cfg.ii),
       .i_link_cfg    (link_cfg),
       .o_accept      (accept),
       .o_tag         (acc_tag),
@@ -252,7 +251,6 @@ module tb_fe_seq;
   int                          n_reads_ecc = 0;
   int                          n_stop = 0;
   int                          n_edge = 0;
-  int                          n_edge_dropped = 0;
   int                          n_golden = 0;
   int                          n_displaced = 0;
   int                          n_gain_ce = 0;
@@ -294,22 +292,15 @@ module tb_fe_seq;
     rd_plan[f.rd_cycle] = frames.size() - 1;
   endfunction
 
-  // Word k of a frame, at the raw tap in cycle c, reaches link l in cycle c + 3 + delay
-  function automatic void plan_links(input int c, input int k, input cells_t cells,
-                                     input gain_word_t gains);
+  // Word k of a frame, at the raw tap in cycle c, reaches every link in cycle c + 3
+  function automatic void plan_links(input int c, input cells_t cells, input gain_word_t gains);
     act_t [FE_CELLS-1:0] acts;
     acts = ref_act(cells, gains);
     for (int l = 0; l < IN_LINKS; l++) begin
-      int d;
       int q;
       int t;
-      d = int'(m_link[l].delay);
       q = int'(m_link[l].pair);
-      t = c + 3 + d;
-      if (k + d > m_ii - 2) begin
-        n_edge_dropped++;
-        continue;
-      end
+      t = c + 3;
       if (!edge_mask.exists(t)) begin
         edge_mask[t] = '0;
         edge_plan[t] = '0;
@@ -553,13 +544,13 @@ module tb_fe_seq;
       cells_t word;
       word = pin_cells[raw_plan[c].pin_cycle];
       if (!raw_valid || raw_word !== word || int'(raw_idx) != raw_plan[c].idx) fail("raw word");
-      plan_links(c, raw_plan[c].idx, word, gain_eff[raw_plan[c].idx]);
+      plan_links(c, word, gain_eff[raw_plan[c].idx]);
     end else if (raw_valid) begin
       fail("raw word outside an accepted frame");
     end
     if (gold_plan.exists(c)) begin
       if (!golden_rd || int'(golden_idx) != gold_plan[c]) fail("golden word not read");
-      plan_links(c, gold_plan[c], golden_tab[gold_plan[c]], gain_eff[gold_plan[c]]);
+      plan_links(c, golden_tab[gold_plan[c]], gain_eff[gold_plan[c]]);
     end else if (golden_rd) begin
       fail("golden word read outside a golden slot");
     end
@@ -715,15 +706,14 @@ module tb_fe_seq;
 
   // LINK SETTINGS
   function automatic void default_links();
-    for (int l = 0; l < IN_LINKS; l++) link_cfg[l] = '{delay: '0, pair: PAIR_W'(l % PAIRS)};
+    for (int l = 0; l < IN_LINKS; l++) link_cfg[l] = '{pair: PAIR_W'(l % PAIRS)};
   endfunction
 
-  // Pattern n gives link l pair l + n and delay l + 5n, so every pattern holds all 16 delays
-  // and eight patterns give every link every pair.
+  // Pattern n gives link l pair l + n, so eight patterns give every link every pair.
   task automatic set_links(input int n);
     if (state != SEQ_CONFIG) fail("link settings changed outside CONFIG");
     for (int l = 0; l < IN_LINKS; l++) begin
-      link_cfg[l] = '{delay: LINK_DELAY_W'(l + 5 * n), pair: PAIR_W'(l + n)};
+      link_cfg[l] = '{pair: PAIR_W'(l + n)};
     end
   endtask
 
@@ -1033,8 +1023,20 @@ module tb_fe_seq;
     if (n_quick_relock != 1) fail("no relock in the first ARMED cycle");
     if (n_starts != 15) fail($sformatf("%0d starts", n_starts));
 
+    // soft reset in RUN with half of a frame presented on the links
+    set_links(6);
+    configure(16, 0, 13);
+    c0 = cyc + 3;
+    plan_frames(c0, 16, '{80, 81, 82});
+    soft_plan[c0+16+5] = 1;
+    c1 = n_edge;
+    wait_cycle(c0 + 3 * 16 + 20);
+    if (n_edge - c1 != (4 + 2 + 4) * IN_LINKS)
+      fail($sformatf("%0d link words around the soft reset", n_edge - c1));
+    stop_run(200);
+
     // LINK SETTINGS
-    // every pair on every link and every delay at II 16 and II 64
+    // every pair on every link at II 16 and II 64
     random_gains();
     foreach (sweep_ii[i]) begin
       for (int n = 0; n < PAIRS; n++) begin
@@ -1082,11 +1084,9 @@ module tb_fe_seq;
 
     // summary
     wait_cycle(cyc + 5);
-    if (n_edge_dropped == 0) fail("no word dropped for the reserved step");
     $display("frames accepted %0d, tokens read %0d (invalid %0d, ecc %0d), link words %0d",
              n_accept, n_reads, n_reads_invalid, n_reads_ecc, n_edge);
-    $display("link words dropped for the reserved step %0d, golden slots %0d, displaced %0d",
-             n_edge_dropped, n_golden, n_displaced);
+    $display("golden slots %0d, displaced %0d", n_golden, n_displaced);
     $display("missing %0d, tag gaps %0d, off-phase %0d, in-frame %0d, dropped %0d, stops %0d",
              n_missing, n_gap, n_offphase, n_inframe, n_dropped, n_stop);
     $display("soft resets %0d, starts in the first cycle after one %0d, starts %0d", n_soft,

@@ -105,7 +105,6 @@ module tb_selftest;
       .i_state       (state),
       .i_expect      (expect_frame),
       .i_golden_take (take),
-      .i_ii          (cfg.ii),
       .i_link_cfg    (link_cfg),
       .o_accept      (accept),
       .o_tag         (acc_tag),
@@ -889,7 +888,7 @@ module tb_selftest;
     build_crc_table();
     cfg = '0;
     cfg.ii = ii_t'(II);
-    for (int l = 0; l < IN_LINKS; l++) link_cfg[l] = '{delay: '0, pair: PAIR_W'(l % PAIRS)};
+    for (int l = 0; l < IN_LINKS; l++) link_cfg[l] = '{pair: PAIR_W'(l % PAIRS)};
     cfg.egress_step = step_t'(EGRESS_STEP);
     for (int r = 0; r < ROWS; r++) egress_data[r] = '0;
     repeat (4) @(negedge clk);
