@@ -18,8 +18,8 @@ SCHED_OPTIONS = {"workers": 3, "seed": 1}
 # The II 32 image comes from the ring template: rings at fixed steps and CP-SAT on the input
 # words only. One worker and a deterministic work limit make the solve repeat exactly. The
 # template reads only the N and S links (None: not read), so the image holds whether or not
-# the W and E links are driven. The N links carry the even image rows, and every word delay
-# stays 0, because the template maps without delays.
+# the W and E links are driven. The N links carry the even image rows. The links have no word
+# delay.
 TEMPLATE_PAIRS = (None, None, None, None, 0, 1, 2, 3, None, None, None, None, 4, 5, 6, 7)
 TEMPLATE_OPTIONS = {"method": "template", "ring_start": (15, 15), "delays": (0, 0),
                     "candidates": {link: [] if pair is None else [pair]

@@ -66,8 +66,10 @@ def load_config(path):
             try:
                 if fields[0] == "link":
                     link, pair, delay = (int(field) for field in fields[1:4])
-                    if not (0 <= pair < 8 and 0 <= delay < 16):
-                        raise ValueError(f"link {link} pair {pair} delay {delay} out of range")
+                    if not 0 <= pair < 8:
+                        raise ValueError(f"link {link} pair {pair} out of range")
+                    if delay:
+                        raise ValueError(f"link {link} delay {delay}, the links have no word delay")
                     config.link_pair[link] = pair
                     config.link_delay[link] = delay
                 elif fields[0] == "reg":

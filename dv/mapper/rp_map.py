@@ -13,7 +13,7 @@ TILES = ROWS * COLS
 LANES = 8
 LINKS = 2 * (ROWS + COLS)
 PAIRS = 8
-LINK_DELAY_MAX = 15
+LINK_DELAY_MAX = 0  # the front end builds no word delay
 START_LAT = 5
 ALARM_LAT = 2
 II_MIN = 16
@@ -407,7 +407,7 @@ def check(program):
     if not 0 <= program.egress_step <= ii - 3:
         errors.append(f"EGRESS_STEP {program.egress_step} above II-3")
     if len(program.link_delay) != LINKS or any(not 0 <= d <= LINK_DELAY_MAX for d in program.link_delay):
-        errors.append(f"link delays {program.link_delay} are not {LINKS} counts of 0 to {LINK_DELAY_MAX}")
+        errors.append(f"link delays {program.link_delay} are not {LINKS} zeros, the links have no word delay")
         return errors
     if len(program.link_pair) != LINKS or any(not 0 <= q < PAIRS for q in program.link_pair):
         errors.append(f"link pairs {program.link_pair} are not {LINKS} pairs of 0 to {PAIRS - 1}")

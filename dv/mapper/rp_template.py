@@ -57,7 +57,7 @@ class TemplateError(rp_map.MappingError):
 class TemplateScheduler(rp_sched.Scheduler):
     """Rings and the partner tail at fixed steps; CP-SAT places the input words and taps."""
 
-    def __init__(self, network, ii, ring_start=(15, 15), delays=(0, rp_map.LINK_DELAY_MAX),
+    def __init__(self, network, ii, ring_start=(15, 15), delays=(0, 0),
                  candidates=None, margin=0, egress_limit=rp_sched.EGRESS_LIMIT):
         super().__init__(network, ii, egress_limit=egress_limit, margin=margin)
         self.pairs = BOTH_WAYS
@@ -446,7 +446,7 @@ def main(argv=None):
     parser.add_argument("-o", "--output")
     parser.add_argument("--ii", type=int, default=32)
     parser.add_argument("--ring", type=int, nargs=2, default=(15, 15), metavar=("BLOCK0", "BLOCK1"))
-    parser.add_argument("--delays", type=int, nargs=2, default=(0, rp_map.LINK_DELAY_MAX))
+    parser.add_argument("--delays", type=int, nargs=2, default=(0, 0))
     parser.add_argument("--margin", type=int, default=0)
     parser.add_argument("--pairs", type=int, nargs=rp_map.LINKS,
                         help="fixed pair of every link, -1 for a link that is not read")

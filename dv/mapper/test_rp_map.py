@@ -25,34 +25,32 @@ def case(function):
 
 # SINGLE-TILE PROGRAM
 
-def single_tile_program(network, ii=32, delay=0):
+def single_tile_program(network, ii=32):
     """Latents 0 and 1 from cells 8, 9, 0 and 1 in tile (0,0), out of row 0."""
     layer = network.layers[0]
-    d = delay
-    program = Program(ii, 0, d + 8)
+    program = Program(ii, 0, 8)
     program.egress_rows = (0,)
-    program.link_delay = [delay] * rp_map.LINKS
     weights = [layer.weight(o, c) for o in (0, 1) for c in (8, 9, 0, 1)]
-    program.add(0, d, "mac", {"mac_en": 1, "mac_group": 1, "mac_clear": 1,
+    program.add(0, 0, "mac", {"mac_en": 1, "mac_group": 1, "mac_clear": 1,
                               "mac_mode": rp_map.MODE_QUAD,
                               "mac_sel": rp_map.QUAD_PAIRS.index(("N", "W"))}, weights, useful=8)
-    for output, time in ((0, d + 2), (1, d + 3)):
+    for output, time in ((0, 2), (1, 3)):
         program.add(0, time, "rq", {"rq_en": 1, "rq_src": rp_map.RQ_SRC_CAP0 + output,
                                     "rq_dst": output, "rq_mult": layer.mult[output],
                                     "rq_shift": layer.shift[output], "rq_relu": layer.relu[output]})
-    program.add(0, d + 5, *rp_map.route("e", rp_map.SRC_C, 0))
-    program.add(1, d + 6, *rp_map.route("e", rp_map.SRC_W))
-    program.add(2, d + 7, *rp_map.route("e", rp_map.SRC_W))
-    program.add(3, d + 8, *rp_map.route("e", rp_map.SRC_W))
-    program.add(3, d + 9, *rp_map.route("e", rp_map.SRC_W))
-    program.add_value("cells 0, 1", (0, "W"), [d - 1], [d])
-    program.add_value("cells 8, 9", (0, "N"), [d - 1], [d])
-    program.add_value("capture 0", (0, "cap0"), [d], [d + 2])
-    program.add_value("capture 1", (0, "cap1"), [d], [d + 3])
-    program.add_value("latent pair", (0, "ob0"), [d + 2, d + 3], [d + 5])
-    program.add_value("pair in tile 1", (1, "W"), [d + 5], [d + 6])
-    program.add_value("pair in tile 2", (2, "W"), [d + 6], [d + 7])
-    program.add_value("pair in tile 3", (3, "W"), [d + 7], [d + 8, d + 9])
+    program.add(0, 5, *rp_map.route("e", rp_map.SRC_C, 0))
+    program.add(1, 6, *rp_map.route("e", rp_map.SRC_W))
+    program.add(2, 7, *rp_map.route("e", rp_map.SRC_W))
+    program.add(3, 8, *rp_map.route("e", rp_map.SRC_W))
+    program.add(3, 9, *rp_map.route("e", rp_map.SRC_W))
+    program.add_value("cells 0, 1", (0, "W"), [-1], [0])
+    program.add_value("cells 8, 9", (0, "N"), [-1], [0])
+    program.add_value("capture 0", (0, "cap0"), [0], [2])
+    program.add_value("capture 1", (0, "cap1"), [0], [3])
+    program.add_value("latent pair", (0, "ob0"), [2, 3], [5])
+    program.add_value("pair in tile 1", (1, "W"), [5], [6])
+    program.add_value("pair in tile 2", (2, "W"), [6], [7])
+    program.add_value("pair in tile 3", (3, "W"), [7], [8, 9])
     return program
 
 
@@ -152,17 +150,29 @@ def assemble_refuses_field_set_twice():
 @case
 def link_setting_lines():
     network = rp_net.generate_dense64(2)
-    program = single_tile_program(network, delay=2)
-    program.link_delay = [0, 0, 2, 0, 0, 0, 0, 5] + [0] * 7 + [15]
+    program = single_tile_program(network)
+    program.link_pair[2] = 0
     program.link_pair[9] = 6
     text = rp_map.format_config(program, network, "test")
-    assert "link 2 2 2\n" in text and "link 7 7 5\n" in text, text
-    assert "link 9 6 0\n" in text and "link 15 7 15\n" in text, text
+    assert "link 2 0 0\n" in text and "link 9 6 0\n" in text, text
     assert "link 0 " not in text and "link 8 " not in text
-    path = write_config(program, network, "delay.cfg")
+    path = write_config(program, network, "pairs.cfg")
     config = rp_arraysim.load_config(path)
-    assert config.link_delay == program.link_delay and config.link_pair == program.link_pair
+    assert config.link_pair == program.link_pair
     assert "link " not in rp_map.format_config(single_tile_program(network), network, "test")
+
+
+@case
+def simulator_refuses_link_delay():
+    network = rp_net.generate_dense64(2)
+    path = write_config(single_tile_program(network), network, "delay.cfg")
+    with open(path, "a") as handle:
+        handle.write("link 3 3 1\n")
+    try:
+        rp_arraysim.load_config(path)
+    except rp_arraysim.ConfigError:
+        return
+    raise AssertionError("a link line with a word delay was accepted")
 
 
 @case
@@ -176,14 +186,6 @@ def links_drive_four_edges():
         assert rp_arraysim.ArraySim.link_target(link) == (
             registers[link][0], "NESW".index(registers[link][1]))
     assert rp_map.link_cells(9, 2) == (34, 35) and rp_map.link_cells(9, 2, pair=6) == (44, 45)
-
-
-@case
-def words_past_reserved_step_not_presented():
-    program = single_tile_program(rp_net.generate_dense64(2), ii=16)
-    program.link_delay[12] = 13
-    writes = [write for write in rp_map.edge_writes(program) if write.storage == (12, "S")]
-    assert [write.visible for write in writes] == [13, 14], [write.visible for write in writes]
 
 
 @case
@@ -223,13 +225,11 @@ def checker_accepts_single_tile():
 
 
 @case
-def checker_accepts_link_delay():
-    program = single_tile_program(rp_net.generate_dense64(2), delay=5)
+def checker_refuses_link_delay():
+    program = single_tile_program(rp_net.generate_dense64(2))
+    program.link_delay[5] = 1
     errors = rp_map.check(program)
-    assert not errors, errors
-    program.link_delay = [0] * rp_map.LINKS
-    errors = rp_map.check(program)
-    assert errors_with(errors, "cells 0, 1", "claims a write"), errors
+    assert errors_with(errors, "delay"), errors
 
 
 @case
@@ -393,15 +393,15 @@ def simulator_single_tile_overlapping_frames():
     network = rp_net.generate_dense64(2)
     network.layers[0].mult[:2] = [rp_net.MULT_MAX, rp_net.MULT_MAX]
     network.layers[0].shift[:2] = [12, 12]
-    for delay, ii in ((0, 32), (3, 16)):
-        program = single_tile_program(network, ii, delay)
+    for ii in (32, 16):
+        program = single_tile_program(network, ii)
         assert not rp_map.check(program)
         rng = random.Random(11)
         frames = [rp_net.random_cells(rng) for _ in range(12)]
-        latents = simulate(program, network, frames, seed=delay)
+        latents = simulate(program, network, frames, seed=ii)
         for cells, got in zip(frames, latents):
             expected = single_tile_expected(network, cells)
-            assert got[0:4] == expected + expected, (delay, got[0:4], expected)
+            assert got[0:4] == expected + expected, (ii, got[0:4], expected)
             assert all(v is None for v in got[4:])
 
 

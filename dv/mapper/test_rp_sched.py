@@ -140,6 +140,21 @@ def template_tail_offsets():
 
 
 @case
+def template_needs_pair_select():
+    # With every link at its reset pair no N link carries pairs 0 to 3, so the II 32 template
+    # has no input for the even rows.
+    network = rp_net.read(REFNET_NET)
+    candidates = {link: [] if pair is None else [rp_map.reset_pair(link)]
+                  for link, pair in enumerate(gen_cases.TEMPLATE_PAIRS)}
+    scheduler = rp_template.TemplateScheduler(network, 32, candidates=candidates)
+    try:
+        scheduler.solve(seconds=60.0, workers=1, seed=1, work=50.0)
+    except rp_template.TemplateError:
+        return
+    assert scheduler.status == "INFEASIBLE", scheduler.status
+
+
+@case
 def template_repeats_committed_image():
     entry = next(case for case in gen_cases.CASE_LIST if case[0] == "refnet")
     _, cfg_text, program = gen_cases.case_texts(*entry)
