@@ -211,22 +211,16 @@ Input links. The front end drives 16 input links into the edge tiles:
    * - 12 to 15
      - S input of the tile in row 3, column ``c`` = link - 12
 
-Each link has its own setting in ``LINK_CFG`` (see `Registers`_): a pair ``q`` (0 to 7)
-and a word delay ``d`` (0 to 15). Link ``l`` carries activations ``2q`` (low byte) and
-``2q+1`` (high byte) of every input word of a frame, and word ``k`` of the frame of period
-``p`` is present in the link's input register during the execution of step ``k + d`` of
-period ``p``. The register loads in the cycle before that step and then holds until the
-link loads it again. The reset setting of link ``l`` is pair
-``l mod 8`` and delay 0, so links 0 to 7 carry activation ``j`` on link ``j/2`` at step
-``k``, as in the first build.
+Each link selects one activation pair ``q`` (0 to 7) in its ``LINK_CFG`` register (see
+`Registers`_). Link ``l`` carries activations ``2q`` (low byte) and ``2q+1`` (high byte) of
+every input word of a frame. Every link presents the same word in the same step: word ``k``
+of the frame of period ``p`` is present in the link's input register during the execution
+of step ``k`` of period ``p``. The register loads in the cycle before that step and then
+holds until the link loads it again. The reset setting of link ``l`` is pair ``l mod 8``,
+so links 0 to 7 carry activation ``j`` on link ``j/2``.
 
-A word is never presented in the reserved step or past it. Word ``k`` of a link is
-presented only when ``k + d <= II - 2``; otherwise that word is not presented on that link
-and the register holds. A setting that drops a word is legal and is not flagged, so the
-schedule must not read such a word. The front end keeps the four words of a frame in a frame
-buffer, and with ``k + d <= II - 2`` every word has left the buffer before word ``k`` of the
-next frame is written. The links are driven only for the words of accepted frames and of the
-golden frame.
+The four words occupy steps 0 to 3, well clear of the reserved step at any legal ``II``.
+The links are driven only for the words of accepted frames and of the golden frame.
 
 Egress: the E outputs of the four tiles of column 3 are captured at steps ``EGRESS_STEP``
 and ``EGRESS_STEP+1`` of period ``p + EGRESS_PERIODS`` for the frame of period ``p``. At
@@ -583,17 +577,17 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
    * - ``0x0060`` to ``0x006F``
      - ``LINK_CFG``
      - RW
-     - link ``l``: ``{4'd0, 3'(l mod 8)}``
-     - One register per input link ``l`` = address - ``0x0060``. Bits 2:0 pair, bits 6:3
-       word delay, bit 7 reads 0 (see `Array timing`_). Datapath configuration.
+     - link ``l``: ``{5'd0, 3'(l mod 8)}``
+     - One register per input link ``l`` = address - ``0x0060``. Bits 2:0 pair, bits 7:3
+       read 0 (see `Array timing`_). Datapath configuration.
 
 ``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP`` and ``LINK_CFG`` are datapath configuration. A
 write to them outside ``CONFIG``, or with a value outside its range, is refused: the
-register keeps its value and ``STATUS`` bit 5 is set. The range of ``LINK_CFG`` is 0 to 127,
-so a write with bit 7 set is refused. ``EGRESS_PERIODS`` stops at 6 because the token of a
-frame must be read before the frame eight periods later reuses its entry in the token table,
-and the flags are read ``ALARM_LAT`` cycles after the second capture, which can fall into the
-next period.
+register keeps its value and ``STATUS`` bit 5 is set. The range of ``LINK_CFG`` is 0 to 7,
+so a write with any of bits 7:3 set is refused. ``EGRESS_PERIODS`` stops at 6 because the
+token of a frame must be read before the frame eight periods later reuses its entry in the
+token table, and the flags are read ``ALARM_LAT`` cycles after the second capture, which
+can fall into the next period.
 
 Counters count events of the frame path (``MISSING``, ``DROPPED``, ``TAG_ERRORS``,
 ``SELFTEST_PASS``, ``SELFTEST_FAIL``, ``DISPLACED``) and of the protection

@@ -59,7 +59,7 @@ Frame pipeline
      - gain multiply, round, saturate
      - sync copies in the tile input registers; read of step 0 issued
    * - 4
-     - input link selects from the frame buffer, drive the tile inputs
+     - pair selects from the link register, drive the tile inputs
      - SRAM data out, SECDED decode
    * - 5
      - word 0 in the edge input registers
@@ -263,9 +263,8 @@ counter-rotating rings) and fixes every step that repeats:
 
 Everything the template books is a constant in the CP-SAT model. The solver then places the
 input words of the next frame around it: a time-expanded route for each link word (as in
-`Variables`_), the tile and step of every tap and the step of every conv requant, and the
-word delay of every link when the template allows one. Each tap may read any link that
-carries its pair and reaches the tile. The links and their pairs are part of the template:
+`Variables`_), the tile and step of every tap and the step of every conv requant. Each tap
+may read any link that carries its pair and reaches the tile. The links and their pairs are part of the template:
 
 .. list-table::
    :header-rows: 1
@@ -288,10 +287,10 @@ carries its pair and reaches the tile. The links and their pairs are part of the
 
 Word ``k`` of an S link needs ``3 - k`` hops up to its tile row, so every row of tiles has
 its own odd row in the same step, and the word of the row above passes one step earlier.
-Every word delay is 0, and the row 0 egress edge is not used. The committed image therefore
-needs the S input links and the pair select of links 4 to 7. It never reads the W registers
-of column 0 or the E registers of column 3 (``mapper_sched`` checks this), and these
-registers have no other writer, so the image holds whether or not the E links are built.
+The row 0 egress edge is not used. The committed image therefore needs the S input links
+and the pair select of links 4 to 7. It never reads the W registers of column 0 or the E
+registers of column 3 (``mapper_sched`` checks this), and these registers have no other
+writer, so the image holds whether or not the E links are built.
 
 The taps of a tile must fall between the previous frame's last ring MAC and five steps
 before round 0 (steps 1 to 10), so nine taps have ten slots. The solve uses one worker and a
@@ -308,6 +307,10 @@ with the N links alone changed and all links read. With fixed pairs the model ha
 30,000 variables at step 15. With the pairs left free (each link choosing among the four
 pairs its row or column reads) it had 63,000 to 117,000 variables and stopped UNKNOWN after
 90 to 150 s for rings at steps 26 to 32.
+
+``mapper_sched`` keeps the reset-pair case at II 32 with the template's own link choice.
+No N link then carries pairs 0 to 3, so the template finds no input for the even rows and
+refuses the model before the solve.
 
 Results
 ^^^^^^^
@@ -604,14 +607,14 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
      - out
      - ``logic``
      - cycle 1 events; ``o_inframe`` and ``o_offphase`` also raise ``o_dropped``
-   * - ``i_ii``, ``i_link_cfg``
+   * - ``i_link_cfg``
      - in
-     - ``ii_t``, ``link_cfg_t [15:0]``
-     - voted II and input link settings
+     - ``link_cfg_t [15:0]``
+     - voted pair of every input link
    * - ``o_edge_valid``, ``o_edge_data``
      - out
      - ``logic [15:0]``, ``link_t [15:0]``
-     - input links, word ``k`` of link ``l`` in cycle ``4+k+d`` (``d`` its delay)
+     - input links, word ``k`` on every link in cycle ``4+k``
    * - ``o_raw_valid``, ``o_raw_word``, ``o_raw_idx``
      - out
      -
@@ -674,27 +677,21 @@ latch closes, because a transparent model would let the new word reach the write
 before the write register samples it. Every flop sees the same values with either model.
 The storage is ``u_ram.g_word[k].u_word.word_r``.
 
-The gained words of a frame, front-end or golden, are written into the frame buffer
-``frame_buf_r[0:3]`` at the end of cycle ``3+k``. A position counter (``u_link_count``,
-triplicated) starts at the accept and stops after position 19, the last one a delay of 15
-can use. From the position, each link registers its own word select and valid bit one
-cycle ahead (``g_link[l].sel_word_r``, ``sel_valid_r``). In the link cycle only the word
-multiplexer and the static pair multiplexer lie between the buffer flops and the tile input
-registers, so the 16 links have the same timing, and they have no register stage of their
-own. The slow-corner timing of this path, which crosses the array to column 3 and row 3, has
-not been checked yet.
+The gained words of a frame, front-end or golden, are written into the link register
+``edge_act_r`` at the end of cycle ``3+k``, and ``edge_valid_r`` follows the gain stage. Every
+link presents the same word in the same cycle, so the register is shared and each link has
+only a static 8-to-1 pair multiplexer of 16 bits between it and the tile input registers.
+The links have no register stage of their own and no position counter. A soft reset clears
+the valid bits of the word and gain stages, so nothing of the frame is presented after the
+soft-reset cycle. The slow-corner timing of this path, which crosses the array to column 3
+and row 3, has not been checked yet.
 
-A frame accepted while the counter runs restarts it. This is safe because a presented word
-uses a position below II, and the next frame is accepted at position II-1 at the earliest,
-whose selects are still registered before the restart. The assertion
-``a_frame_buffer_words_left`` checks it. A soft reset clears the counter, so nothing of the
-frame is presented after the soft-reset cycle.
-
-The buffer costs 512 flops and every link a 16-bit 32-to-1 multiplexer. The edge link
-register of the first build (128 flops) is gone. Synthesized alone with Yosys and ABC on the
-typical library, ``rp_fe_port`` grows from 0.173 to 0.315 mm2, and about 0.09 mm2 of the
-growth is the link multiplexers (1,977 ``mux4`` cells). The 336 flops of the link settings
-in ``rp_cfg_store`` come on top.
+We modelled a per-link word delay (0 to 15) in the mapper and did not build it, because the
+II 32 mapping uses none. With the delay, the frame buffer and a 16-bit 32-to-1 word select
+on every link took ``rp_fe_port`` from 0.173 to 0.315 mm2. Synthesized alone with Yosys
+and ABC on the typical library, the block with the shared link register is 0.182 mm2, against
+0.303 mm2 for the delay version with the latch gain table. The checker and the array
+simulator refuse a ``link`` line with a nonzero delay.
 
 ``rp_sequencer``
 ^^^^^^^^^^^^^^^^

@@ -55,8 +55,8 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - strobe classification, tokens, drain and relock, stopping, alarm at the read
        boundary, gain arithmetic, gain table correction and write-back, soft reset alone, in
        mid-traffic, in ``DRAIN`` and ``STOPPING``, and a strobe in its first cycle, every
-       pair on every input link, every word delay at II 16 and 64, words dropped before the
-       reserved step, golden frames on the links, reset in mid-frame
+       pair on every input link at II 16 and 64, a soft reset with half of a frame on the
+       links, golden frames on the links, reset in mid-frame
    * - ``cfg``, ``i2c``
      - configuration store, monitor, register file, I2C target
      - range refusals, link settings and their upsets, counters, sticky bits, register access over I2C, atomic counter reads
@@ -87,13 +87,14 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - mapper and array simulator
      - booking checker refuses double bookings, long lifetimes, captures cleared before
        their read, a partner add meeting a group accumulate and conflicting buffer selects;
-       the sixteen input links, their pair and delay lines and words that are not presented;
+       the sixteen input links and their pair lines, and a refusal of any nonzero word delay;
        one-layer mappings reproduce the network on the simulator; the committed
        reference-network images (II 48 and II 64) reproduce it on overlapping frames
    * - ``mapper_sched``
      - scheduler
      - the model's tap lists, register writers, rings and reserved-step pauses, the ring
-       template's tail offsets, a fresh template solve equal to the committed II 32 image,
+       template's tail offsets, the II 32 template refused with every link at its reset pair,
+       a fresh template solve equal to the committed II 32 image,
        and the committed reference-network images through the checker and the simulator
    * - ``float_check``
      - reference model
