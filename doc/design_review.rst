@@ -38,9 +38,10 @@ First review
      - high
      - Tiles stop on a stop sync at a period boundary. The execution read of step 0 takes
        the SRAM port ahead of any maintenance operation due in the same cycle.
-     - ``tile_mem`` (start while a maintenance operation is due), ``top_offphase_relock``
-       (no lockstep error after the relock); a relock with a correction pending at the
-       strobe is not tested at the top level
+     - ``tile_mem`` (start while a maintenance operation is due), ``maint`` (a start in the
+       cycle of a stopped slot and one cycle after it), ``top_offphase_relock`` (no lockstep
+       error after the relock); a relock with a correction pending at the strobe is not
+       tested at the top level
    * - DR3
      - At II 32 the next frame's first dense MAC clears bank B before a partner two hops
        away has delivered its partial, so one latent is wrong in every frame.
@@ -68,7 +69,8 @@ First review
      - A write command cancels a pending correction for that word and any read of it in
        the SRAM or decode stage. A correction rewrites only the corrected bit through the
        bit mask.
-     - ``tile_mem`` (write while a scrub read of a planted error is in flight)
+     - ``tile_mem`` (write while a scrub read of a planted error is in flight), ``maint`` (a
+       write that takes the slot of an armed rewrite while the other tiles scrub)
    * - DR6
      - A double error in the word of the last egress hop is decoded one cycle before the
        hop, and the alarm reaches the tokens after the back end has read them.
@@ -187,9 +189,11 @@ Second review
      - A stuck bit is found and rewritten every period, the single pending record stays
        taken, and the scrub pointer never moves again, so errors elsewhere pile up.
      - high
-     - The slot after a correction write is always a scrub read. A bit whose rewrite did
-       not hold is not recorded again until a full scrub pass has ended, and is reported.
-     - ``tile_mem`` (a stuck bit does not stop scrub), ``i2c`` (``STATUS`` bit 6)
+     - The slot after a correction write is always a scrub read in every tile. A bit whose
+       rewrite did not hold is not recorded again until a full scrub pass has ended, and is
+       reported.
+     - ``tile_mem`` (a stuck bit does not stop scrub), ``maint`` (pass bound with a stuck
+       bit), ``i2c`` (``STATUS`` bit 6)
 
 Review of the revision after the first build
 --------------------------------------------
@@ -248,8 +252,11 @@ Review of the revision after the first build
        after the sync for P+1 has left with the next address, so one tile skips an address
        and the others read one twice.
      - medium
-     - A tile rewrites in period P only a correction already pending when P's sync arrived,
-       and reports it at once.
-     - not applicable yet: the scrub pointer stays in every tile, so no report crosses the
-       sync; the rule applies when the pointer moves into the sequencer
+     - The scrub address travels with the maintenance slot instead of the period sync. A tile
+       arms a pending correction in one slot, rewrites it in the next and reports the armed
+       flag at once; the sequencer repeats the address of a slot in which a tile rewrote, and
+       no correction is armed in that slot.
+     - ``maint`` (rewrites of four tiles found in one period fall in the same reserved step
+       and repeat that address once; every tile scrubs all 128 words within 256 periods with
+       rewrites in several tiles and a stuck bit), ``tile_mem``
 

@@ -424,14 +424,23 @@ Reserved step and maintenance
 
 Step II-1 executes as idle in every tile. Its memory read slot is used for maintenance, and
 the contents of word II-1 are never executed. While the array is stopped, maintenance uses
-one slot every 32 cycles instead, and memory commands take the port ahead of it.
+one slot every 32 cycles instead. No such slot is given once a start is pending, and memory
+commands take the port ahead of it. The sequencer times every slot and keeps one scrub
+pointer for the whole array, so every tile scrubs the same word in the same slot.
 
 * A single error found by an execution read or by scrub becomes the tile's pending
-  correction when none is pending. The next maintenance slot rewrites only that bit, through
-  the SRAM bit mask.
-* Otherwise the slot scrub-reads the next word. One pointer walks all 64 words of both
-  memories whatever II is, so a full pass of the 128 words takes at most 256 maintenance
-  slots (256 periods while running). The slot after a rewrite is always a scrub read.
+  correction when none is pending. A correction that is pending when a maintenance slot
+  begins is armed in that slot and rewritten in the next one, so a correction recorded
+  before the reserved step of period P is rewritten in the reserved step of period P+1. A
+  correction recorded later waits one more period. Only the corrected bit is written,
+  through the SRAM bit mask.
+* In every other slot the tile scrub-reads the word named by the pointer. The pointer walks
+  all 64 words of both memories whatever II is. It moves on after a slot only when every
+  tile has read that word, and otherwise the next slot carries the same word again. A slot
+  is repeated when a tile rewrites in it or when a memory command takes a tile's port in it.
+* No correction is armed in a slot in which a tile rewrites, so without memory commands the
+  pointer moves on at least every second slot. A full pass over the 128 words then takes at
+  most 256 maintenance slots, which is 256 periods while running.
 * A bit found wrong again on the first read after its rewrite is a stuck bit. It is not
   recorded again until the scrub pass in progress has ended, and it sets ``STATUS`` bit 6.
 * A memory write command to a word cancels the pending correction of that word and any read
@@ -747,7 +756,7 @@ input passes through a two-flop synchronizer. Counting rising clock edges:
   the second edge after it. The input registers of the front end first capture the pins at
   that second edge.
 
-The block is then in ``INIT`` for about 66 cycles while the tile memories are zeroed. Every
+The block is then in ``INIT`` for 64 cycles while the tile memories are zeroed. Every
 strobe in ``INIT``, including one captured at the first running edge, is dropped and
 counted in ``DROPPED``. Frames in flight when reset is asserted are lost and give no uplink
 word. Counters, tokens, the state, every configuration register and both tables take their

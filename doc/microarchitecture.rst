@@ -71,24 +71,92 @@ period once ``s + 4`` reaches II).
 Tile pipeline
 -------------
 
-A step's read is issued two cycles before it executes. In the issue cycle the SRAM takes
-the address, in the next cycle the SRAM data is decoded and the corrected word is
-registered (decode stage), and in the execution cycle ``E`` the registered control fields
-drive the crossbar and the lanes. The control fields of the decode register are triplicated;
-the weights and requant coefficients are single. The multiply stage registers the products
-at the end of ``E``, the accumulate stage updates the lane accumulators or the captures at
-the end of ``E+1``, and the requantizer registers its product at the end of ``E`` and writes
-its result into the output buffer at the end of ``E+1``. The control that travels with the
-accumulate and requant stages is triplicated.
+A step's read is issued two cycles before it executes. In the issue cycle the SRAM takes the
+address, in the next cycle the SRAM data is decoded and the corrected word is registered
+(decode stage), and in the execution cycle ``E`` the registered control fields drive the
+crossbar and the lanes. The control fields of the decode register and the
+uncorrectable-error flag are triplicated, and the weights and requant coefficients are
+single. The multiply stage registers the products at the end of ``E``, the accumulate stage
+updates the lane accumulators or the captures at the end of ``E+1``, and the requantizer
+registers its product at the end of ``E`` and writes its result into the output buffer at
+the end of ``E+1``. The control that travels with the accumulate and requant stages is
+triplicated.
 
 The read address of step ``s`` wraps at II by compare. In the slot of step II-1 the SRAMs
 are free for maintenance and the decode register loads an idle word.
 
-The maintenance engine does not act on the decoder outputs directly. A check stage registers
-the single-error flags, address and bit index of every read one cycle after the decode, and
-the pending correction, rewrite watch and stuck-bit block are updated from it. This keeps the
-SRAM access and the SECDED decode alone in their cycle, which the slow corner needs because
-the macro's clock-to-output is about half the period there.
+The maintenance logic does not act on the decoder outputs directly. A check stage registers,
+one cycle after the decode, the location of a single error, its correct value and whether the
+word was read at all. The pending correction, rewrite watch and stuck-bit block are updated
+from it. This keeps the SRAM access and the SECDED decode alone in their cycle, which the
+slow corner needs because the macro's clock-to-output is about half the period there.
+
+Maintenance
+^^^^^^^^^^^
+
+The sequencer owns the maintenance timing, the scrub pointer and the zeroing walk, each in an
+``rp_tmr_reg``. For every slot it sends a maintenance sync (``maint_t``) in three copies. The
+copies pass through the sequencer's output register and one copy register in every tile,
+the same depth as the period syncs, and ``rp_tile_ctrl`` votes them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``slot``
+     - the tile memory port is given to maintenance in the cycle the sync reaches the tile
+   * - ``zero``
+     - the slot writes the zero codeword into both memories (``INIT`` only)
+   * - ``arm``
+     - a correction pending in the tile is armed for the next slot
+   * - ``addr``
+     - scrub word and memory, memory in the LSB
+
+A tile keeps only its pending-correction record, its stuck-bit record and the check stage.
+The pending record carries an armed flag, and the three copies of that flag leave the tile
+at once. ``rp_array`` ORs each copy over the tiles into its own register, and the sequencer
+votes them. The cycles below count from the cycle ``X`` in which the sequencer forms a slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Sequencer
+     - Tile
+   * - ``X``
+     - slot formed: every ``INIT`` cycle, phase II-1 of a running period, or count 31 of the
+       stopped counter except in a start cycle; ``arm`` is set when no tile reports an armed
+       correction
+     -
+   * - ``X+1``
+     - copies leave; the pointer moves on unless a tile reports an armed correction or a
+       memory command is at the array input
+     -
+   * - ``X+2``
+     -
+     - slot: rewrite if armed, else scrub read; a pending correction is armed if ``arm``
+   * - ``X+4``
+     - armed report in the sequencer
+     - check stage of the scrub read
+
+A running slot is formed at phase II-1, so it reaches the tile at phase 1 of the next
+period, which is the issue cycle of step II-1. The armed report is back four cycles after
+the slot is formed, well before the next slot, because the address travels with the slot
+and not with the period sync, which leaves before the reserved step it follows. A correction recorded after a slot waits for the next slot to be armed, and a
+slot that forms while a tile is armed arms nothing, so every rewrite slot is followed by a
+slot in which every tile scrubs. A memory command that reaches a tile in a slot takes the
+port, and the sequencer sees it at the array input in the cycle the slot leaves, so that
+slot is repeated too.
+
+The stopped counter is cleared while the tiles run and during zeroing, so the first stopped
+slot comes 32 cycles after the stop. A slot due in a start cycle is dropped, so no
+maintenance access follows the start sync into the tiles, and a scrub read issued in the
+cycle before step 0 is read is finished by the pipeline like any other read.
+
+Three flops that a single upset could turn into a lost or false alarm are triplicated: the
+uncorrectable-error flag of the decode register (``u_exec_ue``), the array alarm register
+(``u_alarm``) and the rewrite value, which travels in the check stage.
 
 Compute block
 ^^^^^^^^^^^^^
@@ -365,6 +433,10 @@ triplicated register.
      - in
      - ``tmr_bit_t``
      - three copies of each sync, as they leave the array distribution
+   * - ``i_sync_maint``
+     - in
+     - ``maint_t [2:0]``
+     - three copies of the maintenance sync
    * - ``i_ii``
      - in
      - ``ii_t``
@@ -373,10 +445,10 @@ triplicated register.
      - out
      - ``logic``, ``step_t``
      - execution read issued this cycle and its step (never II-1)
-   * - ``o_maint_slot``
+   * - ``o_maint``
      - out
-     - ``logic``
-     - the memory port is free for maintenance this cycle
+     - ``maint_t``
+     - voted maintenance sync, acting in this cycle
    * - ``o_running``
      - out
      - ``logic``
@@ -400,7 +472,7 @@ triplicated register.
      - Dir
      - Type
      - Description
-   * - ``i_rd_en``, ``i_rd_step``, ``i_maint_slot``, ``i_running``
+   * - ``i_rd_en``, ``i_rd_step``, ``i_maint``, ``i_running``
      - in
      -
      - from ``rp_tile_ctrl``
@@ -429,14 +501,43 @@ triplicated register.
        ``o_mem_code`` is the raw codeword of a command read in its one response cycle and
        zero otherwise, so ``rp_array`` can OR the tiles onto one register and correct it
        there
-   * - ``o_init_busy``
+   * - ``o_maint_armed``
      - out
-     - ``logic``
-     - memories are being zeroed after reset
+     - ``tmr_bit_t``
+     - the three copies of the armed flag of the pending correction
    * - ``o_scrub_ce``, ``o_scrub_ue``, ``o_tmr_mismatch``
      - out
      - ``logic``
      - event pulses
+
+The memory controller measures 0.0586 mm2 in ``make synth-tile`` against a target of
+0.035 mm2, and the maintenance sync copies take 0.0026 mm2 of ``rp_tile_ctrl``. What the
+controller must hold already exceeds the target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - mm2
+     - Flops
+   * - two SECDED decoders
+     - 0.0139
+     - 0
+   * - decode register, control in ``rp_tmr_reg``
+     - 0.0098
+     - 123
+   * - decode register, weights and requant coefficients, command copies
+     - 0.0052
+     - 106
+   * - pending record, stuck-bit record and check stage, each in ``rp_tmr_reg``
+     - 0.0109
+     - 141
+   * - SRAM stage tag and uncorrectable flag, in ``rp_tmr_reg``
+     - 0.0034
+     - 42
+   * - port selection, read-back gating, record logic and voters
+     - 0.0154
+     - 3
 
 ``rp_array``
 ^^^^^^^^^^^^
@@ -460,6 +561,10 @@ triplicated register.
      - in
      - ``tmr_bit_t``
      - from the sequencer
+   * - ``i_sync_maint``
+     - in
+     - ``maint_t [2:0]``
+     - from the sequencer
    * - ``i_ii``
      - in
      - ``ii_t``
@@ -475,16 +580,17 @@ triplicated register.
    * - ``o_alarm``
      - out
      - ``logic``
-     - registered OR of ``o_exec_ue``: high in ``E+1`` for a step executed in ``E``
+     - registered OR of ``o_exec_ue`` (triplicated): high in ``E+1`` for a step executed in
+       ``E``
    * - ``o_exec_ce``, ``o_scrub_ce``, ``o_scrub_ue``, ``o_lockstep_err``,
        ``o_tmr_mismatch``
      - out
      - ``logic``
      - registered OR of the tile events
-   * - ``o_init_done``
+   * - ``o_maint_armed``
      - out
-     - ``logic``
-     - every tile has zeroed its memories
+     - ``tmr_bit_t``
+     - each copy of the tiles' armed flags, ORed over the tiles and registered
    * - ``o_running``
      - out
      - ``logic``
@@ -556,10 +662,6 @@ The table is ``gain_code_r[0:3]``, 153-bit codewords ``{check, data}``.
      - in
      - ``cfg_t``
      - voted configuration
-   * - ``i_init_done``
-     - in
-     - ``logic``
-     - from the array
    * - ``i_accept``, ``i_tag``, ``i_tag_gap``, ``i_missing``, ``i_offphase``,
        ``i_inframe``
      - in
@@ -569,6 +671,14 @@ The table is ``gain_code_r[0:3]``, 153-bit codewords ``{check, data}``.
      - in
      - ``logic``
      - array alarm; sets the ECC flag of every valid token at the end of the cycle
+   * - ``i_mem_req``
+     - in
+     - ``tmr_bit_t``
+     - request bits of the memory command copies at the array input
+   * - ``i_maint_armed``
+     - in
+     - ``tmr_bit_t``
+     - armed report of the array
    * - ``o_state``
      - out
      - ``seq_state_e``
@@ -581,6 +691,10 @@ The table is ``gain_code_r[0:3]``, 153-bit codewords ``{check, data}``.
      - out
      - ``tmr_bit_t``
      - registered copies, high in cycle 2 of the period
+   * - ``o_sync_maint``
+     - out
+     - ``maint_t [2:0]``
+     - registered copies of the maintenance sync; ``INIT`` ends with the last zeroing slot
    * - ``o_eg_cap``
      - out
      - ``logic [1:0]``

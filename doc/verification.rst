@@ -42,19 +42,29 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - tile control and memory controller
      - zeroing, read-ahead timing, wrap at II 16, 32, 64, reserved step, correction on
        read, an uncorrectable error in either word idles the whole step (MAC, route-only and
-       send-only steps), lockstep reload, write-back, scrub bound, stuck bit, a write to a
-       word whose rewrite is pending, a start while a scrub read is in flight
+       send-only steps), lockstep reload, write-back one slot after arming, scrub bound,
+       stuck bit, a write to a word whose rewrite is armed, a start while a scrub read is in
+       flight; the testbench gives the maintenance syncs in place of the sequencer
    * - ``array``
      - 4x4 array
      - one hop per step, lane and group accumulation through the output buffer, egress
        timing, lockstep assertion, memory commands refused while running, alarm latency, a
        read-back sweep of every tile and both memories with clean, single-error and
        double-error words
+   * - ``maint``
+     - sequencer and 4x4 array
+     - zeroing, rewrites in four tiles found in one period fall in the reserved step of the
+       next period and repeat that slot's address once, every tile scrubs all 128 words
+       within 256 periods while errors keep arriving in several tiles and one tile has a
+       stuck bit, a configuration write that takes the slot of an armed rewrite while the
+       other tiles scrub, a start one cycle after a stopped slot and one in the cycle of a
+       slot
    * - ``fe_seq``
      - front-end port and sequencer
      - strobe classification, tokens, drain and relock, stopping, alarm at the read
        boundary, gain arithmetic, gain table correction and write-back, soft reset alone, in
-       mid-traffic, in ``DRAIN`` and ``STOPPING``, and a strobe in its first cycle
+       mid-traffic, in ``DRAIN`` and ``STOPPING``, and a strobe in its first cycle, timing
+       and addresses of the maintenance syncs
    * - ``cfg``, ``i2c``
      - configuration store, monitor, register file, I2C target
      - range refusals, counters, sticky bits, register access over I2C, atomic counter reads

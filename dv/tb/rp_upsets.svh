@@ -29,7 +29,7 @@ int upset_count[string];
     2: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_dec_ctrl) \
     3: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_stage) \
     4: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_pend) \
-    5: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_scrub) \
+    5: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_exec_ue) \
     6: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_watch) \
     7: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_chk) \
     8: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_compute.u_acc_ctrl) \
@@ -96,7 +96,10 @@ task automatic upset_core_register(int which);
     9: `RP_UP_COPY(`RP_BD_CFG.u_ctrl)
     10: `RP_UP_COPY(`RP_BD_CFG.u_ii)
     11: `RP_UP_COPY(`RP_BD_CFG.u_egress_periods)
-    default: `RP_UP_COPY(`RP_BD_CFG.u_egress_step)
+    12: `RP_UP_COPY(`RP_BD_CFG.u_egress_step)
+    13: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_scrub)
+    14: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_slot)
+    default: `RP_UP_COPY(`RP_BD_CORE.u_array.u_alarm)
   endcase
 endtask
 
@@ -112,7 +115,7 @@ task automatic inject_upset(ref longint sram_hit[string]);
       upset_count["tile control"]++;
     end
     1: begin
-      upset_core_register($urandom_range(0, 12));
+      upset_core_register($urandom_range(0, 15));
       upset_count["sequencer, front end and configuration"]++;
     end
     2: begin

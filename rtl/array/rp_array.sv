@@ -4,6 +4,7 @@ module rp_array
   import rp_pkg::step_t;
   import rp_pkg::ii_t;
   import rp_pkg::tmr_bit_t;
+  import rp_pkg::maint_t;
   import rp_pkg::mem_cmd_t;
   import rp_pkg::MEM_W;
   import rp_sched_pkg::SCHED_DATA_W;
@@ -30,6 +31,7 @@ module rp_array
     input  tmr_bit_t                 i_sync_start,
     input  tmr_bit_t                 i_sync_stop,
     input  tmr_bit_t                 i_sync_period,
+    input  maint_t   [          2:0] i_sync_maint,
     input  ii_t                      i_ii,
     input  mem_cmd_t [          2:0] i_mem_cmd,
     input  logic     [    MEM_W-1:0] i_mem_wdata,
@@ -44,8 +46,8 @@ module rp_array
     output logic                     o_scrub_ue,
     output logic                     o_stuck,
     output logic                     o_lockstep_err,
+    output tmr_bit_t                 o_maint_armed,
     output logic                     o_tmr_mismatch,
-    output logic                     o_init_done,
     output logic                     o_running
 );
 
@@ -61,12 +63,12 @@ module rp_array
   logic  [TILE_COUNT-1:0]                      tile_mem_refused;
   logic  [TILE_COUNT-1:0][MEM_W-1:0]           tile_mem_code;
   logic  [TILE_COUNT-1:0]                      tile_mem_wgt;
-  logic  [TILE_COUNT-1:0]                      tile_init_busy;
   logic  [TILE_COUNT-1:0]                      tile_exec_ue;
   logic  [TILE_COUNT-1:0]                      tile_exec_ce;
   logic  [TILE_COUNT-1:0]                      tile_scrub_ce;
   logic  [TILE_COUNT-1:0]                      tile_scrub_ue;
   logic  [TILE_COUNT-1:0]                      tile_stuck;
+  logic  [TILE_COUNT-1:0][      2:0]           tile_armed;
   logic  [TILE_COUNT-1:0]                      tile_lockstep_err;
   logic  [TILE_COUNT-1:0]                      tile_tmr_mismatch;
   logic  [TILE_COUNT-1:0]                      tile_running;
@@ -123,6 +125,7 @@ module rp_array
           .i_sync_start  (i_sync_start),
           .i_sync_stop   (i_sync_stop),
           .i_sync_period (i_sync_period),
+          .i_sync_maint  (i_sync_maint),
           .i_ii          (i_ii),
           .i_mem_cmd     (i_mem_cmd),
           .i_mem_wdata   (i_mem_wdata),
@@ -130,12 +133,12 @@ module rp_array
           .o_mem_refused (tile_mem_refused[ID]),
           .o_mem_code    (tile_mem_code[ID]),
           .o_mem_wgt     (tile_mem_wgt[ID]),
-          .o_init_busy   (tile_init_busy[ID]),
           .o_exec_ue     (tile_exec_ue[ID]),
           .o_exec_ce     (tile_exec_ce[ID]),
           .o_scrub_ce    (tile_scrub_ce[ID]),
           .o_scrub_ue    (tile_scrub_ue[ID]),
           .o_stuck       (tile_stuck[ID]),
+          .o_maint_armed (tile_armed[ID]),
           .o_lockstep_err(tile_lockstep_err[ID]),
           .o_tmr_mismatch(tile_tmr_mismatch[ID]),
           .o_running     (tile_running[ID]),
@@ -207,56 +210,88 @@ module rp_array
   assign o_mem_ce    = wgt_r ? wgt_single : sched_single;
   assign o_mem_ue    = wgt_r ? wgt_double : sched_double;
 
+  // ALARM
+  // The alarm is triplicated, because a lost alarm would let an idled step pass unflagged.
+  logic alarm_mismatch;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_tmr_reg #(
+      .WIDTH(1)
+  ) u_alarm (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (|tile_exec_ue),
+      .o_q       (o_alarm),
+      .o_copy    (),
+      .o_mismatch(alarm_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // RESPONSES AND EVENTS
   // A command reaches o_mem_* three cycles after it is at the array input, two in the tile
   // and one here.
   logic mem_done_r;
   logic mem_refused_r;
-  logic alarm_r;
   logic exec_ce_r;
   logic scrub_ce_r;
   logic scrub_ue_r;
   logic stuck_r;
   logic lockstep_err_r;
   logic tmr_mismatch_r;
-  logic init_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mem_done_r     <= 1'b0;
       mem_refused_r  <= 1'b0;
-      alarm_r        <= 1'b0;
       exec_ce_r      <= 1'b0;
       scrub_ce_r     <= 1'b0;
       scrub_ue_r     <= 1'b0;
       stuck_r        <= 1'b0;
       lockstep_err_r <= 1'b0;
       tmr_mismatch_r <= 1'b0;
-      init_done_r    <= 1'b0;
     end else begin
       mem_done_r     <= |tile_mem_done;
       mem_refused_r  <= |tile_mem_refused;
-      alarm_r        <= |tile_exec_ue;
       exec_ce_r      <= |tile_exec_ce;
       scrub_ce_r     <= |tile_scrub_ce;
       scrub_ue_r     <= |tile_scrub_ue;
       stuck_r        <= |tile_stuck;
       lockstep_err_r <= |tile_lockstep_err;
-      tmr_mismatch_r <= |tile_tmr_mismatch;
-      init_done_r    <= ~|tile_init_busy;
+      tmr_mismatch_r <= (|tile_tmr_mismatch) || alarm_mismatch;
+    end
+  end
+
+  // ARMED REWRITES
+  // Each copy of the armed flags is ORed over the tiles and registered on its own, so the
+  // sequencer votes three independent copies.
+  tmr_bit_t armed_any;
+  tmr_bit_t armed_r;
+
+  always_comb begin
+    armed_any = '0;
+    for (int t = 0; t < TILE_COUNT; t++) begin
+      armed_any |= tile_armed[t];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= '0;
+    end else begin
+      armed_r <= armed_any;
     end
   end
 
   assign o_mem_done     = mem_done_r;
   assign o_mem_refused  = mem_refused_r;
-  assign o_alarm        = alarm_r;
   assign o_exec_ce      = exec_ce_r;
   assign o_scrub_ce     = scrub_ce_r;
   assign o_scrub_ue     = scrub_ue_r;
   assign o_stuck        = stuck_r;
   assign o_lockstep_err = lockstep_err_r;
+  assign o_maint_armed  = armed_r;
   assign o_tmr_mismatch = tmr_mismatch_r;
-  assign o_init_done    = init_done_r;
   assign o_running      = |tile_running;
 
   // ASSERTIONS

@@ -15,6 +15,7 @@ module rp_tile
     input  tmr_bit_t             i_sync_start,
     input  tmr_bit_t             i_sync_stop,
     input  tmr_bit_t             i_sync_period,
+    input  maint_t   [      2:0] i_sync_maint,
     input  ii_t                  i_ii,
     input  mem_cmd_t [      2:0] i_mem_cmd,
     input  logic     [MEM_W-1:0] i_mem_wdata,
@@ -22,12 +23,12 @@ module rp_tile
     output logic                 o_mem_refused,
     output logic     [MEM_W-1:0] o_mem_code,
     output logic                 o_mem_wgt,
-    output logic                 o_init_busy,
     output logic                 o_exec_ue,
     output logic                 o_exec_ce,
     output logic                 o_scrub_ce,
     output logic                 o_scrub_ue,
     output logic                 o_stuck,
+    output tmr_bit_t             o_maint_armed,
     output logic                 o_lockstep_err,
     output logic                 o_tmr_mismatch,
     output logic                 o_running,
@@ -35,10 +36,10 @@ module rp_tile
 );
 
   // STEP CONTROL
-  logic  rd_en;
-  step_t rd_step;
-  logic  maint_slot;
-  logic  ctrl_mismatch;
+  logic   rd_en;
+  step_t  rd_step;
+  maint_t maint;
+  logic   ctrl_mismatch;
 
   rp_tile_ctrl #(
       .II_MIN(II_MIN)
@@ -48,10 +49,11 @@ module rp_tile
       .i_sync_start  (i_sync_start),
       .i_sync_stop   (i_sync_stop),
       .i_sync_period (i_sync_period),
+      .i_sync_maint  (i_sync_maint),
       .i_ii          (i_ii),
       .o_rd_en       (rd_en),
       .o_rd_step     (rd_step),
-      .o_maint_slot  (maint_slot),
+      .o_maint       (maint),
       .o_running     (o_running),
       .o_step        (o_step),
       .o_lockstep_err(o_lockstep_err),
@@ -72,7 +74,7 @@ module rp_tile
       .i_rst_n       (i_rst_n),
       .i_rd_en       (rd_en),
       .i_rd_step     (rd_step),
-      .i_maint_slot  (maint_slot),
+      .i_maint       (maint),
       .i_running     (o_running),
       .i_mem_cmd     (i_mem_cmd),
       .i_mem_wdata   (i_mem_wdata),
@@ -85,10 +87,10 @@ module rp_tile
       .o_mem_refused (o_mem_refused),
       .o_mem_code    (o_mem_code),
       .o_mem_wgt     (o_mem_wgt),
-      .o_init_busy   (o_init_busy),
       .o_scrub_ce    (o_scrub_ce),
       .o_scrub_ue    (o_scrub_ue),
       .o_stuck       (o_stuck),
+      .o_maint_armed (o_maint_armed),
       .o_tmr_mismatch(mem_mismatch)
   );
 

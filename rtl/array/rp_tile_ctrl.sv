@@ -4,41 +4,44 @@ module rp_tile_ctrl
 #(
     parameter int II_MIN = II_MIN_DEFAULT
 ) (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  tmr_bit_t i_sync_start,
-    input  tmr_bit_t i_sync_stop,
-    input  tmr_bit_t i_sync_period,
-    input  ii_t      i_ii,
-    output logic     o_rd_en,
-    output step_t    o_rd_step,
-    output logic     o_maint_slot,
-    output logic     o_running,
-    output step_t    o_step,
-    output logic     o_lockstep_err,
-    output logic     o_tmr_mismatch
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  tmr_bit_t       i_sync_start,
+    input  tmr_bit_t       i_sync_stop,
+    input  tmr_bit_t       i_sync_period,
+    input  maint_t   [2:0] i_sync_maint,
+    input  ii_t            i_ii,
+    output logic           o_rd_en,
+    output step_t          o_rd_step,
+    output maint_t         o_maint,
+    output logic           o_running,
+    output step_t          o_step,
+    output logic           o_lockstep_err,
+    output logic           o_tmr_mismatch
 );
 
   localparam int SYNCS = 3;
   localparam int SYNC_START = 2;
   localparam int SYNC_STOP = 1;
   localparam int SYNC_PERIOD = 0;
-  localparam step_t STOPPED_LAST = step_t'(31);  // stopped maintenance slot every 32 cycles
 
   // SYNC INPUT REGISTERS
   tmr_bit_t start_copy_r;
   tmr_bit_t stop_copy_r;
   tmr_bit_t period_copy_r;
+  maint_t [2:0] maint_copy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_copy_r  <= '0;
       stop_copy_r   <= '0;
       period_copy_r <= '0;
+      maint_copy_r  <= '0;
     end else begin
       start_copy_r  <= i_sync_start;
       stop_copy_r   <= i_sync_stop;
       period_copy_r <= i_sync_period;
+      maint_copy_r  <= i_sync_maint;
     end
   end
 
@@ -59,6 +62,16 @@ module rp_tile_ctrl
       .i_copy    (sync_copy),
       .o_q       (sync_vote),
       .o_mismatch(sync_mismatch)
+  );
+
+  logic maint_mismatch;
+
+  rp_vote3 #(
+      .WIDTH($bits(maint_t))
+  ) u_maint_vote (
+      .i_copy    (maint_copy_r),
+      .o_q       (o_maint),
+      .o_mismatch(maint_mismatch)
   );
 
   logic start;
@@ -106,19 +119,16 @@ module rp_tile_ctrl
 
   // STEP SEQUENCE
   logic  step_wrap;
-  logic  stopped_wrap;
   step_t step_inc;
 
-  assign step_inc     = step_q + step_t'(1);
-  assign step_wrap    = (ii_t'(step_q) + ii_t'(1)) >= i_ii;
-  assign stopped_wrap = step_q >= STOPPED_LAST;
+  assign step_inc  = step_q + step_t'(1);
+  assign step_wrap = (ii_t'(step_q) + ii_t'(1)) >= i_ii;
 
   always_comb begin
     run_nxt        = run_q;
     step_nxt       = step_inc;
     o_rd_en        = 1'b0;
     o_rd_step      = step_q;
-    o_maint_slot   = 1'b0;
     o_lockstep_err = 1'b0;
 
     if (run_q) begin
@@ -135,8 +145,7 @@ module rp_tile_ctrl
         // A wrap without a sync keeps counting and is reported as a lockstep error.
         o_lockstep_err = (step_q == '0);
         if (step_wrap) begin
-          o_maint_slot = 1'b1;
-          step_nxt     = '0;
+          step_nxt = '0;
         end else begin
           o_rd_en = 1'b1;
         end
@@ -146,16 +155,15 @@ module rp_tile_ctrl
       o_rd_en   = 1'b1;
       o_rd_step = '0;
       step_nxt  = step_t'(1);
-    end else if (stopped_wrap) begin
-      o_maint_slot = 1'b1;
-      step_nxt     = '0;
+    end else begin
+      step_nxt = '0;
     end
   end
 
   // OUTPUTS
   assign o_running      = run_q || start;
   assign o_step         = step_q;
-  assign o_tmr_mismatch = sync_mismatch || run_mismatch || step_mismatch;
+  assign o_tmr_mismatch = sync_mismatch || maint_mismatch || run_mismatch || step_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -167,8 +175,9 @@ module rp_tile_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_en |-> (ii_t'(o_rd_step) + ii_t'(1)) < i_ii);
 
-  a_slot_or_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rd_en && o_maint_slot));
+  a_slot_in_reserved_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_maint.slot && run_q && !(start || stop || period)) |-> step_wrap);
 
   a_read_when_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |-> o_running);

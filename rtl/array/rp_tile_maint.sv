@@ -1,4 +1,4 @@
-// Scrub and single-bit write-back of the two memories of a tile.
+// Correction records and bit rewrites for the two memories of a tile.
 module rp_tile_maint
   import rp_pkg::*;
 #(
@@ -6,16 +6,19 @@ module rp_tile_maint
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
-    input  logic                             i_init,         // memories are being zeroed
+    input  logic                             i_slot,         // maintenance slot of the array
+    input  logic                             i_arm,          // the slot may arm a rewrite
+    input  logic [  MEM_ADDR_W:0]            i_scrub_addr,   // memory in the LSB
     input  logic                             i_grant,        // maintenance owns the port this cycle
     output logic                             o_fix,          // granted op is a bit rewrite
     output logic                             o_mem,
     output logic [MEM_ADDR_W-1:0]            o_addr,
-    output logic                             o_init_last,    // zeroing writes its last word
     output logic [     BIT_W-1:0]            o_bit_idx,
     output logic                             o_bit_value,
+    output logic [           2:0]            o_armed,        // copies of the armed flag
     input  logic                             i_exec_chk,     // SRAM stage holds an execution read
     input  logic                             i_scrub_chk,    // SRAM stage holds a scrub read
+    input  logic                             i_fix_chk,      // a rewrite took the port last cycle
     input  logic                             i_chk_mem,
     input  logic [MEM_ADDR_W-1:0]            i_chk_addr,
     input  logic [           1:0]            i_single,
@@ -31,7 +34,6 @@ module rp_tile_maint
     output logic                             o_tmr_mismatch
 );
 
-  localparam int SCRUB_W = MEM_ADDR_W + 1;  // word address and memory, memory in the LSB
   localparam int SCHED = 0;
   localparam int WGT = 1;
 
@@ -44,6 +46,7 @@ module rp_tile_maint
 
   typedef struct packed {
     bit_loc_t loc;
+    logic     armed;  // rewrite in the next slot
     logic     value;
   } fix_t;
 
@@ -53,13 +56,6 @@ module rp_tile_maint
     bit_loc_t loc;
   } stuck_rec_t;
 
-  typedef struct packed {
-    logic               after_fix;  // the next granted slot must scrub
-    logic               fix_sent;   // a rewrite took the port last cycle
-    logic               pass_sent;  // the last word of a pass was granted last cycle
-    logic [SCRUB_W-1:0] ptr;
-  } scrub_t;
-
   // Decode result of one memory per read, checked one cycle after the decode
   typedef struct packed {
     logic                  checked;  // read by execution or scrub
@@ -67,6 +63,7 @@ module rp_tile_maint
     logic                  mem;
     logic [MEM_ADDR_W-1:0] addr;
     logic [BIT_W-1:0]      bit_idx;
+    logic                  value;    // correct value of the wrong bit
   } chk_t;
 
   function automatic logic [BIT_W-1:0] one_hot_index(input logic [MEM_W-1:0] mask);
@@ -79,20 +76,19 @@ module rp_tile_maint
   endfunction
 
   // STATE
-  fix_t       pend_q;
-  fix_t       pend_nxt;
-  stuck_rec_t watch_q;
-  stuck_rec_t watch_nxt;
-  scrub_t     scrub_q;
-  scrub_t     scrub_nxt;
-  chk_t       chk_q;
-  chk_t       chk_nxt;
-  logic       pend_mismatch;
-  logic       watch_mismatch;
-  logic       scrub_mismatch;
-  logic       chk_mismatch;
+  fix_t             pend_q;
+  fix_t             pend_nxt;
+  stuck_rec_t       watch_q;
+  stuck_rec_t       watch_nxt;
+  chk_t             chk_q;
+  chk_t             chk_nxt;
+  logic             pend_mismatch;
+  logic             watch_mismatch;
+  logic             chk_mismatch;
 
   /* verilator lint_off PINCONNECTEMPTY */
+  fix_t       [2:0] pend_copy;
+
   rp_tmr_reg #(
       .WIDTH($bits(fix_t))
   ) u_pend (
@@ -101,7 +97,7 @@ module rp_tile_maint
       .i_en      (1'b1),
       .i_d       (pend_nxt),
       .o_q       (pend_q),
-      .o_copy    (),
+      .o_copy    (pend_copy),
       .o_mismatch(pend_mismatch)
   );
 
@@ -118,18 +114,6 @@ module rp_tile_maint
   );
 
   rp_tmr_reg #(
-      .WIDTH($bits(scrub_t))
-  ) u_scrub (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_en      (1'b1),
-      .i_d       (scrub_nxt),
-      .o_q       (scrub_q),
-      .o_copy    (),
-      .o_mismatch(scrub_mismatch)
-  );
-
-  rp_tmr_reg #(
       .WIDTH($bits(chk_t))
   ) u_chk (
       .i_clk     (i_clk),
@@ -142,18 +126,23 @@ module rp_tile_maint
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // OPERATION OF THE NEXT SLOT
+  // OPERATION OF THE SLOT
+  // Only a correction armed in an earlier slot is rewritten, and the armed flag is reported to
+  // the sequencer at once, which holds the scrub address while any tile is armed.
   logic fix_due;
   logic pass_end;
 
-  assign fix_due     = pend_q.loc.valid && !scrub_q.after_fix;
+  assign fix_due     = pend_q.loc.valid && pend_q.armed;
   assign o_fix       = fix_due;
-  assign o_mem       = fix_due ? pend_q.loc.mem : scrub_q.ptr[0];
-  assign o_addr      = fix_due ? pend_q.loc.addr : scrub_q.ptr[SCRUB_W-1:1];
+  assign o_mem       = fix_due ? pend_q.loc.mem : i_scrub_addr[0];
+  assign o_addr      = fix_due ? pend_q.loc.addr : i_scrub_addr[MEM_ADDR_W:1];
   assign o_bit_idx   = pend_q.loc.bit_idx;
   assign o_bit_value = pend_q.value;
-  assign pass_end    = i_grant && !fix_due && (scrub_q.ptr == '1);
-  assign o_init_last = scrub_q.ptr[SCRUB_W-1:1] == '1;
+  assign pass_end    = i_scrub_chk && i_chk_mem && (i_chk_addr == '1);
+
+  for (genvar k = 0; k < 3; k++) begin : g_armed
+    assign o_armed[k] = pend_copy[k].armed;
+  end
 
   // CHECK SELECTION
   // Only one memory of a read goes on to the check stage. An execution read that covers the
@@ -164,7 +153,6 @@ module rp_tile_maint
   logic             sel_mem;
   logic [MEM_W-1:0] sel_mask;
   logic [MEM_W-1:0] sel_code;
-  logic             value_r;
 
   assign watch_on = watch_q.loc.valid && !watch_q.blocked;
   assign block_on = watch_q.loc.valid && watch_q.blocked;
@@ -186,12 +174,7 @@ module rp_tile_maint
   assign chk_nxt.mem = sel_mem;
   assign chk_nxt.addr = i_chk_addr;
   assign chk_nxt.bit_idx = one_hot_index(sel_mask);
-
-  // The rewrite value is kept in a single flop, because a wrong value only leaves the bit wrong
-  // and the watch then reports it as stuck.
-  always_ff @(posedge i_clk) begin
-    value_r <= |(sel_mask & ~sel_code);
-  end
+  assign chk_nxt.value = |(sel_mask & ~sel_code);
 
   // CHECK OF THE REGISTERED WORD
   logic stale;
@@ -219,15 +202,20 @@ module rp_tile_maint
 
   always_comb begin
     pend_nxt = pend_q;
+    if (i_slot && i_arm && pend_q.loc.valid) begin
+      pend_nxt.armed = 1'b1;
+    end
     if ((i_grant && fix_due) || cmd_hits_pend) begin
       pend_nxt.loc.valid = 1'b0;
+      pend_nxt.armed     = 1'b0;
     end
-    if (!pend_q.loc.valid && !scrub_q.fix_sent && record) begin
+    if (!pend_q.loc.valid && !i_fix_chk && record) begin
       pend_nxt.loc.valid   = 1'b1;
       pend_nxt.loc.mem     = chk_q.mem;
       pend_nxt.loc.addr    = chk_q.addr;
       pend_nxt.loc.bit_idx = chk_q.bit_idx;
-      pend_nxt.value       = value_r;
+      pend_nxt.armed       = 1'b0;
+      pend_nxt.value       = chk_q.value;
     end
   end
 
@@ -246,34 +234,17 @@ module rp_tile_maint
     if (watch_on && (watched || cmd_hits_watch)) begin
       watch_nxt.loc.valid = 1'b0;
     end
-    if (block_on && scrub_q.pass_sent) begin
+    if (block_on && pass_end) begin
       watch_nxt.loc.valid = 1'b0;
     end
     if (stuck) begin
       watch_nxt.loc.valid = 1'b1;
       watch_nxt.blocked   = 1'b1;
     end
-    if (scrub_q.fix_sent && !(watch_nxt.loc.valid && watch_nxt.blocked)) begin
+    if (i_fix_chk && !(watch_nxt.loc.valid && watch_nxt.blocked)) begin
       watch_nxt.blocked   = 1'b0;
       watch_nxt.loc       = pend_q.loc;
       watch_nxt.loc.valid = !cmd_hits_pend;
-    end
-  end
-
-  // SCRUB POINTER
-  // Zeroing walks the word address of the pointer and leaves it at word 0 of the schedule
-  // memory, where the first scrub pass starts.
-  always_comb begin
-    scrub_nxt           = scrub_q;
-    scrub_nxt.fix_sent  = i_grant && fix_due;
-    scrub_nxt.pass_sent = pass_end;
-    if (i_init) begin
-      scrub_nxt.ptr = scrub_q.ptr + SCRUB_W'(2);
-    end else if (i_grant) begin
-      scrub_nxt.after_fix = fix_due;
-      if (!fix_due) begin
-        scrub_nxt.ptr = scrub_q.ptr + SCRUB_W'(1);
-      end
     end
   end
 
@@ -297,23 +268,20 @@ module rp_tile_maint
   assign o_scrub_ce = scrub_ce_r;
   assign o_scrub_ue = scrub_ue_r;
   assign o_stuck = stuck_r;
-  assign o_tmr_mismatch = pend_mismatch || watch_mismatch || scrub_mismatch || chk_mismatch;
+  assign o_tmr_mismatch = pend_mismatch || watch_mismatch || chk_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_init_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_init |-> !i_grant && !i_exec_chk && !i_scrub_chk && !i_cmd_wr);
+  a_arm_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot |=> !i_slot [* 3]);
 
   a_one_read_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_exec_chk && i_scrub_chk));
 
-  a_fix_then_scrub :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_grant && fix_due) |=> scrub_q.after_fix);
-
-  a_scrub_after_fix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_q.after_fix |-> !o_fix);
+  a_fix_armed_earlier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_grant && fix_due) |-> $past(
+      pend_q.armed
+  ));
 
   a_no_stale_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -321,7 +289,7 @@ module rp_tile_maint
 
   a_no_record_after_fix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scrub_q.fix_sent |-> (pend_nxt.loc.valid == 1'b0));
+      i_fix_chk |-> (pend_nxt.loc.valid == 1'b0));
 
   a_watch_location_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_grant && fix_due) |=> $stable(

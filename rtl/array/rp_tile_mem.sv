@@ -10,7 +10,7 @@ module rp_tile_mem
     input  logic                    i_rst_n,
     input  logic                    i_rd_en,
     input  step_t                   i_rd_step,
-    input  logic                    i_maint_slot,
+    input  maint_t                  i_maint,
     input  logic                    i_running,
     input  mem_cmd_t    [      2:0] i_mem_cmd,
     input  logic        [MEM_W-1:0] i_mem_wdata,    // held from a write command until it is done
@@ -23,10 +23,10 @@ module rp_tile_mem
     output logic                    o_mem_refused,
     output logic        [MEM_W-1:0] o_mem_code,     // raw codeword of a command read, else zero
     output logic                    o_mem_wgt,      // the read codeword is a weight word
-    output logic                    o_init_busy,
     output logic                    o_scrub_ce,
     output logic                    o_scrub_ue,
     output logic                    o_stuck,
+    output tmr_bit_t                o_maint_armed,
     output logic                    o_tmr_mismatch
 );
 
@@ -42,6 +42,7 @@ module rp_tile_mem
   typedef struct packed {
     logic                  exec;     // both memories read for execution
     logic                  scrub;    // one memory read by the scrub
+    logic                  fix;      // bit rewrite
     logic                  mem;      // memory of a scrub or command read
     logic [MEM_ADDR_W-1:0] addr;
     logic                  resp;     // command response due
@@ -71,25 +72,10 @@ module rp_tile_mem
   );
 
   // ZEROING AFTER RESET
-  // The word address comes from the scrub pointer, which zeroing walks once.
-  logic init_busy;
-  logic init_last;
-  logic init_mismatch;
+  // The sequencer walks the word address once, with a zeroing slot in every cycle.
+  logic zeroing;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  rp_tmr_reg #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
-  ) u_init (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_en      (init_busy),
-      .i_d       (!init_last),
-      .o_q       (init_busy),
-      .o_copy    (),
-      .o_mismatch(init_mismatch)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign zeroing = i_maint.slot && i_maint.zero;
 
   // PORT ARBITRATION
   logic cmd_hit;
@@ -104,10 +90,10 @@ module rp_tile_mem
   logic maint_bit_value;
 
   assign cmd_hit    = cmd.req && (cmd.tile == TILE_ID_W'(TILE_ID));
-  assign cmd_refuse = cmd_hit && (init_busy || i_running || i_rd_en);
+  assign cmd_refuse = cmd_hit && (zeroing || i_running || i_rd_en);
   assign cmd_go     = cmd_hit && !cmd_refuse;
-  assign exec_go    = i_rd_en && !init_busy;
-  assign maint_go   = i_maint_slot && !init_busy && !exec_go && !cmd_go;
+  assign exec_go    = i_rd_en && !zeroing;
+  assign maint_go   = i_maint.slot && !i_maint.zero && !exec_go && !cmd_go;
 
   // SRAM PORTS
   // Write data comes straight from the broadcast bus, which the register file holds from the
@@ -126,9 +112,10 @@ module rp_tile_mem
     ram_addr  = maint_addr;
     ram_wdata = '0;
     ram_wmask = '0;
-    if (init_busy) begin
+    if (zeroing) begin
       ram_en    = '1;
       ram_we    = 1'b1;
+      ram_addr  = i_maint.addr[MAINT_ADDR_W-1:1];
       ram_wmask = '1;
     end else if (exec_go) begin
       ram_en   = '1;
@@ -182,6 +169,7 @@ module rp_tile_mem
 
   assign stage_nxt.exec    = exec_go;
   assign stage_nxt.scrub   = maint_go && !maint_fix;
+  assign stage_nxt.fix     = maint_go && maint_fix;
   assign stage_nxt.mem     = cmd_go ? cmd.mem : maint_mem;
   assign stage_nxt.addr    = ram_addr;
   assign stage_nxt.resp    = cmd_hit;
@@ -249,7 +237,8 @@ module rp_tile_mem
   logic        ctrl_mismatch;
   rq_coef_t    coef_r;
   wgt_word_t   wgt_r;
-  logic        exec_ue_r;
+  logic        exec_ue;
+  logic        exec_ue_mismatch;
   logic        exec_ce_r;
 
   // An uncorrectable error in either word idles the whole step, whatever it would have done.
@@ -284,23 +273,37 @@ module rp_tile_mem
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The uncorrectable flag is triplicated, because a lost flag would leave an idled step
+  // without its alarm.
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_tmr_reg #(
+      .WIDTH(1)
+  ) u_exec_ue (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (exec_ue_nxt),
+      .o_q       (exec_ue),
+      .o_copy    (),
+      .o_mismatch(exec_ue_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       coef_r    <= '0;
       wgt_r     <= '0;
-      exec_ue_r <= 1'b0;
       exec_ce_r <= 1'b0;
     end else begin
       coef_r    <= coef_nxt;
       wgt_r     <= wgt_nxt;
-      exec_ue_r <= exec_ue_nxt;
       exec_ce_r <= exec_ce_nxt;
     end
   end
 
   assign o_coef    = coef_r;
   assign o_wgt     = wgt_r;
-  assign o_exec_ue = exec_ue_r;
+  assign o_exec_ue = exec_ue;
   assign o_exec_ce = exec_ce_r;
 
   // COMMAND RESPONSE
@@ -323,16 +326,19 @@ module rp_tile_mem
   ) u_maint (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_init        (init_busy),
+      .i_slot        (i_maint.slot && !i_maint.zero),
+      .i_arm         (i_maint.arm),
+      .i_scrub_addr  (i_maint.addr),
       .i_grant       (maint_go),
       .o_fix         (maint_fix),
       .o_mem         (maint_mem),
       .o_addr        (maint_addr),
-      .o_init_last   (init_last),
       .o_bit_idx     (maint_bit_idx),
       .o_bit_value   (maint_bit_value),
+      .o_armed       (o_maint_armed),
       .i_exec_chk    (stage_q.exec),
       .i_scrub_chk   (stage_q.scrub),
+      .i_fix_chk     (stage_q.fix),
       .i_chk_mem     (stage_q.mem),
       .i_chk_addr    (stage_q.addr),
       .i_single      (single),
@@ -349,8 +355,7 @@ module rp_tile_mem
   );
 
   // OUTPUTS
-  assign o_init_busy = init_busy;
-  assign o_tmr_mismatch = cmd_mismatch || init_mismatch || stage_mismatch || ctrl_mismatch
+  assign o_tmr_mismatch = cmd_mismatch || stage_mismatch || ctrl_mismatch || exec_ue_mismatch
       || maint_mismatch;
 
   // ASSERTIONS
@@ -373,15 +378,15 @@ module rp_tile_mem
       i_mem_wdata
   ));
 
-  a_no_read_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy |-> !i_rd_en);
+  a_no_read_in_zeroing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) zeroing |-> !i_rd_en);
 
   a_read_when_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> i_running);
 
   a_slot_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_maint_slot |=> !i_maint_slot [* (II_MIN - 1)]);
+      (i_maint.slot && !i_maint.zero) |=> !i_maint.slot [* (II_MIN - 1)]);
 
   a_response_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_mem_done && o_mem_refused));

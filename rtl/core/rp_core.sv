@@ -61,6 +61,9 @@ module rp_core
   tmr_bit_t                     sync_start;
   tmr_bit_t                     sync_stop;
   tmr_bit_t                     sync_period;
+  maint_t     [            2:0] sync_maint;
+  tmr_bit_t                     maint_armed;
+  tmr_bit_t                     mem_req;
   logic       [            1:0] eg_cap;
   logic                         tok_rd;
   token_t                       token;
@@ -73,7 +76,7 @@ module rp_core
   logic                         array_stuck;
   logic                         array_lockstep_err;
   logic                         array_tmr_mismatch;
-  logic                         array_init_done;
+  logic                         init_done;
   logic                         array_running;
 
   // MEMORY ACCESS
@@ -182,7 +185,7 @@ module rp_core
       .o_bus_rdata              (bus_rdata),
       .o_ready                  (bus_ready),
       .i_state                  (state),
-      .i_init_done              (array_init_done),
+      .i_init_done              (init_done),
       .i_mem_allow              (mem_allow & ~array_running),
       .o_reg_wr                 (reg_wr),
       .o_reg_rd                 (reg_rd),
@@ -403,6 +406,13 @@ module rp_core
   );
 
   // SEQUENCER
+  // Memory zeroing is done when the sequencer leaves INIT.
+  assign init_done = (state != SEQ_INIT);
+
+  for (genvar k = 0; k < 3; k++) begin : g_mem_req
+    assign mem_req[k] = mem_cmd[k].req;
+  end
+
   rp_sequencer #(
       .II_MIN(II_MIN)
   ) u_sequencer (
@@ -410,7 +420,6 @@ module rp_core
       .i_rst_n       (i_rst_n),
       .i_soft_reset  (soft_reset),
       .i_cfg         (cfg),
-      .i_init_done   (array_init_done),
       .i_accept      (accept),
       .i_tag         (accept_tag),
       .i_tag_gap     (tag_gap),
@@ -419,11 +428,14 @@ module rp_core
       .i_offphase    (offphase),
       .i_inframe     (inframe),
       .i_alarm       (array_alarm),
+      .i_mem_req     (mem_req),
+      .i_maint_armed (maint_armed),
       .o_state       (state),
       .o_expect      (expect_strobe),
       .o_sync_start  (sync_start),
       .o_sync_stop   (sync_stop),
       .o_sync_period (sync_period),
+      .o_sync_maint  (sync_maint),
       .o_eg_cap      (eg_cap),
       .o_tok_rd      (tok_rd),
       .o_token       (token),
@@ -446,6 +458,7 @@ module rp_core
       .i_sync_start  (sync_start),
       .i_sync_stop   (sync_stop),
       .i_sync_period (sync_period),
+      .i_sync_maint  (sync_maint),
       .i_ii          (cfg.ii),
       .i_mem_cmd     (mem_cmd),
       .i_mem_wdata   (mem_wdata),
@@ -460,8 +473,8 @@ module rp_core
       .o_scrub_ue    (array_scrub_ue),
       .o_stuck       (array_stuck),
       .o_lockstep_err(array_lockstep_err),
+      .o_maint_armed (maint_armed),
       .o_tmr_mismatch(array_tmr_mismatch),
-      .o_init_done   (array_init_done),
       .o_running     (array_running)
   );
 

@@ -10,7 +10,6 @@ module rp_sequencer
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t i_cfg,  // latent_signed is read by the egress only
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic i_init_done,
     input logic i_accept,
     input tag_t i_tag,
     input logic i_tag_gap,
@@ -21,11 +20,14 @@ module rp_sequencer
     input logic i_offphase,
     input logic i_inframe,
     input logic i_alarm,
+    input tmr_bit_t i_mem_req,  // request copies of the memory command at the array input
+    input tmr_bit_t i_maint_armed,
     output seq_state_e o_state,
     output logic o_expect,
     output tmr_bit_t o_sync_start,
     output tmr_bit_t o_sync_stop,
     output tmr_bit_t o_sync_period,
+    output maint_t [2:0] o_sync_maint,
     output logic [1:0] o_eg_cap,
     output logic o_tok_rd,
     output token_t o_token,
@@ -38,10 +40,12 @@ module rp_sequencer
   localparam int PHASE_W = II_W + 1;  // holds step + offset sums up to II_MAX + 7
   localparam int STEP0_PHASE = START_LAT - 1;
   localparam int READ_OFFSET = STEP0_PHASE + 1 + ALARM_LAT;
+  localparam int SLOT_W = 5;  // stopped maintenance slot every 32 cycles
 
   typedef logic [TOKEN_IDX_W-1:0] token_idx_t;
   typedef logic [PHASE_W-1:0] phase_sum_t;
   typedef token_t [TOKENS-1:0] token_table_t;
+  typedef logic [MAINT_ADDR_W-1:0] scrub_addr_t;
 
   // VOTED STATE
   // verilator lint_off PINCONNECTEMPTY
@@ -65,6 +69,12 @@ module rp_sequencer
   token_table_t               tokens;
   token_table_t               tokens_nxt;
   logic                       tokens_mismatch;
+  scrub_addr_t                scrub_ptr;
+  scrub_addr_t                scrub_ptr_nxt;
+  logic                       scrub_mismatch;
+  logic         [ SLOT_W-1:0] slot_count;
+  logic         [ SLOT_W-1:0] slot_count_nxt;
+  logic                       slot_mismatch;
 
   rp_tmr_reg #(
       .WIDTH      (STATE_W),
@@ -139,12 +149,37 @@ module rp_sequencer
       .o_mismatch(tokens_mismatch)
   );
 
+  rp_tmr_reg #(
+      .WIDTH(MAINT_ADDR_W)
+  ) u_scrub (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (scrub_ptr_nxt),
+      .o_q       (scrub_ptr),
+      .o_copy    (),
+      .o_mismatch(scrub_mismatch)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH(SLOT_W)
+  ) u_slot (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (slot_count_nxt),
+      .o_q       (slot_count),
+      .o_copy    (),
+      .o_mismatch(slot_mismatch)
+  );
+
   // verilator lint_on PINCONNECTEMPTY
 
   assign state = seq_state_e'(state_bits);
 
   assign o_tmr_mismatch = state_mismatch | phase_mismatch | period_mismatch |
-                          elapsed_mismatch | run_mismatch | tokens_mismatch;
+                          elapsed_mismatch | run_mismatch | tokens_mismatch |
+                          scrub_mismatch | slot_mismatch;
 
   // CONFIGURATION CHECKS
   logic cfg_ok;
@@ -253,12 +288,99 @@ module rp_sequencer
     end
   end
 
+  // MAINTENANCE
+  // Zeroing after reset takes one slot per cycle and walks the word address of the scrub
+  // pointer, which it leaves at word 0 of the schedule memory. A running period gives the
+  // slot of its reserved step, and a stopped array one slot every 32 cycles.
+  logic           zeroing;
+  logic           zero_last;
+  logic           armed;
+  logic           mem_req;
+  logic           run_slot;
+  logic           stop_slot;
+  maint_t         maint_nxt;
+  maint_t   [2:0] maint_r;
+  tmr_bit_t       sent_copy;
+  logic           scrub_sent;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // Mismatches of these copies are reported where the copies are held.
+  rp_vote3 #(
+      .WIDTH(1)
+  ) u_armed_vote (
+      .i_copy    (i_maint_armed),
+      .o_q       (armed),
+      .o_mismatch()
+  );
+
+  rp_vote3 #(
+      .WIDTH(1)
+  ) u_req_vote (
+      .i_copy    (i_mem_req),
+      .o_q       (mem_req),
+      .o_mismatch()
+  );
+
+  rp_vote3 #(
+      .WIDTH(1)
+  ) u_sent_vote (
+      .i_copy    (sent_copy),
+      .o_q       (scrub_sent),
+      .o_mismatch()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  for (genvar k = 0; k < 3; k++) begin : g_sent
+    assign sent_copy[k] = maint_r[k].slot & ~maint_r[k].zero;
+  end
+
+  assign zeroing = (state == SEQ_INIT);
+  assign zero_last = zeroing & (scrub_ptr[MAINT_ADDR_W-1:1] == '1);
+  assign run_slot = run_cur & period_end;
+  assign stop_slot = ~run_cur & ~zeroing & ~start & (slot_count == '1);
+
+  // A slot arms no new rewrite while a tile is armed for it, so every rewrite slot is followed
+  // by a slot in which every tile scrubs.
+  assign maint_nxt.slot = zeroing | run_slot | stop_slot;
+  assign maint_nxt.zero = zeroing;
+  assign maint_nxt.arm = ~zeroing & ~armed;
+  assign maint_nxt.addr = scrub_ptr;
+
+  always_comb begin
+    slot_count_nxt = slot_count + 1'b1;
+    if (run_cur || zeroing) begin
+      slot_count_nxt = '0;
+    end
+  end
+
+  // The pointer moves while the slot is in the output register. It holds when a tile is armed
+  // for that slot or a memory command at the array input reaches the tiles with it, so a tile
+  // that rewrites or loses its port reads the same address in the next slot.
+  always_comb begin
+    scrub_ptr_nxt = scrub_ptr;
+    if (zeroing) begin
+      scrub_ptr_nxt = scrub_ptr + MAINT_ADDR_W'(2);
+    end else if (scrub_sent && !armed && !mem_req) begin
+      scrub_ptr_nxt = scrub_ptr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_r <= '0;
+    end else begin
+      maint_r <= {3{maint_nxt}};
+    end
+  end
+
+  assign o_sync_maint = maint_r;
+
   // STATE
   always_comb begin
     state_nxt = state;
     case (state)
       SEQ_INIT: begin
-        if (i_init_done) begin
+        if (zero_last) begin
           state_nxt = SEQ_CONFIG;
         end
       end
@@ -439,6 +561,16 @@ module rp_sequencer
   a_sync_every_running_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (boundary && run_cur) |-> (sync_period_nxt || sync_stop_nxt));
+
+  a_maint_slot_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (maint_nxt.slot && !zeroing) |=> !maint_nxt.slot [* 3]);
+
+  a_no_slot_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !maint_nxt.slot);
+
+  a_zeroing_walks_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) zeroing |-> !scrub_ptr[0]);
 
   a_phase_below_ii :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -150,4 +150,13 @@ package rp_pkg;
     logic [MEM_ADDR_W-1:0] addr;
   } mem_cmd_t;
 
+  // Maintenance sync, sent to every tile in three copies beside the period syncs
+  localparam int MAINT_ADDR_W = MEM_ADDR_W + 1;
+  typedef struct packed {
+    logic slot;  // the tile memory port is given to maintenance
+    logic zero;  // the slot writes the zero codeword into both memories
+    logic arm;  // a correction pending now may take the next slot
+    logic [MAINT_ADDR_W-1:0] addr;  // word address and memory, memory in the LSB
+  } maint_t;
+
 endpackage

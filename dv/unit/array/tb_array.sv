@@ -63,6 +63,8 @@ module tb_array;
   tmr_bit_t                 sync_start;
   tmr_bit_t                 sync_stop;
   tmr_bit_t                 sync_period;
+  maint_t   [          2:0] sync_maint;
+  tmr_bit_t                 maint_armed;
   mem_cmd_t [          2:0] mem_cmd;
   logic     [    MEM_W-1:0] mem_wdata;
   logic                     mem_done;
@@ -76,7 +78,6 @@ module tb_array;
   logic                     scrub_ue;
   logic                     lockstep_err;
   logic                     tmr_mismatch;
-  logic                     init_done;
   logic                     running;
 
   rp_array #(
@@ -93,6 +94,7 @@ module tb_array;
       .i_sync_start  (sync_start),
       .i_sync_stop   (sync_stop),
       .i_sync_period (sync_period),
+      .i_sync_maint  (sync_maint),
       .i_ii          (ii_t'(II)),
       .i_mem_cmd     (mem_cmd),
       .i_mem_wdata   (mem_wdata),
@@ -108,7 +110,7 @@ module tb_array;
       .o_lockstep_err(lockstep_err),
       .o_tmr_mismatch(tmr_mismatch),
       .o_stuck       (stuck),
-      .o_init_done   (init_done),
+      .o_maint_armed (maint_armed),
       .o_running     (running)
   );
 
@@ -403,6 +405,21 @@ module tb_array;
     end
   end
 
+  logic [TILES-1:0][MEM_DEPTH-1:0][1:0][63:0] mem_view;
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_view_row
+    for (genvar c = 0; c < COLS; c++) begin : g_view_col
+      for (genvar a = 0; a < MEM_DEPTH; a++) begin : g_view_addr
+        assign mem_view[r*COLS+c][a][0] = u_dut.g_row[r].g_col[c].u_tile.u_mem.u_sched_ram.mem_r[a];
+        assign mem_view[r*COLS+c][a][1] = u_dut.g_row[r].g_col[c].u_tile.u_mem.u_wgt_ram.mem_r[a];
+      end
+    end
+  end
+
+  function automatic logic [63:0] mem_word(input int tile, input bit mem, input int addr);
+    return mem_view[tile][addr][mem];
+  endfunction
+
   // The flip lands before the next clock edge, when the waiting process has run.
   task automatic flip_bit(input int tile, input bit mem, input int addr, input int bit_idx);
     flip_tile = tile;
@@ -475,6 +492,55 @@ module tb_array;
     sweep_count++;
   endtask
 
+  // MAINTENANCE SYNC
+  // In place of the sequencer: zeroing right after reset, the slot of the reserved step while
+  // running, one slot every 32 cycles while stopped, and the scrub pointer, which holds after a
+  // slot in which a tile was armed or a command reached the tiles.
+  int zero_words = 0;
+  int stopped_count = 0;
+  int scrub_ptr = 0;
+  bit tiles_run = 0;
+
+  function automatic bit vote(input tmr_bit_t copies);
+    return (copies[0] & copies[1]) | (copies[1] & copies[2]) | (copies[0] & copies[2]);
+  endfunction
+
+  task automatic drive_maint(input int now);
+    maint_t m;
+    int     rel;
+    m   = '0;
+    rel = now - START_CYCLE;
+    if (!rst_n) begin
+      zero_words    = 0;
+      stopped_count = 0;
+      scrub_ptr     = 0;
+      tiles_run     = 0;
+    end else if (zero_words < MEM_DEPTH) begin
+      m.slot = 1'b1;
+      m.zero = 1'b1;
+      m.addr = MAINT_ADDR_W'(2 * zero_words);
+      zero_words++;
+    end else begin
+      if (vote(sync_start)) tiles_run = 1;
+      if (vote(sync_stop)) tiles_run = 0;
+      if (tiles_run) begin
+        stopped_count = 0;
+        m.slot = (rel >= II + 1) && ((rel - 1) % II == 0);
+      end else begin
+        stopped_count++;
+        if (stopped_count == 32) begin
+          stopped_count = 0;
+          m.slot = !vote(sync_start);
+        end
+      end
+      m.arm  = !vote(maint_armed);
+      m.addr = MAINT_ADDR_W'(scrub_ptr);
+      if (m.slot && !vote(maint_armed) && !vote({mem_cmd[2].req, mem_cmd[1].req, mem_cmd[0].req}))
+        scrub_ptr = (scrub_ptr + 1) % (2 * MEM_DEPTH);
+    end
+    sync_maint = {m, m, m};
+  endtask
+
   // Inputs for the cycle that has just begun
   task automatic drive(input int now);
     int rel;
@@ -512,6 +578,7 @@ module tb_array;
       end
     end
     sweep(now);
+    drive_maint(now);
   endtask
 
   // Outputs of the cycle, sampled before the next edge
@@ -616,7 +683,12 @@ module tb_array;
       #1;
       cycle++;
       if (cycle == 100) begin
-        if (!init_done) fail("memories not zeroed 100 cycles after reset");
+        for (int t = 0; t < TILES; t++) begin
+          for (int a = 0; a < MEM_DEPTH; a++) begin
+            if (mem_word(t, 0, a) != '0 || mem_word(t, 1, a) != '0)
+              fail($sformatf("tile %0d word %0d not zeroed 100 cycles after reset", t, a));
+          end
+        end
         ->load_memories;
       end
       if (cycle == CE_INJECT_CYCLE) flip_bit(tile_index(0, 2), 1'b0, 2, POS_ROUTE_E);

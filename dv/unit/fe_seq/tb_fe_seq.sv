@@ -20,7 +20,6 @@ module tb_fe_seq;
   logic       [      FE_W-1:0] fe_cells;
   logic                        fe_strobe;
   tag_t                        fe_tag;
-  logic                        init_done;
   cfg_t                        cfg;
   logic                        alarm;
   logic                        soft_reset;
@@ -49,6 +48,7 @@ module tb_fe_seq;
   tmr_bit_t                    sync_start;
   tmr_bit_t                    sync_stop;
   tmr_bit_t                    sync_period;
+  maint_t     [           2:0] sync_maint;
   logic       [           1:0] eg_cap;
   logic                        tok_rd;
   token_t                      token;
@@ -109,7 +109,6 @@ module tb_fe_seq;
       .i_rst_n       (rst_n),
       .i_soft_reset  (soft_reset),
       .i_cfg         (cfg),
-      .i_init_done   (init_done),
       .i_accept      (accept),
       .i_tag         (acc_tag),
       .i_tag_gap     (tag_gap),
@@ -118,11 +117,14 @@ module tb_fe_seq;
       .i_offphase    (offphase),
       .i_inframe     (inframe),
       .i_alarm       (alarm),
+      .i_mem_req     (3'b000),
+      .i_maint_armed (3'b000),
       .o_state       (state),
       .o_expect      (expect_frame),
       .o_sync_start  (sync_start),
       .o_sync_stop   (sync_stop),
       .o_sync_period (sync_period),
+      .o_sync_maint  (sync_maint),
       .o_eg_cap      (eg_cap),
       .o_tok_rd      (tok_rd),
       .o_token       (token),
@@ -335,6 +337,54 @@ module tb_fe_seq;
     endcase
   endtask
 
+  // MAINTENANCE SLOTS
+  // Zeroing takes one slot in each INIT cycle. A running period has the slot of its reserved
+  // step, which leaves with the next boundary. A stopped array has one slot every 32 cycles,
+  // counted from the stop, and none in a start cycle. With no tile armed and no command, every
+  // slot may arm a rewrite and the scrub address moves on after every slot.
+  int     m_zero;
+  int     m_ptr;
+  int     m_slot_count;
+  maint_t maint_plan[int];
+  int     n_slots_run;
+  int     n_slots_stopped;
+
+  task automatic maint_step(input int c, input seq_state_e state_before, input bit run_before);
+    maint_t m;
+    maint_t got;
+    bit zero;
+    bit start_now;
+    bit run_slot;
+    bit stop_slot;
+    // The arm bit and the address count only in a slot.
+    m = maint_plan.exists(c) ? maint_plan[c] : '0;
+    got = sync_maint[0];
+    if (sync_maint[1] !== got || sync_maint[2] !== got) fail("maintenance sync copies differ");
+    if (got.slot !== m.slot || got.zero !== m.zero || (m.slot && (got.arm !== m.arm
+        || got.addr !== m.addr)))
+      fail($sformatf("maintenance sync %h, model %h", got, m));
+    n_slots_run += int'(m.slot && !m.zero && run_before);
+    n_slots_stopped += int'(m.slot && !m.zero && !run_before);
+
+    zero      = (state_before == SEQ_INIT);
+    start_now = !run_before && m_tiles;
+    run_slot  = run_before && ((c + 1 - m_t0) % m_ii == 0);
+    stop_slot = !run_before && !zero && !start_now && (m_slot_count == 31);
+    m         = '0;
+    m.slot    = zero || run_slot || stop_slot;
+    m.zero    = zero;
+    m.arm     = !zero;
+    m.addr    = MAINT_ADDR_W'(zero ? 2 * m_zero : m_ptr);
+    if (m.slot) maint_plan[c+1] = m;
+    m_slot_count = (run_before || zero) ? 0 : (m_slot_count + 1) % 32;
+    if (zero) begin
+      m_zero++;
+      m_ptr = (2 * m_zero) % (2 * MEM_DEPTH);
+    end else if (m.slot) begin
+      m_ptr = (m_ptr + 1) % (2 * MEM_DEPTH);
+    end
+  endtask
+
   // MODEL STEP
   // Classifies the strobe seen one cycle earlier and plans the outputs that follow from it.
   task automatic model_step(input int c);
@@ -509,7 +559,7 @@ module tb_fe_seq;
     // next state
     nxt = m_state;
     case (m_state)
-      SEQ_INIT: if (init_done) nxt = SEQ_CONFIG;
+      SEQ_INIT: if (m_zero == MEM_DEPTH - 1) nxt = SEQ_CONFIG;
       SEQ_CONFIG: begin
         if (cfg.run_req && cfg_ok(cfg)) begin
           nxt  = SEQ_ARMED;
@@ -559,14 +609,17 @@ module tb_fe_seq;
     cyc = 0;
     forever begin
       seq_state_e state_before;
+      bit run_before;
       @(posedge clk);
       pin_strobe[cyc] = fe_strobe;
       pin_tag[cyc] = fe_tag;
       pin_cells[cyc] = fe_cells;
       if (checking) begin
         state_before = m_state;
+        run_before = m_tiles;
         model_step(cyc);
         if (state_before == SEQ_STOPPING) follow_stop_exit();
+        maint_step(cyc, state_before, run_before);
       end
       cyc = cyc + 1;
     end
@@ -657,7 +710,11 @@ module tb_fe_seq;
     fe_strobe = 1'b0;
     fe_tag = '0;
     fe_cells = '0;
-    init_done = 1'b0;
+    m_zero = 0;
+    m_ptr = 0;
+    m_slot_count = 0;
+    n_slots_run = 0;
+    n_slots_stopped = 0;
     cfg = '0;
     cfg.ii = ii_t'(32);
     alarm = 1'b0;
@@ -680,9 +737,8 @@ module tb_fe_seq;
     strobe_plan[RESET_CYCLES+20] = 2;
     wait_cycle(RESET_CYCLES);
     checking = 1;
-    wait_cycle(70);
-    init_done <= 1'b1;
-    wait_state(SEQ_CONFIG, 5);
+    wait_state(SEQ_CONFIG, 80);
+    if (m_zero != MEM_DEPTH) fail($sformatf("%0d zeroing slots", m_zero));
     if (n_dropped != 2) fail("strobes after reset and in INIT not dropped");
 
     // table and a strobe in CONFIG
@@ -918,6 +974,9 @@ module tb_fe_seq;
              n_missing, n_gap, n_offphase, n_inframe, n_dropped, n_stop);
     $display("soft resets %0d, starts in the first cycle after one %0d, starts %0d", n_soft,
              n_soft_first, n_starts);
+    $display("maintenance slots: %0d zeroing, %0d running, %0d stopped", m_zero, n_slots_run,
+             n_slots_stopped);
+    if (n_slots_run == 0 || n_slots_stopped == 0) fail("no running or no stopped slot");
     if (errors == 0) begin
       $display("PASS");
       $finish;

@@ -1,6 +1,7 @@
 rtl/pkg/rp_pkg.sv
 rtl/pkg/rp_reg_pkg.sv
 rtl/common/rp_tmr_reg.sv
+rtl/common/rp_vote3.sv
 rtl/common/rp_secded_enc.sv
 rtl/common/rp_secded_dec.sv
 rtl/core/rp_fe_port.sv

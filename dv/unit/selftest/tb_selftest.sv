@@ -136,7 +136,6 @@ module tb_selftest;
       .i_rst_n       (rst_n),
       .i_soft_reset  (soft_reset),
       .i_cfg         (cfg),
-      .i_init_done   (1'b1),
       .i_accept      (accept),
       .i_tag         (acc_tag),
       .i_tag_gap     (tag_gap),
@@ -145,11 +144,14 @@ module tb_selftest;
       .i_offphase    (offphase),
       .i_inframe     (inframe),
       .i_alarm       (1'b0),
+      .i_mem_req     (3'b000),
+      .i_maint_armed (3'b000),
       .o_state       (state),
       .o_expect      (expect_frame),
       .o_sync_start  (sync_start),
       .o_sync_stop   (sync_stop),
       .o_sync_period (sync_period),
+      .o_sync_maint  (),
       .o_eg_cap      (eg_cap),
       .o_tok_rd      (tok_rd),
       .o_token       (token),
@@ -709,7 +711,8 @@ module tb_selftest;
     for (int r = 0; r < ROWS; r++) egress_data[r] = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    wait_cycles(3);
+    // The sequencer zeroes the tile memories for 64 cycles before CONFIG.
+    wait_cycles(MEM_DEPTH + 3);
     check_eq("CONFIG", state, SEQ_CONFIG);
 
     test_crc_reference();

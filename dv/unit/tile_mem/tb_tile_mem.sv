@@ -11,7 +11,7 @@ module tb_tile_mem;
   localparam int TILE = 6;
   localparam int RESP_LAT = 2;
   localparam int STOPPED_SLOT = 32;
-  localparam int PASS_SLOTS = 256;
+  localparam int PASS_SLOTS = 256;  // one scrub pass over both memories, at most
   localparam int INIT_CYCLES = 64;
   localparam int SEED = 32'h5eed_0042;
 
@@ -38,9 +38,12 @@ module tb_tile_mem;
   ii_t                     ii;
   mem_cmd_t    [      2:0] mem_cmd;
   logic        [MEM_W-1:0] mem_wdata;
+  maint_t      [      2:0] sync_maint;
   logic                    rd_en;
   step_t                   rd_step;
+  maint_t                  maint;
   logic                    maint_slot;
+  tmr_bit_t                maint_armed;
   logic                    running;
   step_t                   step;
   logic                    lockstep_err;
@@ -54,7 +57,6 @@ module tb_tile_mem;
   logic                    mem_refused;
   logic        [MEM_W-1:0] mem_code;
   logic                    mem_wgt;
-  logic                    init_busy;
   logic                    scrub_ce;
   logic                    scrub_ue;
   logic                    stuck;
@@ -66,10 +68,11 @@ module tb_tile_mem;
       .i_sync_start  (sync_start),
       .i_sync_stop   (sync_stop),
       .i_sync_period (sync_period),
+      .i_sync_maint  (sync_maint),
       .i_ii          (ii),
       .o_rd_en       (rd_en),
       .o_rd_step     (rd_step),
-      .o_maint_slot  (maint_slot),
+      .o_maint       (maint),
       .o_running     (running),
       .o_step        (step),
       .o_lockstep_err(lockstep_err),
@@ -83,7 +86,7 @@ module tb_tile_mem;
       .i_rst_n       (rst_n),
       .i_rd_en       (rd_en),
       .i_rd_step     (rd_step),
-      .i_maint_slot  (maint_slot),
+      .i_maint       (maint),
       .i_running     (running),
       .i_mem_cmd     (mem_cmd),
       .i_mem_wdata   (mem_wdata),
@@ -96,12 +99,14 @@ module tb_tile_mem;
       .o_mem_refused (mem_refused),
       .o_mem_code    (mem_code),
       .o_mem_wgt     (mem_wgt),
-      .o_init_busy   (init_busy),
       .o_scrub_ce    (scrub_ce),
       .o_scrub_ue    (scrub_ue),
       .o_stuck       (stuck),
+      .o_maint_armed (maint_armed),
       .o_tmr_mismatch(mem_mismatch)
   );
+
+  assign maint_slot = maint.slot && !maint.zero;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -358,6 +363,11 @@ module tb_tile_mem;
         fail($sformatf("weight word %0d no longer holds its data", exp_step));
     end
 
+    if (maint.zero) begin
+      slot_ref   = cyc;
+      slot_exact = 0;
+    end
+
     if (model_ok && rst_n) begin
       if (was_running && int'(step) != step_m)
         fail($sformatf("step counter %0d, expected %0d", step, step_m));
@@ -422,6 +432,64 @@ module tb_tile_mem;
     prev_stop   = sync_stop;
     prev_period = sync_period;
     cyc++;
+  end
+
+  // MAINTENANCE SYNC
+  // The testbench stands in for the sequencer: zeroing after reset, the slot of the reserved
+  // step while running, one slot every 32 cycles while stopped but never in a start cycle, and
+  // the shared scrub pointer. The pointer holds after a slot in which the tile was armed or a
+  // command reached the tile. Syncs are driven just after the falling edge, once the stimulus
+  // tasks have set theirs.
+  bit     drv_run;
+  int     drv_period;
+  int     drv_zero;
+  int     drv_stopped;
+  int     drv_ptr;
+  maint_t drv_maint;
+
+  always @(negedge clk) begin
+    #1;
+    drv_maint = '0;
+    if (!rst_n) begin
+      drv_run     = 0;
+      drv_zero    = 0;
+      drv_stopped = 0;
+      drv_ptr     = 0;
+    end else if (drv_zero < MEM_DEPTH) begin
+      drv_maint.slot = 1'b1;
+      drv_maint.zero = 1'b1;
+      drv_maint.addr = MAINT_ADDR_W'(2 * drv_zero);
+      drv_zero++;
+    end else begin
+      if (vote(sync_start) || vote(sync_period)) drv_period = cyc;
+      if (vote(sync_start) && !vote(sync_stop)) drv_run = 1;
+      if (vote(sync_stop)) drv_run = 0;
+      if (drv_run) begin
+        drv_stopped = 0;
+        if (cyc == drv_period + int'(ii) - 1) begin
+          drv_maint.slot = 1'b1;
+          drv_period += int'(ii);
+        end
+      end else begin
+        drv_stopped++;
+        if (drv_stopped == STOPPED_SLOT) begin
+          drv_stopped = 0;
+          drv_maint.slot = !vote(sync_start);
+        end
+      end
+      drv_maint.arm  = !vote(maint_armed);
+      drv_maint.addr = MAINT_ADDR_W'(drv_ptr);
+    end
+    sync_maint = {drv_maint, drv_maint, drv_maint};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && drv_maint.slot && !drv_maint.zero && !vote(
+            maint_armed
+        ) && !vote(
+            {mem_cmd[2].req, mem_cmd[1].req, mem_cmd[0].req}
+        ))
+      drv_ptr = (drv_ptr + 1) % (2 * MEM_DEPTH);
   end
 
   // STIMULUS HELPERS
@@ -602,10 +670,12 @@ module tb_tile_mem;
         for (int i = 0; i < INIT_CYCLES + 8; i++) begin
           @(posedge clk);
           if (stuck || lockstep_err) fail("event reported right after reset");
-          if (init_busy) begin
+          if (maint.zero) begin
             busy_cycles++;
             if (first_free >= 0) fail("zeroing resumed");
-          end else if (first_free < 0) first_free = i;
+          end else if (first_free < 0 && busy_cycles > 0) begin
+            first_free = i;
+          end
         end
       end
       begin
@@ -803,9 +873,24 @@ module tb_tile_mem;
     $display("test lockstep: %0d errors", n_lockstep - err_before);
   endtask
 
+  // Every word holds a single error. One pass reads every word at least once, and a correction
+  // found while another is pending waits for a later pass.
+  task automatic wait_clean(input string what, input int limit, output int passes);
+    int slots;
+    passes = 0;
+    while (clean_words() != 2 * MEM_DEPTH && passes < limit) begin
+      slots = n_slots;
+      while (n_slots - slots < PASS_SLOTS) @(negedge clk);
+      passes++;
+    end
+    cycles(3);
+    check_clean(what);
+  endtask
+
   task automatic test_scrub_all();
     int ce_before;
     int slots;
+    int passes;
     load_all();
     for (int a = 0; a < MEM_DEPTH; a++) begin
       flip(0, a, int'($urandom_range(0, 63)));
@@ -815,19 +900,21 @@ module tb_tile_mem;
     slots = n_slots;
     while (n_slots - slots < PASS_SLOTS) @(negedge clk);
     cycles(3);
-    if (n_scrub_ce - ce_before != 2 * MEM_DEPTH)
+    if (n_scrub_ce - ce_before < 2 * MEM_DEPTH)
       fail($sformatf(
-           "scrub found %0d errors in %0d slots, expected 128", n_scrub_ce - ce_before, PASS_SLOTS
+           "scrub found %0d errors in %0d slots, expected at least 128",
+           n_scrub_ce - ce_before,
+           PASS_SLOTS
            ));
-    wait_slot();
-    cycles(2);
-    check_clean("after a scrub pass");
-    $display("test scrub stopped: %0d errors found in %0d slots", n_scrub_ce - ce_before,
-             PASS_SLOTS);
+    wait_clean("after the stopped scrub", 8, passes);
+    $display(
+        "test scrub stopped: %0d errors found in the first %0d slots, clean after %0d more passes",
+        n_scrub_ce - ce_before, PASS_SLOTS, passes);
   endtask
 
   task automatic test_scrub_running();
     int ce_before;
+    int periods;
     load_all();
     for (int a = 15; a < MEM_DEPTH; a++) begin
       flip(0, a, int'($urandom_range(0, 63)));
@@ -836,16 +923,22 @@ module tb_tile_mem;
     ce_before = n_scrub_ce;
     start_run(16);
     run_periods(PASS_SLOTS);
-    stop_run();
-    if (n_scrub_ce - ce_before != 2 * (MEM_DEPTH - 15))
+    if (n_scrub_ce - ce_before < 2 * (MEM_DEPTH - 15))
       fail($sformatf(
-           "running scrub found %0d errors, expected %0d",
+           "running scrub found %0d errors in %0d periods, expected at least %0d",
            n_scrub_ce - ce_before,
+           PASS_SLOTS,
            2 * (MEM_DEPTH - 15)
            ));
-    check_clean("after a running scrub pass");
-    $display("test scrub running: %0d errors found in %0d periods", n_scrub_ce - ce_before,
-             PASS_SLOTS);
+    periods = PASS_SLOTS;
+    while (clean_words() != 2 * MEM_DEPTH && periods < 8 * PASS_SLOTS) begin
+      run_periods(PASS_SLOTS);
+      periods += PASS_SLOTS;
+    end
+    stop_run();
+    check_clean("after a running scrub");
+    $display("test scrub running: %0d errors found, clean within %0d periods",
+             n_scrub_ce - ce_before, periods);
   endtask
 
   task automatic test_stuck();
@@ -896,7 +989,7 @@ module tb_tile_mem;
     load_all();
     flip(0, 9, 13);
     slots = n_slots;
-    while (n_slots - slots < PASS_SLOTS) @(negedge clk);
+    while (n_slots - slots < 2 * PASS_SLOTS) @(negedge clk);
     if (ram_word(0, 9) != code_of(0, 9)) fail("first upset of the bit not corrected");
     stuck_before = n_stuck;
     flip(0, 9, 13);
@@ -921,7 +1014,7 @@ module tb_tile_mem;
     stuck_before = n_stuck;
     ce_before = n_scrub_ce;
     start_run(16);
-    run_periods(PASS_SLOTS);
+    run_periods(4 * PASS_SLOTS);
     stop_run();
     stuck_on = 0;
     if (n_stuck == stuck_before) fail("stuck bit in an executed word not reported");
@@ -990,7 +1083,7 @@ module tb_tile_mem;
     addr = 30 + offset;
     flip(0, addr, 7 + offset);
     guard = 0;
-    while (!(u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == 6'(addr))
+    while (!(u_mem.u_maint.pend_q.armed && u_mem.u_maint.pend_q.loc.addr == 6'(addr))
            && guard < 2 * PASS_SLOTS * STOPPED_SLOT) begin
       @(negedge clk);
       guard++;
@@ -1008,7 +1101,7 @@ module tb_tile_mem;
     if (offset == -1 && (maint_slot || !u_mem.u_maint.pend_q.loc.valid))
       fail("write not ahead of the rewrite slot");
     if (offset == 0 && !maint_slot) fail("write not in the rewrite slot");
-    if (offset == 1 && !u_mem.u_maint.scrub_q.fix_sent) fail("write not right after the rewrite");
+    if (offset == 1 && !u_mem.stage_q.fix) fail("write not right after the rewrite");
     if (offset == 2 && !(u_mem.u_maint.watch_q.loc.valid && u_mem.u_maint.watch_q.loc.addr == 6'(addr)))
       fail("write not during the watch of the rewrite");
     repeat (4) begin
@@ -1082,7 +1175,7 @@ module tb_tile_mem;
     mismatch_ref = n_mismatch;
     @(negedge clk);
     u_ctrl.u_step.copy1_r = ~u_ctrl.u_step.copy1_r;
-    u_mem.u_maint.u_scrub.copy2_r = ~u_mem.u_maint.u_scrub.copy2_r;
+    u_mem.u_maint.u_chk.copy2_r = ~u_mem.u_maint.u_chk.copy2_r;
     cycles(3);
     if (n_mismatch == mismatch_ref) fail("register upset not reported");
     start_run(16);
@@ -1113,6 +1206,7 @@ module tb_tile_mem;
     ii           = ii_t'(16);
     mem_cmd      = '0;
     mem_wdata    = '0;
+    sync_maint   = '0;
     exec_pipe[0] = '0;
     exec_pipe[1] = '0;
     slot_ref     = 0;

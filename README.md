@@ -95,7 +95,7 @@ reference model in `dv/model/`.
 | Trigger latency, last input word to trigger output | at most 96 cycles | 50 cycles on every frame (dense 64 -> 16 at II 32); in general the egress time plus 27 | `make test` (`trig_random`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.44 mm2 after two measured attempts (first attempt 3.78 mm2 in the same flow); 32 SRAM macros, 1.62 mm2 | `make synth` |
 | Trigger variant standard-cell area, SRAM macros apart | | 3.73 mm2 (scorer 0.118, raw-frame pipeline 0.178); 35 SRAM macros, 1.87 mm2; worst path +0.350 ns before placement; 316 TMR registers with three copies | `make synth-trigger` |
-| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.178 mm2: compute 0.103, memory 0.062, switch 0.010, control 0.003 | `make synth-tile` |
+| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.178 mm2: compute 0.104, memory 0.059, switch 0.010, control 0.006 | `make synth-tile` |
 | Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.547 ns (sequencer phase register to the golden table) | `make synth` |
 | TMR copies kept through synthesis | three per register | 238 registers, 2,607 flops in each copy | `make synth` |
 | Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (86 control, 77 configuration, 93 datapath, 62 single and 78 double SRAM) in 200,000 cycles; 6,250 frames, 12 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
@@ -128,9 +128,10 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   overlap in that tile, and the scheduler models only the new datapath.
 - Area: 3.44 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), after
   two measured attempts. One tile is 0.178 mm2 against a share of about 0.105 mm2, and the
-  periphery about 0.60 mm2 against 0.30 mm2 (front end 0.22, self-test 0.12). Next
-  candidates: scrub pointer and zeroing address in the sequencer, the command copies
-  registered once in the array, the corrected bit index from the syndrome, latch storage
+  periphery about 0.60 mm2 against 0.30 mm2 (front end 0.22, self-test 0.12). The tile
+  memory controller is 0.059 mm2 against 0.035 mm2 (`make synth-tile`) with the scrub
+  pointer, maintenance timing and zeroing in the sequencer. Next candidates: the command
+  copies registered once in the array, the corrected bit index from the syndrome, latch storage
   for the gain and golden tables, a half-rate requantizer, and a shorter front-end delay
   line.
 - Timing: the Booth mapping of this round lowered the compute slack before placement (the
