@@ -42,21 +42,31 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - tile control and memory controller
      - zeroing, read-ahead timing, wrap at II 16, 32, 64, reserved step, correction on
        read, an uncorrectable error in either word idles the whole step (MAC, route-only and
-       send-only steps), lockstep reload, write-back, scrub bound, stuck bit, a write to a
-       word whose rewrite is pending, a start while a scrub read is in flight
+       send-only steps), lockstep reload, write-back one slot after arming, scrub bound,
+       stuck bit, a write to a word whose rewrite is armed, a start while a scrub read is in
+       flight; the testbench gives the maintenance syncs in place of the sequencer
    * - ``array``
      - 4x4 array
      - one hop per step, lane and group accumulation through the output buffer, egress
        timing, lockstep assertion, memory commands refused while running, alarm latency, a
        read-back sweep of every tile and both memories with clean, single-error and
        double-error words
+   * - ``maint``
+     - sequencer and 4x4 array
+     - zeroing, rewrites in four tiles found in one period fall in the reserved step of the
+       next period and repeat that slot's address once, every tile scrubs all 128 words
+       within 256 periods while errors keep arriving in several tiles and one tile has a
+       stuck bit, a configuration write that takes the slot of an armed rewrite while the
+       other tiles scrub, a start one cycle after a stopped slot and one in the cycle of a
+       slot
    * - ``fe_seq``
      - front-end port and sequencer
      - strobe classification, tokens, drain and relock, stopping, alarm at the read
        boundary, gain arithmetic, gain table correction and write-back, soft reset alone, in
        mid-traffic, in ``DRAIN`` and ``STOPPING``, and a strobe in its first cycle, every
        pair on every input link, every word delay at II 16 and 64, words dropped before the
-       reserved step, golden frames on the links, reset in mid-frame
+       reserved step, golden frames on the links, reset in mid-frame, timing and addresses
+       of the maintenance syncs
    * - ``cfg``, ``i2c``
      - configuration store, monitor, register file, I2C target
      - range refusals, link settings and their upsets, counters, sticky bits, register access over I2C, atomic counter reads
@@ -145,7 +155,7 @@ timed-out proof fails it.
 
 Upsets are injected into the elaborated netlist. After flattening, Yosys ``mutate`` places an
 inverter on the output of every bit of every copy flop (the three copies of each
-``rp_tmr_reg`` and the sync copy registers of the tiles), each selected by its own value of a
+``rp_tmr_reg`` and the sync and maintenance copy registers of the tiles), each selected by its own value of a
 free input ``upset_sel``. The harness lets ``upset_sel`` be nonzero in one cycle at most. A
 copy is rewritten in every cycle, so inverting its output for one cycle is the same as an
 upset of the stored bit. The array harness also flips one of the nine sync copies that arrive
@@ -176,24 +186,27 @@ from the sequencer.
        sent. While the tiles run, its latents are captured in the cycles of steps
        ``EGRESS_STEP`` and ``EGRESS_STEP+1`` of its egress period. This holds with one upset
        of any copy in the port and the sequencer, for every legal ``EGRESS_PERIODS`` and
-       ``EGRESS_STEP``, and with hard and soft resets at any time.
+       ``EGRESS_STEP``, for any armed flags and memory request copies at the maintenance
+       inputs, and with hard and soft resets at any time.
      - k-induction, ``smtbmc yices``
      - unbounded (induction length 8)
    * - ``seq_cover``
      - as ``seq``
      - A frame in flight during an upset of the sequencer phase counter leaves, and a frame
-       in flight when a strobe arrives one cycle early leaves. Both are reached in 10 and 11
-       cycles.
+       in flight when a strobe arrives one cycle early leaves. Both are reached after the
+       64-cycle zeroing walk, in 73 and 74 cycles.
      - ``smtbmc yices`` cover
-     - depth 60
+     - depth 130, the first 64 steps unrolled but not checked
    * - ``array``
      - ``rp_array``, 2x2
      - Every tile step counter and run bit equals a reference model driven by the syncs, so
        all tiles stay in lockstep. No lockstep error is reported except after a stop away
        from phase 0, which is a soft reset. This holds with one upset in any copy flop of the
        tiles or in any sync copy from the sequencer. The sync source starts at any time,
-       sends a period sync at every phase 0 and stops at any phase. Reset may come at any
-       time.
+       sends a period sync at every phase 0 and stops at any phase. The maintenance source
+       gives a slot in the last phase of every running period and, while stopped, in any
+       cycle without a start, with at least three cycles without a slot after each one and
+       a free arm flag and address. All input links are free. Reset may come at any time.
      - ``abc pdr``
      - unbounded
    * - ``array_cover``
@@ -208,8 +221,10 @@ clears it, and no entry may grow older than its latency. The induction also asse
 sequencer phase, period, elapsed count, run flags and token table agree with the shadow. These
 hold at II 8 only, because the phase and period are compared with slices of the age.
 
-The whole target runs three tasks at a time and took 68 seconds on an idle machine and about
-three minutes on a loaded one. The ``array`` task is the longest.
+The whole target runs three tasks at a time and took about six minutes on a loaded machine
+(``seq_cover`` 341 s, ``array`` 92 s, ``seq`` 71 s). The ``seq_cover`` task is the longest,
+because its covers lie behind the zeroing walk, and it must stay under the 600 s limit of
+``scripts/formal.sh``.
 
 What the proofs leave out:
 
@@ -220,8 +235,16 @@ What the proofs leave out:
 * Reconfiguration with the derandomizer full is simulated only (``trig_derand_full``). The
   derandomizer is in the trigger raw-frame pipeline, outside both harnesses.
 * II is fixed at 8. Other periods are simulated only.
-* The configuration is assumed constant outside ``INIT`` and ``CONFIG``, as the configuration
-  store enforces. The gain table port is idle.
+* In ``seq_cover`` no reset, soft reset or upset comes during the zeroing walk
+  (``RP_COVER_QUIET_INIT``), because the solver does not get through the 64 cycles with them
+  free. The ``seq`` proof has no such restriction.
+* The array harness holds the ``zero`` flag of the maintenance sync low, so the zeroing walk
+  after reset is not in the ``array`` proof. It is simulated in ``maint`` and ``array``.
+  The armed flags that the array returns are left open there, and the ``seq`` harness leaves
+  the sequencer's maintenance sync open, so the pointer hold is simulated only.
+* The configuration and the link settings are assumed constant outside ``INIT`` and
+  ``CONFIG``, as the configuration store enforces. The gain table port is idle, and the
+  edge links of the port are left open.
 * The tag of a golden frame without a strobe is taken from the port output, not counted
   independently.
 * Upsets are injected into triplicated registers and sync copies only. Other flops, such as

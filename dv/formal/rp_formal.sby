@@ -10,7 +10,8 @@ tmr: mode prove
 seq: mode prove
 seq: depth 8
 seq_cover: mode cover
-seq_cover: depth 60
+seq_cover: depth 130
+seq_cover: skip 64
 array: mode prove
 array_cover: mode cover
 array_cover: depth 24
@@ -25,7 +26,8 @@ array_cover: smtbmc yices
 [script]
 tmr: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_tmr rp_tmr_reg.sv rp_formal_tmr.sv
 tmr: prep -top rp_formal_tmr
-seq_model: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_seq rp_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_fe_port.sv rp_sequencer.sv rp_egress.sv rp_uplink_fmt.sv rp_formal_seq.sv
+seq: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_seq rp_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_clk_gate.sv rp_latch.sv rp_latch_ram.sv rp_cfg_table.sv rp_fe_port.sv rp_sequencer.sv rp_egress.sv rp_uplink_fmt.sv rp_formal_seq.sv
+seq_cover: read_slang -D SYNTHESIS -D FORMAL -D RP_COVER_QUIET_INIT --top rp_formal_seq rp_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_clk_gate.sv rp_latch.sv rp_latch_ram.sv rp_cfg_table.sv rp_fe_port.sv rp_sequencer.sv rp_egress.sv rp_uplink_fmt.sv rp_formal_seq.sv
 seq_model: prep -top rp_formal_seq
 array_model: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_array rp_pkg.sv rp_sched_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_ram_sp.sv rp_clk_gate.sv rp_tile_ctrl.sv rp_tile_maint.sv rp_tile_mem.sv rp_tile_switch.sv rp_tile_compute.sv rp_tile.sv rp_array.sv rp_formal_array.sv
 array_model: prep -top rp_formal_array
@@ -51,6 +53,9 @@ rtl/common/rp_vote3.sv
 rtl/common/rp_secded_enc.sv
 rtl/common/rp_secded_dec.sv
 rtl/common/rp_clk_gate.sv
+rtl/common/rp_latch.sv
+rtl/common/rp_latch_ram.sv
+rtl/core/rp_cfg_table.sv
 rtl/core/rp_fe_port.sv
 rtl/core/rp_sequencer.sv
 rtl/core/rp_egress.sv

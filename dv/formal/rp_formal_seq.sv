@@ -8,19 +8,21 @@ module rp_formal_seq
     parameter int LAT_W        = 7,
     parameter int PHASE_UPSETS = 3 * II_W  // upset_sel 1 to 21 hit the phase counter copies
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic               i_soft_reset,
-    input logic [   FE_W-1:0] i_fe_cells,
-    input logic               i_fe_strobe,
-    input tag_t               i_fe_tag,
-    input logic               i_golden_take,
-    input logic [   FE_W-1:0] i_golden_word,
-    input cfg_t               i_cfg,
-    input logic               i_init_done,
-    input logic               i_alarm,
-    input logic               i_track,
-    input logic [UPSET_W-1:0] upset_sel
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input logic                          i_soft_reset,
+    input logic      [         FE_W-1:0] i_fe_cells,
+    input logic                          i_fe_strobe,
+    input tag_t                          i_fe_tag,
+    input logic                          i_golden_take,
+    input logic      [         FE_W-1:0] i_golden_word,
+    input cfg_t                          i_cfg,
+    input link_cfg_t [     IN_LINKS-1:0] i_link_cfg,
+    input tmr_bit_t                      i_mem_req,
+    input tmr_bit_t                      i_maint_armed,
+    input logic                          i_alarm,
+    input logic                          i_track,
+    input logic      [      UPSET_W-1:0] upset_sel
 );
 
   // DESIGN
@@ -53,6 +55,8 @@ module rp_formal_seq
       .i_state       (state),
       .i_expect      (expect_strobe),
       .i_golden_take (i_golden_take),
+      .i_ii          (i_cfg.ii),
+      .i_link_cfg    (i_link_cfg),
       .o_accept      (accept),
       .o_tag         (accept_tag),
       .o_tag_gap     (tag_gap),
@@ -88,7 +92,6 @@ module rp_formal_seq
       .i_rst_n       (i_rst_n),
       .i_soft_reset  (i_soft_reset),
       .i_cfg         (i_cfg),
-      .i_init_done   (i_init_done),
       .i_accept      (accept),
       .i_tag         (accept_tag),
       .i_tag_gap     (tag_gap),
@@ -97,11 +100,14 @@ module rp_formal_seq
       .i_offphase    (offphase),
       .i_inframe     (inframe),
       .i_alarm       (i_alarm),
+      .i_mem_req     (i_mem_req),
+      .i_maint_armed (i_maint_armed),
       .o_state       (state),
       .o_expect      (expect_strobe),
       .o_sync_start  (),
       .o_sync_stop   (),
       .o_sync_period (),
+      .o_sync_maint  (),
       .o_eg_cap      (eg_cap),
       .o_tok_rd      (tok_rd),
       .o_token       (token),
@@ -130,7 +136,8 @@ module rp_formal_seq
       .i_frame      (frame),
       .o_up_data    (up_data),
       .o_up_valid   (up_valid),
-      .o_up_first   (up_first)
+      .o_up_first   (up_first),
+      .o_tmr_mismatch()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -139,12 +146,14 @@ module rp_formal_seq
   logic upset_seen_r = 1'b0;
   logic configuring;
   cfg_t cfg_past_r;
+  link_cfg_t [IN_LINKS-1:0] link_cfg_past_r;
 
   assign configuring = (state == SEQ_INIT) || (state == SEQ_CONFIG);
 
   always_ff @(posedge i_clk) begin
     first_r      <= 1'b0;
     cfg_past_r   <= i_cfg;
+    link_cfg_past_r <= i_link_cfg;
     upset_seen_r <= upset_seen_r || (upset_sel != '0);
   end
 
@@ -157,10 +166,18 @@ module rp_formal_seq
     if (!first_r && !configuring) begin
       assume (i_cfg.egress_periods == cfg_past_r.egress_periods);
       assume (i_cfg.egress_step == cfg_past_r.egress_step);
+      assume (i_link_cfg == link_cfg_past_r);
     end
     if (upset_seen_r) begin
       assume (upset_sel == '0);
     end
+`ifdef RP_COVER_QUIET_INIT
+    // The zeroing walk takes 64 cycles after reset, which the cover solver cannot get through
+    // with resets and upsets free. Covers therefore see no reset, soft reset or upset in it.
+    if (!first_r && (state == SEQ_INIT)) begin
+      assume (i_rst_n && !i_soft_reset && (upset_sel == '0));
+    end
+`endif
   end
 
   // SHADOW TOKENS

@@ -61,6 +61,7 @@ The tools are those of the OpenROAD-flow machine image: Verilator 5, slang, Yosy
 make lint        # Verilator -Wall and slang on the array and both tops
 make test        # unit tests, mapper tests, model check, encoder and trigger top-level tests
 make elab        # Yosys elaboration: no latch, loop, undriven or multiply driven net
+make formal      # SymbiYosys proofs and covers of dv/formal
 make mutants     # every deliberate one-line fault in dv/mutants/mutants.tsv
 make ci          # lint, test, elab and the mutants marked for CI, as CI runs it
 make schedules   # solve the reference-network cases again (outside CI, minutes per case)
@@ -97,9 +98,9 @@ reference model in `dv/model/`.
 | Trigger latency, last input word to trigger output | at most 96 cycles | 50 cycles on every frame (dense 64 -> 16 at II 32); in general the egress time plus 27 | `make test` (`trig_random`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.44 mm2 after two measured attempts (first attempt 3.78 mm2 in the same flow); 32 SRAM macros, 1.62 mm2 | `make synth` |
 | Trigger variant standard-cell area, SRAM macros apart | | 3.73 mm2 (scorer 0.118, raw-frame pipeline 0.178); 35 SRAM macros, 1.87 mm2; worst path +0.350 ns before placement; 316 TMR registers with three copies | `make synth-trigger` |
-| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.178 mm2: compute 0.103, memory 0.062, switch 0.010, control 0.003 | `make synth-tile` |
-| Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.722 ns (self-test latent register to an upset counter) | `make synth` |
-| TMR copies kept through synthesis | three per register | 239 registers, 2,612 flops in each copy | `make synth` |
+| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.178 mm2: compute 0.103, memory 0.062, switch 0.010, control 0.003, measured before the maintenance state moved to the sequencer (with that move and without the compute cuts: memory 0.059, control 0.006); not run again since | `make synth-tile` |
+| Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.722 ns (self-test latent register to an upset counter), measured before the maintenance move; not run again since | `make synth` |
+| TMR copies kept through synthesis | three per register | 239 registers, 2,612 flops in each copy, measured before the maintenance move; not run again since | `make synth` |
 | Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (86 control, 77 configuration, 93 datapath, 62 single and 78 double SRAM) in 200,000 cycles; 6,250 frames, 12 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
 | Upset campaign, trigger variant (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Trigger latency, reference network at II 48 | at most 96 cycles | 77 cycles on every frame | `make test` (`trig_refnet_ii48`) |
@@ -118,15 +119,15 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   two measured attempts. One tile is 0.178 mm2 against a share of about 0.105 mm2, and the
   periphery about 0.60 mm2 against 0.30 mm2. Latch storage for the gain and golden tables
   took the front end from 0.223 to 0.216 mm2 and the self-test from 0.125 to 0.119 mm2,
-  and the triplicated uplink control added 0.001 mm2. Next candidates: scrub pointer and
-  zeroing address in the sequencer, the command copies registered once in the array, the
-  corrected bit index from the syndrome, a half-rate requantizer, and a shorter front-end
-  delay line.
+  and the triplicated uplink control added 0.001 mm2. The tile memory controller was
+  0.059 mm2 against 0.035 mm2 (`make synth-tile`) once the scrub pointer, maintenance
+  timing and zeroing moved to the sequencer, measured without the compute cuts. Next
+  candidates: the command copies registered once in the array, the corrected bit index from
+  the syndrome, a half-rate requantizer, and a shorter front-end delay line.
 - Timing: the Booth mapping of this round lowered the compute slack before placement (the
   requant product path from 4.95 to 4.49 ns). `make pnr-tile` was not run again, so the
   earlier +0.001 ns after global route no longer describes the tile. The whole encoder has
-  not been through the OpenROAD flow, and the `pnr`, `coverage` and `formal` targets are not
-  built; there is no SymbiYosys proof.
+  not been through the OpenROAD flow, and the `pnr` and `coverage` targets are not built.
 - A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
   fresh solve reaches the committed II and egress time and reproduces the reference, not
   that it equals the committed image.
@@ -136,10 +137,8 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   assertion. The trigger variant's campaign (`trig_upsets`) hits single copies of
   triplicated registers and single SRAM bits of the tiles only, not datapath flops, double
   errors or the raw store.
-- Flops that the flop list shows as single and not triplicated: the reset synchronizer (an
-  upset resets the block), the array alarm register and each tile's `exec_ue_r` (an upset
-  can flag a frame or set the sticky alarm), and the maintenance check value. None was hit
-  by a directed test.
+- The reset synchronizer is shown as a single flop in the flop list and is not triplicated
+  (an upset resets the block). It was not hit by a directed test.
 - An uncorrectable error in the step right after a frame's last egress step may set that
   frame's ECC flag; the specification allows either value for that one step.
 - Tile memory: while a stuck bit is blocked, a rewrite of a second stuck bit is not
