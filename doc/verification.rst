@@ -119,7 +119,7 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
    * - ``top_refnet_*``
      - ``rp_encoder_top``, reference network
      - latency on every frame (``top_refnet_ii48``, ``top_refnet_ii64``), latency and
-       utilization against the targets (``top_refnet_ii32``, once an II 32 image exists), missing strobes and tag gaps,
+       utilization against the targets (``top_refnet_ii32``), missing strobes and tag gaps,
        an off-phase strobe in mid-frame and relock, a strobe one cycle early,
        reconfiguration with frames in flight, double errors in a weight word during compute
        and in the weight word of a step without a MAC, upsets of every bit of the
@@ -285,7 +285,6 @@ which outvotes a copy on purpose.
 Not covered
 -----------
 
-* The reference network at II 32, because no II 32 image exists.
 * A self-test slot at the top level of the trigger variant.
 * An II 16 case with the largest egress offset at the top level; the derandomizer-full and
   overflow rules are checked at II 16 in ``raw_pipe`` and at II 32 in ``trig_derand_full``.

@@ -89,7 +89,7 @@ reference model in `dv/model/`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, reference network at II 32 | at most 80 cycles, constant | 55 cycles in the mapper (egress at time 45, array simulator bit-exact); not yet run at the top level | `make test` (`mapper_refnet_ii32`; `top_refnet_ii32` is a known failure) |
+| Latency, reference network at II 32 | at most 80 cycles, constant | 55 cycles on every frame at the top level, as in the mapper (egress at time 45) | `make test` (`top_refnet_ii32`, `mapper_refnet_ii32`) |
 | MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs in 4,096 slots) | `make test` (`mapper_refnet_ii32`) |
 | Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots (3,200 network MACs; 49.1% by executed products) | `make test` (`top_refnet_ii48` for the latency, `mapper` for the utilization) |
 | Reference network at II 64 | | 59 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
