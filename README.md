@@ -101,7 +101,7 @@ reference model in `dv/model/`.
 | One tile, standard cells | about 0.105 mm2 (share of the target) | 0.178 mm2: compute 0.103, memory 0.062, switch 0.010, control 0.003, measured before the maintenance state moved to the sequencer (with that move and without the compute cuts: memory 0.059, control 0.006); not run again since | `make synth-tile` |
 | Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.722 ns (self-test latent register to an upset counter), measured before the maintenance move; not run again since | `make synth` |
 | TMR copies kept through synthesis | three per register | 239 registers, 2,612 flops in each copy, measured before the maintenance move; not run again since | `make synth` |
-| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (86 control, 77 configuration, 93 datapath, 62 single and 78 double SRAM) in 200,000 cycles; 6,250 frames, 12 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
+| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 395 upsets (80 control, 81 configuration, 87 datapath, 65 single and 82 double SRAM) in 200,000 cycles; 6,250 frames, 6 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
 | Upset campaign, trigger variant (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Trigger latency, reference network at II 48 | at most 96 cycles | 77 cycles on every frame | `make test` (`trig_refnet_ii48`) |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows: 42 killed, 2 proved equivalent by eqy (M27, M55), 2 waived (M01, M25) | `make mutants` |
