@@ -9,15 +9,18 @@ module rp_formal_array
     parameter int UPSET_W     = 12,
     parameter int SYNC_UPSETS = 9    // upset_sel 1 to 9 hit the sync copies on the way in
 ) (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input logic                     i_go,
-    input logic                     i_halt,
-    input logic     [ROWS+COLS-1:0] i_edge_valid,
-    input link_t    [ROWS+COLS-1:0] i_edge_data,
-    input mem_cmd_t                 i_mem_cmd,
-    input logic     [    MEM_W-1:0] i_mem_wdata,
-    input logic     [  UPSET_W-1:0] upset_sel
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic                         i_go,
+    input logic                         i_halt,
+    input logic     [2*(ROWS+COLS)-1:0] i_edge_valid,
+    input link_t    [2*(ROWS+COLS)-1:0] i_edge_data,
+    input mem_cmd_t                     i_mem_cmd,
+    input logic     [        MEM_W-1:0] i_mem_wdata,
+    input logic                         i_stop_slot,  // a stopped array may take a slot
+    input logic                         i_maint_arm,
+    input logic     [ MAINT_ADDR_W-1:0] i_maint_addr,
+    input logic     [      UPSET_W-1:0] upset_sel
 );
 
   localparam int TILE_COUNT = ROWS * COLS;
@@ -63,6 +66,33 @@ module rp_formal_array
   assign sync_copy[1] = {3{stop}} ^ sync_flip[1];
   assign sync_copy[2] = {3{period}} ^ sync_flip[2];
 
+  // MAINTENANCE SOURCE
+  // A running array gets the slot in the last phase of each period, which the tiles see in
+  // their reserved step. A stopped array may take a slot in any cycle without a start, and
+  // every slot is followed by at least three cycles without one. The zeroing walk after reset
+  // is not modelled, so the zero flag is held low.
+  logic       maint_slot;
+  logic [1:0] slot_gap_r;
+  maint_t     maint;
+
+  assign maint_slot = run_r ? (phase_r == ii_t'(II - 1))
+                             : (i_stop_slot && !i_go && (slot_gap_r == '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_gap_r <= '0;
+    end else if (maint_slot) begin
+      slot_gap_r <= 2'd3;
+    end else if (slot_gap_r != '0) begin
+      slot_gap_r <= slot_gap_r - 1'b1;
+    end
+  end
+
+  assign maint.slot = maint_slot;
+  assign maint.zero = 1'b0;
+  assign maint.arm  = i_maint_arm;
+  assign maint.addr = i_maint_addr;
+
   // ARRAY
   logic  [ROWS-1:0] egress_valid;
   link_t [ROWS-1:0] egress_data;
@@ -84,6 +114,7 @@ module rp_formal_array
       .i_sync_start  (sync_copy[0]),
       .i_sync_stop   (sync_copy[1]),
       .i_sync_period (sync_copy[2]),
+      .i_sync_maint  ({3{maint}}),
       .i_ii          (ii_t'(II)),
       .i_mem_cmd     ({3{i_mem_cmd}}),
       .i_mem_wdata   (i_mem_wdata),
@@ -98,8 +129,8 @@ module rp_formal_array
       .o_scrub_ue    (),
       .o_stuck       (),
       .o_lockstep_err(lockstep_err),
+      .o_maint_armed (),
       .o_tmr_mismatch(),
-      .o_init_done   (),
       .o_running     (running)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -124,7 +155,7 @@ module rp_formal_array
 
   // REFERENCE STEP
   // The tiles see the syncs one register later. Running, the step wraps at II and reloads to
-  // 1 after a sync. Stopped, it runs free over 32 steps for the maintenance slot.
+  // 1 after a sync. Stopped, it rests at 0.
   logic  start_seen_r;
   logic  stop_seen_r;
   logic  period_seen_r;
@@ -158,7 +189,7 @@ module rp_formal_array
         expected_run_r  <= 1'b1;
         expected_step_r <= step_t'(1);
       end else begin
-        expected_step_r <= (expected_step_r >= step_t'(31)) ? '0 : expected_step_r + 1'b1;
+        expected_step_r <= '0;
       end
     end
   end

@@ -62,6 +62,7 @@ make lint        # Verilator -Wall and slang on the array and both tops
 make test        # unit tests, mapper tests, model check, encoder and trigger top-level tests
 make coverage    # line, branch and cover-point figures per variant, merged from the last make test
 make elab        # Yosys elaboration: no latch, loop, undriven or multiply driven net
+make formal      # SymbiYosys proofs and covers of dv/formal
 make mutants     # every deliberate one-line fault in dv/mutants/mutants.tsv
 make ci          # lint, test, coverage, elab, formal and the mutants marked for CI
 make schedules   # solve the reference-network cases again (outside CI, minutes per case)
@@ -129,10 +130,11 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   two measured attempts. One tile is 0.178 mm2 against a share of about 0.105 mm2, and the
   periphery about 0.60 mm2 against 0.30 mm2. Latch storage for the gain and golden tables
   took the front end from 0.223 to 0.216 mm2 and the self-test from 0.125 to 0.119 mm2,
-  and the triplicated uplink control added 0.001 mm2. Next candidates: scrub pointer and
-  zeroing address in the sequencer, the command copies registered once in the array, the
-  corrected bit index from the syndrome, a half-rate requantizer, and a shorter front-end
-  delay line.
+  and the triplicated uplink control added 0.001 mm2. The tile memory controller was
+  0.059 mm2 against 0.035 mm2 (`make synth-tile`) once the scrub pointer, maintenance
+  timing and zeroing moved to the sequencer, measured without the compute cuts. Next
+  candidates: the command copies registered once in the array, the corrected bit index from
+  the syndrome, a half-rate requantizer, and a shorter front-end delay line.
 - Timing: the Booth mapping of this round lowered the compute slack before placement (the
   requant product path from 4.95 to 4.49 ns). `make pnr-tile` was not run again, so the
   earlier +0.001 ns after global route no longer describes the tile. The whole encoder has
