@@ -55,7 +55,6 @@ module rp_formal_seq
       .i_state       (state),
       .i_expect      (expect_strobe),
       .i_golden_take (i_golden_take),
-      .i_ii          (i_cfg.ii),
       .i_link_cfg    (i_link_cfg),
       .o_accept      (accept),
       .o_tag         (accept_tag),
