@@ -506,6 +506,90 @@ module tb_trigger;
     final_checks();
   endtask
 
+  // Soft reset in RUN with frames in flight and a packet on the readout, then a strobe in S
+  task automatic test_soft_reset_run();
+    longint started;
+    longint first;
+    longint aim = -1;
+    longint acted;
+    int duration;
+    int frames;
+    int output_offset;
+    int target;
+    int lost;
+    int value;
+
+    u_ro.hold = 1;
+    bring_up(2, 100);
+    u_i2c.half = 8;
+    u_i2c.negedge_drive = 1;
+    u_fe.run(8);
+
+    // Command timing from a write of the same prescale
+    @(negedge clk);
+    started = cycle;
+    command_cycle = -1;
+    host_write_byte(ADDR_PRESCALE, 8'd2, "PRESCALE");
+    duration = int'(command_cycle - started);
+    sb.check(command_cycle > started && tsb.latency >= 0, $sformatf("command timing %0d, trigger latency %0d",
+                                                                    duration, tsb.latency));
+
+    // S after the last strobe, with the decisions before it taken and none due in the next cycles.
+    // The scoreboard is flushed a few cycles ahead of S, so the last output must be decided by then.
+    u_ro.hold = 0;
+    frames = duration / cfg_ii + 4;
+    first = next_slot();
+    u_fe.start_at(first);
+    output_offset = FE_WORDS - 1 + tsb.latency;
+    target = (2 * RAW_SLACK + 4 + cfg_ii - 3) / 2;
+    for (longint c = first + longint'(frames - 1) * cfg_ii + FE_WORDS + 8; aim < 0; c++)
+      if (((c - armed_strobe - output_offset) % cfg_ii + cfg_ii) % cfg_ii == target) aim = c;
+
+    fork
+      u_fe.run(frames);
+      begin
+        wait_until(aim - duration);
+        command(CMD_SOFT_RESET, acted);
+      end
+    join
+    u_ro.cut_allowed = 1;
+    sb.check(acted >= aim - 4 && acted <= aim + 4, $sformatf("soft reset at cycle %0d, aimed at %0d", acted, aim));
+    sb.check(cycle + 2 < acted, $sformatf("soft reset at cycle %0d found at %0d", acted, cycle));
+    sb.check(bd_state() == SEQ_RUN, $sformatf("state %0d before the soft reset, expected RUN", bd_state()));
+    lost = sb.pending.size();
+    sb.check(lost > 0, "no frame in flight at the soft reset");
+    sb.check(rp_model_raw_queued() > 0, "no packet queued at the soft reset");
+    $display("cycle %0d: soft reset in RUN with %0d frames in flight, %0d packets queued, prescale count %0d", acted,
+             lost, rp_model_raw_queued(), rp_model_trig_phase());
+
+    // ARMED after S, so the strobe in S is period 0 and carries no tag gap
+    sb.flush();
+    sb.arm();
+    armed_strobe = acted;
+    u_fe.start_at(acted);
+    u_fe.jump_tag(7);
+    fork
+      u_fe.run(30);
+      begin
+        wait_until(acted);
+        sb.check(ro_valid === 1'b1 || u_ro.count > 0, "no packet on the readout at the soft reset");
+        $display("cycle %0d: %0d words of a packet read, word on offer %b", cycle, u_ro.count, ro_valid);
+        repeat (2) begin
+          @(negedge clk);
+          sb.check(ro_valid === 1'b0, $sformatf("readout word offered at cycle %0d after the soft reset", cycle));
+        end
+        u_ro.cut_allowed = 0;
+        tsb.soft_reset();
+        u_ro.flush();
+      end
+    join
+    final_checks();
+
+    // The stop sent to the tiles in S is not a lockstep error
+    host_read_counter(ADDR_CNT_LOCKSTEP_ERRORS, value);
+    sb.check(value == 0, $sformatf("LOCKSTEP_ERRORS %0d after the soft reset, expected 0", value));
+  endtask
+
   // Reset with a packet half read, then strobes and an I2C access from the first running edge
   task automatic test_reset_traffic();
     longint released;
@@ -679,6 +763,7 @@ module tb_trigger;
       "raw_ecc": test_raw_ecc();
       "reset_traffic": test_reset_traffic();
       "soft_reset": test_soft_reset();
+      "soft_reset_run": test_soft_reset_run();
       "flags": test_flags();
       "upsets": test_upsets();
       "selftest": test_selftest();
