@@ -421,6 +421,110 @@ binding resources: the ring holds the vertical registers of every tile of a bloc
 steps, and with eight input links on the W and N edges the next frame's words could reach
 the corner tiles (0,3), (3,0) and (3,3) only through those registers.
 
+Area
+----
+
+``make synth`` gives 3.29 mm2 of standard cells for the encoder, with the 32 SRAM macros
+(1.62 mm2) reported apart. The target is 2.0 mm2. The figures below are from ``make synth``
+(typical library areas) on the tree as it stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - mm2 each
+     - mm2 total
+     - Flops
+   * - tile compute
+     - 16
+     - 0.0930
+     - 1.488
+     - 7,648
+   * - tile memory
+     - 16
+     - 0.0577
+     - 0.922
+     - 6,640
+   * - tile switch
+     - 16
+     - 0.0099
+     - 0.158
+     - 1,280
+   * - tile control
+     - 16
+     - 0.0058
+     - 0.093
+     - 960
+   * - front end
+     - 1
+     - 0.2435
+     - 0.244
+     - 1,580
+   * - self-test
+     - 1
+     - 0.1187
+     - 0.119
+     - 1,214
+   * - register file and I2C
+     - 2
+     -
+     - 0.087
+     - 838
+   * - upset monitor
+     - 1
+     - 0.0545
+     - 0.055
+     - 580
+   * - sequencer
+     - 1
+     - 0.0440
+     - 0.044
+     - 418
+   * - egress and uplink
+     - 2
+     -
+     - 0.030
+     - 303
+   * - configuration store
+     - 1
+     - 0.0230
+     - 0.023
+     - 247
+   * - other logic
+     -
+     -
+     - 0.029
+     - 90
+
+The cuts of this round, each measured with ``make synth`` or ``make synth-tile``:
+
+* Compute: the four lane adders of a group are chained to form the group sum in place of a
+  separate adder tree, and the two largest requant shift steps run in the multiply stage, so
+  the stage register holds a 17-bit window. Compute went from 0.103 to 0.093 mm2 per tile.
+  The stage control registers already held only the fields that act in their stage, and
+  every operand pair and requant source is used by a committed mapping, so none was cut.
+* Tables: the gain and golden tables are latches behind one SECDED table module per table.
+  The front end went from 0.223 to 0.216 mm2 and the self-test from 0.125 to 0.119 mm2.
+* Maintenance: the scrub pointer, slot timing and zeroing walk moved into the sequencer. Tile
+  memory went from 0.062 to 0.058 mm2, but the maintenance syncs added 0.003 mm2 to tile
+  control, and the encoder went from 3.28 to 3.29 mm2.
+* Input links: the 16 links with a word delay each cost 0.13 mm2 more than planned, because
+  every link needed a 32:1 select of 16 bits. The II 32 mapping uses no delay, so only the
+  pair select was kept, and the front end is 0.243 mm2 with 16 links against 0.216 mm2 with
+  eight.
+
+A floor from the library's cells shows why the target is out of reach. A flop is 49 um2, a
+two-input XOR 14.5 um2 and a NAND2 7.3 um2, so a full adder is about 50 um2. The compute
+function alone (eight 8x6 multipliers with their product registers, eight 24-bit
+accumulators, the group sums and captures, a 24x13 requantizer with its stages, the operand
+selects and the output buffer) is about 0.08 mm2, and with the memory controller's two SECDED
+decoders, its triplicated decode register and its records (about 0.04 mm2) a lean tile is
+near 0.12 mm2. Sixteen such tiles and the control periphery of about 0.26 mm2 come to
+2.18 mm2 before the front end and the self-test. The larger options (a requantizer shared
+between tiles, a codeword register in place of the decode register, fewer triplicated
+fields) each break a requirement or save too little, so the miss is listed in the README.
+
 Unit ports
 ----------
 
