@@ -62,8 +62,15 @@ for variant in encoder trigger; do
     continue
   fi
   python3 scripts/coverage_report.py --variant "$variant" --bench "tb_$variant" --info "$out/$variant.info" \
-    --dat "$out/$variant.dat" --lists rtl/core.f "rtl/$variant.f" >"$out/$variant.txt" 2>&1 || status=1
+    --dat "$out/$variant.dat" --lists rtl/core.f "rtl/$variant.f" >"$out/$variant.txt" 2>&1
+  report=$?
   cat "$out/$variant.txt"
+  # A missed target listed in the known issues is reported and does not fail the target.
+  if [ "$report" -eq 2 ] && grep -qE "^coverage_$variant( |$)" "$known"; then
+    echo "KNOWN coverage_$variant (target missed, listed in the known issues)"
+  elif [ "$report" -ne 0 ]; then
+    status=1
+  fi
   grep -qE "^$variant: lines " "$out/$variant.txt" || status=1
 done
 

@@ -207,7 +207,8 @@ def main():
           % (args.variant, total[0], total[1], line_pct, total[2], total[3], branch_pct, len(plan) - missed,
              len(plan), args.target))
     ok = line_pct >= args.target and branch_pct >= args.target and missed == 0
-    sys.exit(0 if ok else 1)
+    # A missed target exits with 2, apart from the 1 of a report that cannot be read.
+    sys.exit(0 if ok else 2)
 
 
 if __name__ == "__main__":
