@@ -13,7 +13,10 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSE
         -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY -Wno-GENUNNAMED -j 2 -O2
         --x-initial unique --x-assign unique)
 [ "${COVERAGE:-1}" = 0 ] || vflags+=(--coverage-line --coverage-user)
-top_flags="--timescale 1ns/1ps -CFLAGS -O1 -CFLAGS -I$PWD/dv/model $PWD/dv/model/rp_model.c"
+# Run-time code at -O1. Code that runs once, such as the registration of every coverage point,
+# is left at -O0, because at -O1 that one function takes gcc longer than the rest of the build.
+top_flags="--timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
+  -CFLAGS -I$PWD/dv/model $PWD/dv/model/rp_model.c"
 mkdir -p "$out" "$out/coverage"
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
