@@ -29,16 +29,21 @@ reads accepted raw frames out on a 16-bit port.
 - Group accumulation of each four-lane group into a capture register, a partner-partial
   add, a two-stage requantizer (12-bit multiplier, shift 0 to 31, round half to even, ReLU
   or signed saturation), and a four-word output buffer that the crossbar reads.
-- Front-end port with strobe and tag checks, drain and relock after an off-phase strobe,
-  and a SECDED-protected gain and mask table with background scrub and read-back.
+- Front-end port with strobe and tag checks, drain and relock after an off-phase strobe, and
+  a gain and mask table. It drives 16 input links into the W, N, E and S edges of the array,
+  each carrying a configured activation pair of every input word.
 - Frame period II from 16 to 64, one frame token per period in an 8-entry table, and an
   ECC alarm applied to every frame in flight at a fixed latency.
 - Triplicated control: tile step counters with lockstep check, decoded control fields in
   every stage that uses them, sequencer state, tokens, configuration registers, pending
-  corrections, the memory command path and the I2C state.
+  corrections, the memory command path, the array alarm, the uplink packet control and the
+  I2C state.
 - Tile memories zeroed after reset, corrected on every read, with bit-mask write-back in the
-  reserved step and a bounded scrub pass. An uncorrectable error in either word of a step
-  makes the step idle and raises the alarm.
+  reserved step and a bounded scrub pass. The scrub pointer, maintenance slots and zeroing
+  walk are kept once in the sequencer and reach every tile with the syncs. An uncorrectable
+  error in either word of a step makes the step idle and raises the alarm.
+- Gain and golden-frame tables in latch storage behind one SECDED table module per table,
+  with background scrub, write-back and read-back.
 - Golden-frame self-test with a CRC-16 latent signature, soft reset, and I2C access to every
   register, table and tile memory, with atomic 16-bit counter reads.
 - Encoder variant: header and four 32-bit latent words per frame on the uplink.
@@ -54,8 +59,8 @@ findings with their tests in `doc/design_review.rst`. Software sees the register
 ## Build and test
 
 The tools are those of the OpenROAD-flow machine image: Verilator 5, slang, Yosys with
-`read_slang`, Python 3 with NumPy, and gcc. The test mapper's scheduler imports OR-tools
-(CP-SAT) from PyPI; `.ci/run` installs it.
+`read_slang`, SymbiYosys with Yices, Icarus Verilog, Python 3 with NumPy, and gcc. The test
+mapper's scheduler imports OR-tools (CP-SAT) from PyPI; `.ci/run` installs it and ccache.
 
 ```
 make lint        # Verilator -Wall and slang on the array and both tops
@@ -69,7 +74,9 @@ make schedules   # solve the reference-network cases again (outside CI, minutes 
 make synth       # the encoder in SG13G2 standard cells with the flow's synthesis script
 make synth-trigger  # the trigger variant, the same way
 make synth-tile  # one tile, the same way
-make pnr-tile ORFS_TARGET=grt   # one tile through the OpenROAD flow (outside CI)
+make pnr         # every layout unit through the OpenROAD flow, then the report (outside CI, hours)
+make pnr-unit UNIT=rp_tile  # one layout unit
+make gate        # after make synth: a top-level test replayed on the netlist in Icarus
 ```
 
 CI runs `bash .ci/run`, which installs and checks the tools, runs `make lint`, `make elab`,
@@ -83,11 +90,33 @@ Test schedules come from the mapper in `dv/mapper/` (test scaffolding). One-laye
 at II 48 and 64 by an exact modulo scheduler written with CP-SAT (`rp_sched.py`), which
 models the tile resources modulo II and bounds the egress time. At II 32 a ring template
 (`rp_template.py`) fixes the rings, the partner exchange and the egress, and CP-SAT places
-only the input words, the word delay of each link and the taps. Every mapping passes the
-booking checker and runs bit-exact on a cycle-level array simulator written from the specification before
-it is committed. `dv/mapper/gen_cases.py` writes the committed cases in
+only the input words and the taps. The II 32 image reads the N links with their pairs set
+to the even image rows and the S links at their reset pairs. Every mapping passes the
+booking checker and runs bit-exact on a cycle-level array simulator written from the
+specification before it is committed. `dv/mapper/gen_cases.py` writes the committed cases in
 `dv/tests/cases/`. Expected latents, scores, decisions and readout contents come from the C
 reference model in `dv/model/`.
+
+### Layout
+
+The encoder is too large for one flow run, so `make pnr` lays it out unit by unit from one
+config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`), two
+units at a time, and `syn/pnr_report.py` prints the table and fails on a missed figure or a
+missing report. The units are the tile (`rp_tile`, with its two 64x64 SRAMs) and
+`rp_fe_port`, `rp_selftest`, `rp_sequencer`, `rp_upset_mon`, `rp_regfile`,
+`rp_i2c_target`, `rp_cfg_store`, `rp_egress` and `rp_uplink_fmt`. The trigger variant adds
+`rp_scorer` and `rp_raw_pipe` with its three SRAMs. Together they hold every cell of both
+variants except the glue in `rp_array` (read-back register and its decoders), `rp_core` and
+the tops (reset synchronizer), which `make synth` times at full size and which is not laid
+out. Units are timed at 10.4 ns with propagated clocks at the slow and fast corners. Every
+port has a maximum delay of 30% of the period and a minimum of a tenth of the period for
+the neighbouring register's clock insertion, and the memory write data has two cycles
+(reasons in the SDC).
+
+`make gate` replays the top-level test `top_gate_vectors` on the synthesized encoder netlist
+in Icarus, from X, with the tile memories loaded as in the RTL test, and compares every
+uplink word with the words the C model expects. It runs four frames of dense64 at II 32,
+because a full test is too slow at gate level.
 
 ## Measured results
 
@@ -95,24 +124,26 @@ reference model in `dv/model/`.
 |---|---|---|---|
 | Latency, reference network at II 32 | at most 80 cycles, constant | 55 cycles on every one of 300 random frames, bit-exact against the model (egress at time 45) | `make test` (`top_refnet_ii32`; `mapper_refnet_ii32` gives the same 55 cycles) |
 | MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs, padding taps included, in 4,096 slots). The loaded schedule enables 3,016 MAC lanes (73.6%), which hold all 2,959 non-zero products of the network | `make test` (`top_refnet_ii32`, `mapper_refnet_ii32`) |
-| Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots (3,200 network MACs; 49.1% by executed products) | `make test` (`top_refnet_ii48` for the latency, `mapper` for the utilization) |
+| Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
 | Reference network at II 64 | | 59 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
-| Scheduler solve time | | II 48: 264 s, II 64: about 420 s, both optimal for the model (3 workers); II 32 ring template: 1.7 s to build, 3.3 s for CP-SAT (1 worker) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
+| Scheduler solve time | | II 32 ring template: 1.7 s to build, 3.3 s for CP-SAT (1 worker, optimal); II 48: 264 s, II 64: about 420 s (3 workers, optimal for the model) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
 | Latency, dense 64 -> 16 at II 32 | | 33 cycles on every frame | `make test` (`top_dense_random`) |
-| Trigger latency, last input word to trigger output | at most 96 cycles | 50 cycles on every frame (dense 64 -> 16 at II 32); in general the egress time plus 27 | `make test` (`trig_random`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.44 mm2 after two measured attempts (first attempt 3.78 mm2 in the same flow); 32 SRAM macros, 1.62 mm2 | `make synth` |
-| Trigger variant standard-cell area, SRAM macros apart | | 3.73 mm2 (scorer 0.118, raw-frame pipeline 0.178); 35 SRAM macros, 1.87 mm2; worst path +0.350 ns before placement; 316 TMR registers with three copies | `make synth-trigger` |
-| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.178 mm2: compute 0.103, memory 0.062, switch 0.010, control 0.003 | `make synth-tile` |
-| Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.547 ns (sequencer phase register to the golden table) | `make synth` |
-| TMR copies kept through synthesis | three per register | 238 registers, 2,607 flops in each copy | `make synth` |
-| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (79 control, 82 configuration, 88 datapath, 66 single and 81 double SRAM) in 200,000 cycles; 6,250 frames, 9 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
+| Trigger latency, reference network at II 32 | at most 96 cycles | 72 cycles on every frame | `make test` (`trig_refnet_ii32`) |
+| Trigger latency, dense 64 -> 16 at II 32 | at most 96 cycles | 50 cycles on every frame | `make test` (`trig_random`) |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.29 mm2 (3.44 mm2 at the start of this round); 32 SRAM macros, 1.62 mm2 | `make synth` |
+| Encoder area by unit | | tiles 16 x 0.166 = 2.66 mm2 (compute 0.093, memory 0.058, switch 0.010, control 0.006), front end 0.243, self-test 0.119, register file and I2C 0.087, upset monitor 0.055, sequencer 0.044, egress and uplink 0.030, configuration store 0.023, other 0.029 | `make synth` |
+| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.166 mm2: compute 0.092, memory 0.059, switch 0.010, control 0.006; worst path +1.158 ns before placement | `make synth-tile` |
+| Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.723 ns (self-test latent register to an upset counter) | `make synth` |
+| TMR copies kept through synthesis | three per register | 227 registers, 2,561 flops in each copy | `make synth` |
+| Layout, tile and front end (first attempt, RTL of the start of this round) | every net routed, no DRC, no negative slack at either corner | detailed route not finished; after global route the tile misses setup by 0.48 ns (host read-back path) and the front end by 0.08 ns (gain-table read path); hold +0.21 ns; areas after placement 0.291 and 0.243 mm2 | `make pnr-unit` |
+| Gate level, synthesized encoder from X in Icarus | one top-level test passes, control outputs known after reset | 4 frames of dense 64 -> 16 at II 32: 20 of 20 uplink words as the model expects; `o_up_valid`, `o_up_first`, `o_sda_oe` and `o_alarm` known after reset | `make gate` (steps run one by one) |
+| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 395 upsets (80 control, 81 configuration, 87 datapath, 65 single and 82 double SRAM) in 200,000 cycles; 6,250 frames, 6 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
 | Upset campaign, reference network at II 32 | as above | 396 upsets (81 control, 88 configuration, 67 datapath, 81 single and 79 double SRAM) in 200,000 cycles; 6,250 frames, 21 corrupted by datapath upsets, at most one per upset; 48 double errors in executed words flagged 83 frames, 31 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
 | Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (71 control, 76 configuration, 75 datapath, 86 single SRAM with 19 in the raw store, 89 double SRAM with 26 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted by datapath upsets, at most one per upset; 34 double errors in executed tile words flagged 57 decisions, 29 found by scrub, none missed; all 8 packets read from a row with a double error flagged | `make test` (`trig_upset_full`) |
-| Trigger latency, reference network at II 32 | at most 96 cycles | 72 cycles on every frame | `make test` (`trig_refnet_ii32`) |
-| Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets (72 in the scorer and raw pipe, 74 in the sequencer, front end and configuration, 72 in tile control, 84 in tile sync copies, 97 single SRAM bits) in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
-| Trigger latency, reference network at II 48 | at most 96 cycles | 77 cycles on every frame | `make test` (`trig_refnet_ii48`) |
-| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | not measured yet | `make coverage` |
-| Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows: 42 killed, 2 proved equivalent by eqy (M27, M55), 2 waived (M01, M25) | `make mutants` |
+| Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
+| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | not yet measured on this tree by a complete run | `make coverage` |
+| Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset: all unbounded (abc pdr, or k-induction of length 8); two covers reached at depths 130 and 24 | `make formal` |
+| Mutants (deliberate one-line faults) | 30, at most two waived | 44 rows, 22 in control logic, all run in CI. M56, M58 and M59, drawn over the shared table module, are killed and M57 is waived; M25 is waived; the other 39 rows were killed when last run, before this round's RTL changes, and have not yet completed a run on this tree | `make mutants` |
 
 `make synth` and `make synth-tile` run the OpenROAD flow's own synthesis script
 (`syn/orfs/synth.mk`: slang front end, area-oriented ABC with its buffering and sizing
@@ -120,29 +151,33 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 
 ## Known issues
 
-- The 75% utilization target is met only by the requirement's count of network MACs, which
-  includes the padding taps of the convolutions. The II 32 schedule does not execute those
+- Area: 3.29 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), after
+  two measured attempts in this round (3.28 mm2 before the maintenance state moved to the
+  sequencer, 3.29 mm2 after). One tile is 0.166 mm2 against a share of about 0.105 mm2 and
+  the periphery 0.63 mm2 against 0.30 mm2. A floor from the library's cells puts a lean tile
+  near 0.12 mm2, so 16 tiles and the control periphery alone come to about 2.18 mm2; the
+  target cannot be met with this architecture (`doc/microarchitecture.rst`, area section).
+- The tile memory controller is 0.059 mm2 against the 0.035 mm2 of the plan. Moving the scrub
+  pointer, slot timing and zeroing walk into the sequencer saved 0.003 mm2 of memory and cost
+  0.003 mm2 of tile control for the maintenance syncs, so the tile did not shrink. What the
+  controller must keep (two SECDED decoders, the triplicated decode register, the pending,
+  stuck-bit and check records) is already about 0.040 mm2.
+- Layout: `make pnr` is built, but only its first attempt at the tile and the front end was
+  run, on the RTL of the start of this round, and neither finished detailed route in the
+  time given. After global route the tile misses setup by 0.48 ns on the path from the SRAM
+  read data through the host read-back AND-OR to the array's read-back register, and the
+  front end by 0.08 ns on the gain-table read path. The fixes are RTL changes that are not
+  made yet: a register on the tile's read-back codeword, and a registered gain read request.
+  The other ten units have not been laid out, and `make pnr` and `make gate` have not been
+  run end to end through make (their steps were run one by one).
+- The input links into column 3 and row 3 cross the array from the front end without a
+  register; their slow-corner timing is covered only by `make synth` before placement.
+- The 75% utilization target is met by the requirement's count of network MACs, which
+  includes the padding taps of the convolution. The II 32 schedule does not execute those
   taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
-- The scheduler was not run on the first tile as built. The output buffer and group
-  accumulation were built first, from the first build's analysis that frames cannot
-  overlap in that tile, and the scheduler models only the new datapath.
-- Area: 3.44 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), after
-  two measured attempts. One tile is 0.178 mm2 against a share of about 0.105 mm2, and the
-  periphery about 0.60 mm2 against 0.30 mm2. Latch storage for the gain and golden tables
-  took the front end from 0.223 to 0.216 mm2 and the self-test from 0.125 to 0.119 mm2,
-  and the triplicated uplink control added 0.001 mm2. The tile memory controller was
-  0.059 mm2 against 0.035 mm2 (`make synth-tile`) once the scrub pointer, maintenance
-  timing and zeroing moved to the sequencer, measured without the compute cuts. Next
-  candidates: the command copies registered once in the array, the corrected bit index from
-  the syndrome, a half-rate requantizer, and a shorter front-end delay line.
-- Timing: the Booth mapping of this round lowered the compute slack before placement (the
-  requant product path from 4.95 to 4.49 ns). `make pnr-tile` was not run again, so the
-  earlier +0.001 ns after global route no longer describes the tile. The whole encoder has
-  not been through the OpenROAD flow, and the `pnr` and `formal` targets are not built;
-  there is no SymbiYosys proof.
 - A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
-  fresh solve reaches the committed II and egress time and reproduces the reference, not
-  that it equals the committed image.
+  fresh II 48 or II 64 solve reaches the committed egress time and reproduces the reference,
+  not that it equals the committed image. The II 32 template solve repeats exactly.
 - The `+seed` argument does not change the upset draws of the encoder's full campaign (seeds
   45 and 59 drew the same sequence), so `top_refnet32_upset_full` also sets
   `+verilator+seed` to draw a sequence of its own. Other `$urandom` draws of `tb_encoder`
@@ -155,12 +190,14 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   error in a row of no such frame is not checked, because the specification never reads
   such a row before it is written again. A corrupted decision or packet is accepted when a
   datapath upset fell between the frame's strobe and that output, which for a packet read
-  out late is a long window. The overflow flag is taken as given in the 598 decisions
-  that fall near a readout event (1,068 decisions carry it).
-- Flops that the flop list shows as single and not triplicated: the reset synchronizer (an
-  upset resets the block), the array alarm register and each tile's `exec_ue_r` (an upset
-  can flag a frame or set the sticky alarm), and the maintenance check value. None was hit
-  by a directed test.
+  out late is a long window.
+- The reset synchronizer is a single flop chain, as the specification states (an upset
+  resets the block). It was not hit by a directed test.
+- Maintenance: a tile arms a correction one cycle before the period's sync, so a correction
+  found in the last cycles before a reserved step waits one more period. The sequencer
+  repeats a slot for any command at the array input, even one a tile would refuse. A tile
+  that loses a slot to an execution read, which happens only when its step counter is out
+  of lockstep, does not report it and can miss one address for that pass.
 - An uncorrectable error in the step right after a frame's last egress step may set that
   frame's ECC flag; the specification allows either value for that one step.
 - Tile memory: while a stuck bit is blocked, a rewrite of a second stuck bit is not
@@ -171,18 +208,15 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   a real lockstep error in that same cycle is not counted.
 - Trigger variant: the II 16 top-level case (`trig_ii16_derand_full`) egresses at 25
   cycles (`EGRESS_PERIODS` 1, `EGRESS_STEP` 9), the latest the structured mapper reaches at
-  II 16 because it keeps no value longer than II; no mapping with `EGRESS_PERIODS` 6 at
-  II 16 exists. The scorer relies on frames at least 16 cycles apart, checked by an
-  assertion only. The core and the trigger variant snapshot the high byte of a 16-bit
-  counter by slightly different rules, both specified.
-- `make coverage` has not yet completed a full run on this branch, so the figures per
-  variant are not known. No trigger test applies a soft reset while the sequencer is in
-  `RUN`, so the cover point `cp_soft_reset_in_run` of `tb_trigger` will be missed and
-  `make coverage` will fail until such a test exists.
-- Mutants M01 and M25 are waived, with their reasons in `dv/mutants/mutants.tsv`.
-- The two top-level testbenches repeat their setup code.
+  II 16 because it keeps no value longer than II, so DR4 is not tested at the largest
+  egress offset at the top level (it is in `raw_pipe`). The scorer relies on frames at
+  least 16 cycles apart, checked by an assertion only. The core and the trigger variant
+  snapshot the high byte of a 16-bit counter by slightly different rules, both specified.
 - The gain and golden table words are latches. Their simulation model takes the word when
-  the gate closes, so the transparent phase is not simulated. `make synth` checks the setup
-  of their gate enables and data before placement. The hold at the falling edge is not part
-  of `make synth`. The golden slot with an error in both tables is tested at unit level
+  the gate closes, so the transparent phase is not simulated, and latch hold is not part of
+  `make synth`. The golden slot with an error in both tables is tested at unit level
   (`selftest`), not at the top level.
+- Formal: the proofs run at II 8 only, with the tile SRAMs free, the zeroing walk held off
+  in the array harness, and upsets in triplicated registers and sync copies only
+  (`doc/verification.rst` lists what is left out).
+- Mutants M25 and M57 are waived, with their reasons in `dv/mutants/mutants.tsv`.
