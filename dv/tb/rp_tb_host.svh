@@ -169,3 +169,30 @@
     host_read_counter(ADDR_SIGNATURE_SEEN_LO, value);
     sb.check(value == expected, $sformatf("SIGNATURE_SEEN %h, model %h", value, expected));
   endtask
+
+  // Two self-tests at full frame rate, one passing and one failing, with front-end traffic
+  task automatic run_selftest_pair(int cells[CELLS], logic [15:0] signature);
+    bit traffic_stop = 0;
+    fork
+      while (!traffic_stop) u_fe.run(1);
+      begin
+        wait_until(slot(10));
+        run_selftest(cells, 1, signature);
+        write_signature(~signature);
+        run_selftest(cells, 0, signature);
+        traffic_stop = 1;
+      end
+    join
+  endtask
+
+  // Counters after run_selftest_pair: each golden frame displaced one front-end frame
+  task automatic check_selftest_pair_counters();
+    int value;
+    sb.check(sb.golden_packets == 2, $sformatf("%0d self-test outputs, expected 2", sb.golden_packets));
+    host_read_counter(ADDR_CNT_SELFTEST_PASS, value);
+    sb.check(value == 1, $sformatf("SELFTEST_PASS %0d, expected 1", value));
+    host_read_counter(ADDR_CNT_SELFTEST_FAIL, value);
+    sb.check(value == 1, $sformatf("SELFTEST_FAIL %0d, expected 1", value));
+    host_read_counter(ADDR_CNT_DISPLACED, value);
+    sb.check(value == 2, $sformatf("DISPLACED %0d, expected 2", value));
+  endtask

@@ -927,8 +927,6 @@ module tb_encoder;
   endtask
 
   // SELF-TEST
-  bit traffic_stop;
-
   task automatic test_selftest();
     int cells[CELLS];
     byte unsigned status;
@@ -959,26 +957,9 @@ module tb_encoder;
 
     // At full rate the golden frame displaces one front-end frame
     arm();
-    traffic_stop = 0;
-    fork
-      while (!traffic_stop) u_fe.run(1);
-      begin
-        wait_until(slot(10));
-        run_selftest(cells, 1, signature);
-        write_signature(~signature);
-        run_selftest(cells, 0, signature);
-        traffic_stop = 1;
-      end
-    join
+    run_selftest_pair(cells, signature);
     drain();
-
-    sb.check(sb.golden_packets == 2, $sformatf("%0d self-test packets, expected 2", sb.golden_packets));
-    host_read_counter(ADDR_CNT_SELFTEST_PASS, value);
-    sb.check(value == 1, $sformatf("SELFTEST_PASS %0d, expected 1", value));
-    host_read_counter(ADDR_CNT_SELFTEST_FAIL, value);
-    sb.check(value == 1, $sformatf("SELFTEST_FAIL %0d, expected 1", value));
-    host_read_counter(ADDR_CNT_DISPLACED, value);
-    sb.check(value == 2, $sformatf("DISPLACED %0d, expected 2", value));
+    check_selftest_pair_counters();
     host_read_counter(ADDR_CNT_TAG_ERRORS, value);
     sb.check(value == 0, $sformatf("TAG_ERRORS %0d, expected 0", value));
   endtask

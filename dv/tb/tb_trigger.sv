@@ -649,8 +649,6 @@ module tb_trigger;
   task automatic test_selftest();
     int cells[CELLS];
     logic [15:0] signature;
-    bit traffic_stop = 0;
-    int value;
 
     apply_reset(4);
     wait_state(SEQ_CONFIG, 200, "end of INIT");
@@ -668,25 +666,9 @@ module tb_trigger;
     // Command timing is taken at the pins, which needs the slow bus driven at falling edges
     u_i2c.half = 8;
     u_i2c.negedge_drive = 1;
-    fork
-      while (!traffic_stop) u_fe.run(1);
-      begin
-        wait_until(slot(10));
-        run_selftest(cells, 1, signature);
-        write_signature(~signature);
-        run_selftest(cells, 0, signature);
-        traffic_stop = 1;
-      end
-    join
+    run_selftest_pair(cells, signature);
     final_checks();
-
-    sb.check(sb.golden_packets == 2, $sformatf("%0d self-test decisions, expected 2", sb.golden_packets));
-    host_read_counter(ADDR_CNT_SELFTEST_PASS, value);
-    sb.check(value == 1, $sformatf("SELFTEST_PASS %0d, expected 1", value));
-    host_read_counter(ADDR_CNT_SELFTEST_FAIL, value);
-    sb.check(value == 1, $sformatf("SELFTEST_FAIL %0d, expected 1", value));
-    host_read_counter(ADDR_CNT_DISPLACED, value);
-    sb.check(value == 2, $sformatf("DISPLACED %0d, expected 2", value));
+    check_selftest_pair_counters();
   endtask
 
   // Derandomizer full at II 16 with the readout held off, then read out at random

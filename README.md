@@ -141,7 +141,7 @@ because a full test is too slow at gate level.
 | Upset campaign, reference network at II 32 | as above | 396 upsets (81 control, 88 configuration, 67 datapath, 81 single and 79 double SRAM) in 200,000 cycles; 6,250 frames, 21 corrupted by datapath upsets, at most one per upset; 48 double errors in executed words flagged 83 frames, 31 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
 | Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (71 control, 76 configuration, 75 datapath, 86 single SRAM with 19 in the raw store, 89 double SRAM with 26 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted by datapath upsets, at most one per upset; 34 double errors in executed tile words flagged 57 decisions, 29 found by scrub, none missed; all 8 packets read from a row with a double error flagged | `make test` (`trig_upset_full`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
-| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | not yet measured on this tree by a complete run | `make coverage` |
+| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | not yet measured on this tree by a complete run (an earlier partial merge of six trigger tests gave 93.0% of lines and 90.2% of branches) | `make coverage` |
 | Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset: all unbounded (abc pdr, or k-induction of length 8); two covers reached at depths 130 and 24 | `make formal` |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 44 rows, 22 in control logic, all run in CI. M56, M58 and M59, drawn over the shared table module, are killed and M57 is waived; M25 is waived; the other 39 rows were killed when last run, before this round's RTL changes, and have not yet completed a run on this tree | `make mutants` |
 
@@ -219,4 +219,11 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - Formal: the proofs run at II 8 only, with the tile SRAMs free, the zeroing walk held off
   in the array harness, and upsets in triplicated registers and sync copies only
   (`doc/verification.rst` lists what is left out).
+- A complete `bash .ci/run` on the final tree had not finished when this was written, so
+  the CI time, the coverage figures and the results of two tests are not known yet. The new
+  test `trig_soft_reset_run` (soft reset in `RUN` at the trigger top level) has not run to
+  completion, and `trig_upset_full` passed only with the trigger monitor's former overflow
+  tolerance, before the exact overflow prediction replaced it. Both tests and both coverage
+  targets (`coverage_encoder`, `coverage_trigger`) are listed in
+  `dv/tests/known_failures.list`, so CI prints their result without failing on it.
 - Mutants M25 and M57 are waived, with their reasons in `dv/mutants/mutants.tsv`.
