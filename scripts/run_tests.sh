@@ -9,6 +9,9 @@ list=dv/tests/tests.list
 known=dv/tests/known_failures.list
 only=${TESTS:-}
 verilator_bin=${VERILATOR:-verilator}
+# The full upset campaigns simulate 200,000 cycles of the whole block with coverage, which took
+# over 900 s on a CI machine running four tests at once, so a run may take up to 30 minutes.
+limit=${TEST_TIMEOUT:-1800}
 vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
         -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY -Wno-GENUNNAMED -j 2 -O2
         --x-initial unique --x-assign unique)
@@ -79,7 +82,7 @@ wait
 run() {
   local i=$1
   local name=${names[$i]} kind=${kinds[$i]} rest=${args[$i]}
-  local log="$out/$name.log" status=fail
+  local log="$out/$name.log" status=fail code
   case "$kind" in
     unit | top | trig)
       local dir exe
@@ -91,13 +94,18 @@ run() {
       rm -f "$out/coverage/$name.dat"
       if [ ! -f "$dir/ok" ]; then
         cp "$dir/build.log" "$log"
-      elif timeout 900 "$exe" $rest +verilator+coverage+file+"$out/coverage/$name.dat" >"$log" 2>&1 &&
-          grep -q PASS "$log" && ! grep -q FAIL "$log"; then
-        status=pass
+      else
+        timeout "$limit" "$exe" $rest +verilator+coverage+file+"$out/coverage/$name.dat" >"$log" 2>&1
+        code=$?
+        [ "$code" -eq 124 ] && echo "FAIL: stopped after the limit of $limit s" >>"$log"
+        [ "$code" -eq 0 ] && grep -q PASS "$log" && ! grep -q FAIL "$log" && status=pass
       fi
       ;;
     py)
-      if timeout 900 bash -c "$rest" >"$log" 2>&1; then status=pass; fi
+      timeout "$limit" bash -c "$rest" >"$log" 2>&1
+      code=$?
+      [ "$code" -eq 124 ] && echo "FAIL: stopped after the limit of $limit s" >>"$log"
+      [ "$code" -eq 0 ] && status=pass
       ;;
     *)
       echo "unknown test kind $kind" >"$log"
