@@ -229,6 +229,10 @@ task automatic test_upset_full();
             sb.add_datapath_upset(cycle);
             $assertoff;
             assertions_back = cycle + MISSING_AFTER + 2 * cfg_ii;
+          end else if (flop_name[index].substr(0, 23) == "u_core.u_sequencer.sync_") begin
+            // The sequencer asserts that its three sync copies agree, which this upset breaks until the next edge
+            $assertoff;
+            if (assertions_back < cycle + 2) assertions_back = cycle + 2;
           end
           $display("cycle %0d: upset %s bit %0d (%s)", cycle, flop_name[index], bit_sel, campaign_label[class_sel]);
           flop_force(index, bit_sel);

@@ -1116,6 +1116,10 @@ module tb_encoder;
               sb.add_datapath_upset(cycle);
               $assertoff;
               assertions_back = cycle + sb.timeout + 2 * cfg_ii;
+            end else if (flop_name[index].substr(0, 23) == "u_core.u_sequencer.sync_") begin
+              // The sequencer asserts that its three sync copies agree, which this upset breaks until the next edge
+              $assertoff;
+              if (assertions_back < cycle + 2) assertions_back = cycle + 2;
             end
             $display("cycle %0d: upset %s bit %0d (%s)", cycle, flop_name[index], bit_sel, campaign_label[class_sel]);
             flop_upset(index, bit_sel);
