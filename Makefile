@@ -5,7 +5,7 @@ BUILD        ?= build
 VERILATOR    ?= verilator
 SLANG        ?= slang
 YOSYS        ?= yosys
-JOBS         ?= 4
+JOBS         ?= $(shell nproc)
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 

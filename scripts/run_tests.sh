@@ -4,9 +4,10 @@
 # writes OUT/coverage/NAME.dat for make coverage.
 set -u
 out=${1:-build/test}
-jobs=${2:-4}
+jobs=${2:-$(nproc)}
 list=dv/tests/tests.list
 known=dv/tests/known_failures.list
+costs=dv/tests/costs.tsv
 only=${TESTS:-}
 verilator_bin=${VERILATOR:-verilator}
 vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL
@@ -17,6 +18,12 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSE
 # is left at -O0, because at -O1 that one function takes gcc longer than the rest of the build.
 top_flags="--timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
   -CFLAGS -I$PWD/dv/model $PWD/dv/model/rp_model.c"
+# The two top-level builds are the longest path of the run, so they compile with half the jobs
+# each. They still hold two slots, as a unit build does, because Verilator converts for minutes
+# on about one core first and the unit builds fill the cores meanwhile.
+top_jobs=$((jobs / 2))
+[ "$top_jobs" -ge 2 ] || top_jobs=2
+top_flags+=" --build-jobs $top_jobs"
 mkdir -p "$out" "$out/coverage"
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
@@ -40,9 +47,17 @@ while read -r kind name rest; do
   args+=("$rest")
 done <"$list"
 
-throttle() {
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-}
+# COSTS
+# Measured seconds per build and run, used only to start the longest work first. A name
+# missing from the table takes the default of its kind.
+declare -A cost=()
+if [ -f "$costs" ]; then
+  while read -r key seconds _; do
+    case "$key" in ''|'#'*) continue ;; esac
+    cost[$key]=$seconds
+  done <"$costs"
+fi
+declare -A default_cost=([unit]=10 [top]=120 [trig]=120 [py]=30 [build_unit]=200 [build_top]=1500)
 
 # BUILDS
 build() {
@@ -55,25 +70,6 @@ build() {
     touch "$dir/ok"
   fi
 }
-
-need_top=0
-need_trig=0
-for i in "${!names[@]}"; do
-  case "${kinds[$i]}" in
-    unit) throttle; build "${names[$i]}" "dv/unit/${names[$i]}/files.f" "tb_${names[$i]}" "" & ;;
-    top) need_top=1 ;;
-    trig) need_trig=1 ;;
-  esac
-done
-if [ "$need_top" -eq 1 ]; then
-  throttle
-  build top_encoder dv/tb/files.f tb_encoder "$top_flags" &
-fi
-if [ "$need_trig" -eq 1 ]; then
-  throttle
-  build top_trigger dv/tb/files_trigger.f tb_trigger "$top_flags" &
-fi
-wait
 
 # RUNS
 run() {
@@ -106,10 +102,102 @@ run() {
   echo "$status" >"$out/$name.status"
 }
 
+# TASKS
+# A task is a build or a run, and a run waits for the build of its bench. A build holds two
+# job slots (Verilator -j 2) and a run one.
+task_key=()
+task_step=()
+task_after=()
+task_weight=()
+task_cost=()
+declare -A build_task=() build_flist=() build_top=() build_extra=()
+
+add_task() {
+  task_key+=("$1")
+  task_step+=("$2")
+  task_after+=("$3")
+  task_weight+=("$4")
+  task_cost+=("$5")
+}
+
+add_build() {
+  local name=$1 fallback=$5
+  [ -n "${build_task[$name]:-}" ] && return
+  build_task[$name]=${#task_key[@]}
+  build_flist[$name]=$2
+  build_top[$name]=$3
+  build_extra[$name]=$4
+  add_task "build_$name" "build $name" -1 2 "${cost[build_$name]:-$fallback}"
+}
+
 for i in "${!names[@]}"; do
   rm -f "$out/${names[$i]}.status"
-  throttle
-  run "$i" &
+  case "${kinds[$i]}" in
+    unit) add_build "${names[$i]}" "dv/unit/${names[$i]}/files.f" "tb_${names[$i]}" "" \
+            "${default_cost[build_unit]}" ;;
+    top) add_build top_encoder dv/tb/files.f tb_encoder "$top_flags" "${default_cost[build_top]}" ;;
+    trig) add_build top_trigger dv/tb/files_trigger.f tb_trigger "$top_flags" "${default_cost[build_top]}" ;;
+  esac
+done
+for i in "${!names[@]}"; do
+  case "${kinds[$i]}" in
+    unit) after=${build_task[${names[$i]}]} ;;
+    top) after=${build_task[top_encoder]} ;;
+    trig) after=${build_task[top_trigger]} ;;
+    *) after=-1 ;;
+  esac
+  add_task "${names[$i]}" "run $i" "$after" 1 "${cost[${names[$i]}]:-${default_cost[${kinds[$i]}]:-30}}"
+done
+
+# A build ranks by its own cost plus that of its longest run, so the top-level builds and
+# the builds behind long runs start first.
+task_rank=("${task_cost[@]}")
+for t in "${!task_key[@]}"; do
+  after=${task_after[$t]}
+  [ "$after" -ge 0 ] || continue
+  sum=$((${task_cost[$after]} + ${task_cost[$t]}))
+  [ "$sum" -gt "${task_rank[$after]}" ] && task_rank[$after]=$sum
+done
+order=($(for t in "${!task_key[@]}"; do echo "${task_rank[$t]} $t"; done | sort -k1,1nr -k2,2n | cut -d' ' -f2))
+
+# SCHEDULE
+# A task starts when its build is done and its slots are free, or at once when nothing else
+# runs. Each task's wall and CPU seconds go to OUT/time for the cost table.
+mkdir -p "$out/time"
+task_state=()
+for t in "${!task_key[@]}"; do task_state[$t]=wait; done
+declare -A task_of_pid=()
+busy=0
+left=${#task_key[@]}
+while [ "$left" -gt 0 ]; do
+  for t in "${order[@]}"; do
+    [ "${task_state[$t]}" = wait ] || continue
+    after=${task_after[$t]}
+    [ "$after" -lt 0 ] || [ "${task_state[$after]}" = done ] || continue
+    weight=${task_weight[$t]}
+    [ $((busy + weight)) -le "$jobs" ] || [ "$busy" -eq 0 ] || continue
+    (
+      TIMEFORMAT='%R %U %S'
+      set -- ${task_step[$t]}
+      if [ "$1" = build ]; then
+        { time build "$2" "${build_flist[$2]}" "${build_top[$2]}" "${build_extra[$2]}" 2>&3; } 3>&2 \
+          2>"$out/time/${task_key[$t]}"
+      else
+        { time run "$2" 2>&3; } 3>&2 2>"$out/time/${task_key[$t]}"
+      fi
+    ) &
+    task_of_pid[$!]=$t
+    task_state[$t]=go
+    busy=$((busy + weight))
+  done
+  finished=
+  wait -n -p finished
+  [ -n "$finished" ] || break
+  t=${task_of_pid[$finished]}
+  unset "task_of_pid[$finished]"
+  task_state[$t]=done
+  busy=$((busy - ${task_weight[$t]}))
+  left=$((left - 1))
 done
 wait
 
