@@ -6,6 +6,7 @@
 #                              (a row whose test is "eqy" needs a proof of equivalence)
 set -uo pipefail
 table=dv/mutants/mutants.tsv
+costs=dv/tests/costs.tsv
 cmd=${1:-run}
 
 # UNITS AND THEIR TESTS
@@ -160,7 +161,7 @@ run() {
     export OBJCACHE=ccache
     export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
   fi
-  local ids=()
+  local ids=() rows=()
   mkdir -p "$out"
   out=$(cd "$out" && pwd)
   while IFS=$'\t' read -r id file line pool op old new test ci; do
@@ -173,9 +174,28 @@ run() {
       echo "WAIVED $id (reason in the table)" >"$out/$id.result"
       continue
     fi
+    rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$op"$'\t'"$old"$'\t'"$test")
+  done <"$table"
+
+  # Rows start in order of the measured build and run time of their test, longest first, so
+  # the last slow builds do not run alone at the end.
+  declare -A cost=()
+  if [ -f "$costs" ]; then
+    while read -r key seconds _; do
+      case "$key" in ''|'#'*) continue ;; esac
+      cost[$key]=$seconds
+    done <"$costs"
+  fi
+  local row
+  for row in "${rows[@]}"; do
+    IFS=$'\t' read -r id file line op old test <<<"$row"
+    echo "$((${cost[build_$test]:-150} + ${cost[$test]:-20}))"$'\t'"$row"
+  done | sort -t$'\t' -k1,1nr -s >"$out/order.tsv"
+
+  while IFS=$'\t' read -r _ id file line op old test; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
     one "$out" "$id" "$file" "$line" "$op" "$old" "$test" &
-  done <"$table"
+  done <"$out/order.tsv"
   wait
   local killed=0 survived=0 unbuilt=0 waived=0
   for id in "${ids[@]}"; do
