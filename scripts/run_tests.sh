@@ -19,11 +19,12 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSE
 top_flags="--timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
   -CFLAGS -I$PWD/dv/model $PWD/dv/model/rp_model.c"
 # The two top-level builds are the longest path of the run, so they compile with half the jobs
-# each. They still hold two slots, as a unit build does, because Verilator converts for minutes
-# on about one core first and the unit builds fill the cores meanwhile.
+# each. The -j 2 above would keep their code in two compile units, so --output-groups is given
+# as well. A top-level build still holds two slots, as a unit build does, because Verilator
+# converts for minutes on about one core first and the unit builds fill the cores meanwhile.
 top_jobs=$((jobs / 2))
 [ "$top_jobs" -ge 2 ] || top_jobs=2
-top_flags+=" --build-jobs $top_jobs"
+top_flags+=" --build-jobs $top_jobs --output-groups $top_jobs"
 mkdir -p "$out" "$out/coverage"
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
