@@ -12,12 +12,15 @@ module tb_selftest;
   localparam int GAIN_ECC_W = ecc_width(GAIN_WORD_W);
   localparam int GOLDEN_ECC_W = ecc_width(FE_W);
   localparam int GOLDEN_CODE_W = FE_W + GOLDEN_ECC_W;
+  localparam int GAIN_CODE_W = GAIN_WORD_W + GAIN_ECC_W;
+  localparam int CODE_W = GOLDEN_CODE_W > GAIN_CODE_W ? GOLDEN_CODE_W : GAIN_CODE_W;
   localparam int SCRUB_WAIT = 4 * 256 + 20;
 
   typedef logic [GAIN_WORD_W-1:0] gain_word_t;
   typedef logic [FE_W-1:0] golden_word_t;
   typedef logic [GOLDEN_CODE_W-1:0] golden_code_t;
-  typedef logic [GAIN_WORD_W+GAIN_ECC_W-1:0] gain_code_t;
+  typedef logic [GAIN_CODE_W-1:0] gain_code_t;
+  typedef logic [CODE_W-1:0] code_t;
   typedef logic [LATENTS-1:0][ACT_W-1:0] latents_t;
 
   logic clk;
@@ -283,37 +286,23 @@ module tb_selftest;
     return ref_crc(bytes);
   endfunction
 
-  // Extended Hamming code of the interface specification
-  function automatic golden_code_t ref_golden_code(input golden_word_t data);
-    logic [GOLDEN_ECC_W-1:0] check;
+  // Extended Hamming code of the interface specification over the low data_w bits
+  function automatic code_t ref_code(input int data_w, input code_t data);
+    code_t check;
+    int ecc_w;
     int pos;
+    ecc_w = ecc_width(data_w);
     check = '0;
     pos   = 2;
-    for (int i = 0; i < FE_W; i++) begin
+    for (int i = 0; i < data_w; i++) begin
       pos++;
       while ((pos & (pos - 1)) == 0) pos++;
-      for (int j = 0; j < GOLDEN_ECC_W - 1; j++) begin
+      for (int j = 0; j < ecc_w - 1; j++) begin
         if (((pos >> j) & 1) != 0) check[j] ^= data[i];
       end
     end
-    check[GOLDEN_ECC_W-1] = (^data) ^ (^check[GOLDEN_ECC_W-2:0]);
-    return {check, data};
-  endfunction
-
-  function automatic gain_code_t ref_gain_code(input gain_word_t data);
-    logic [GAIN_ECC_W-1:0] check;
-    int pos;
-    check = '0;
-    pos   = 2;
-    for (int i = 0; i < GAIN_WORD_W; i++) begin
-      pos++;
-      while ((pos & (pos - 1)) == 0) pos++;
-      for (int j = 0; j < GAIN_ECC_W - 1; j++) begin
-        if (((pos >> j) & 1) != 0) check[j] ^= data[i];
-      end
-    end
-    check[GAIN_ECC_W-1] = (^data) ^ (^check[GAIN_ECC_W-2:0]);
-    return {check, data};
+    check[ecc_w-1] = (^data) ^ (^check);
+    return data | (check << data_w);
   endfunction
 
   // Links at their reset setting: link l carries pair l mod 8 at step k
@@ -580,7 +569,7 @@ module tb_selftest;
     end
     wait_cycles(1);
     for (int k = 0; k < FE_WORDS; k++) begin
-      check_eq($sformatf("golden code %0d", k), golden_code(k), ref_golden_code(golden[k]));
+      check_eq($sformatf("golden code %0d", k), golden_code(k), ref_code(FE_W, golden[k]));
       read_golden(k, $sformatf("golden word %0d", k));
     end
     check_eq("no error on clean reads", n_ce + n_ue, 0);
@@ -730,7 +719,7 @@ module tb_selftest;
     selftest_run(tags, 0, "single error", slot_at);
     check_status(4'b0110, "single error corrected");
     check_eq("single error written back", u_st.u_golden_table.u_ram.g_word[2].u_word.word_r,
-             ref_golden_code(golden[2]));
+             ref_code(FE_W, golden[2]));
     check_eq("single error reported once", n_ce, ce_before + 1);
 
     // double error: the self-test fails whatever the signature
@@ -753,7 +742,7 @@ module tb_selftest;
     ce_before = n_ce;
     wait_cycles(SCRUB_WAIT);
     check_eq("scrub wrote the corrected word back",
-             u_st.u_golden_table.u_ram.g_word[3].u_word.word_r, ref_golden_code(golden[3]));
+             u_st.u_golden_table.u_ram.g_word[3].u_word.word_r, ref_code(FE_W, golden[3]));
     check_eq("scrub correction reported once", n_ce, ce_before + 1);
 
     // host read of a word with a single error returns corrected data
@@ -765,7 +754,7 @@ module tb_selftest;
     wait_cycles(1);
     check_eq("host read correction reported", n_ce, ce_before + 1);
     check_eq("host read wrote back", u_st.u_golden_table.u_ram.g_word[0].u_word.word_r,
-             ref_golden_code(golden[0]));
+             ref_code(FE_W, golden[0]));
   endtask
 
   // Every golden word and every gain word gets one error just before the golden slot, so in
@@ -798,9 +787,9 @@ module tb_selftest;
     check_status(4'b0110, "both tables");
     for (int k = 0; k < FE_WORDS; k++) begin
       check_eq($sformatf("both tables: golden word %0d written back", k), golden_code(k),
-               ref_golden_code(golden[k]));
-      check_eq($sformatf("both tables: gain word %0d written back", k), gain_code(k), ref_gain_code(
-               gains[k]));
+               ref_code(FE_W, golden[k]));
+      check_eq($sformatf("both tables: gain word %0d written back", k), gain_code(k),
+               ref_code(GAIN_WORD_W, gains[k]));
     end
     run_off();
   endtask
@@ -825,7 +814,7 @@ module tb_selftest;
     host_we = 1'b0;
     wait_cycles(2);
     check_eq("race, same word: scrub found the error", n_ce, ce_before + 1);
-    check_eq("race, same word: host data kept", golden_code(1), ref_golden_code(fresh));
+    check_eq("race, same word: host data kept", golden_code(1), ref_code(FE_W, fresh));
 
     // another word
     while (!(u_st.u_golden_table.scrub_pending_r && u_st.u_golden_table.scrub_idx_r == 2'd2))
@@ -839,11 +828,11 @@ module tb_selftest;
     host_we = 1'b0;
     wait_cycles(2);
     check_eq("race, other word: scrub found the error", n_ce, ce_before + 1);
-    check_eq("race, other word: write-back dropped", golden_code(2), ref_golden_code(golden[2]
-             ) ^ (golden_code_t'(1) << 7));
-    check_eq("race, other word: host word written", golden_code(3), ref_golden_code(golden[3]));
+    check_eq("race, other word: write-back dropped", golden_code(2), ref_code(FE_W, golden[2]) ^
+             (golden_code_t'(1) << 7));
+    check_eq("race, other word: host word written", golden_code(3), ref_code(FE_W, golden[3]));
     wait_cycles(SCRUB_WAIT);
-    check_eq("race, other word: next scrub corrects", golden_code(2), ref_golden_code(golden[2]));
+    check_eq("race, other word: next scrub corrects", golden_code(2), ref_code(FE_W, golden[2]));
     check_eq("race, other word: counted again", n_ce, ce_before + 2);
   endtask
 
@@ -876,7 +865,7 @@ module tb_selftest;
     for (int k = 0; k < FE_WORDS; k++) begin
       check_eq($sformatf("reset: gain word %0d cleared", k), gain_code(k), '0);
     end
-    check_eq("reset: write in the first cycle", golden_code(0), ref_golden_code(fresh));
+    check_eq("reset: write in the first cycle", golden_code(0), ref_code(FE_W, fresh));
     ce_before = n_ce;
     read_golden(0, "reset: read of the first write");
     read_golden(2, "reset: read of a cleared word");
