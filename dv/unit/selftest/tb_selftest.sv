@@ -253,8 +253,8 @@ module tb_selftest;
     $display("FAIL cycle %0d: %s", cyc, what);
   endtask
 
-  task automatic check_eq(input string what, input longint unsigned got,
-                          input longint unsigned exp);
+  // Wide enough for a whole codeword, a golden word and the latents of a frame
+  task automatic check_eq(input string what, input code_t got, input code_t exp);
     checks++;
     if (got !== exp) fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, exp));
   endtask
