@@ -1285,7 +1285,10 @@ module tb_encoder;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
     if (!$value$plusargs("net=%s", net_path)) net_path = "dv/tests/cases/dense64.net";
     if (!$value$plusargs("cfg=%s", cfg)) cfg = "dv/tests/cases/dense64.cfg";
+    // Every process has a generator of its own in this simulator, seeded when the process
+    // starts, so $urandom(seed) alone reaches neither this process nor the ones it forks.
     void'($urandom(seed));
+    process::self().srandom(seed);
 
     if (rp_model_load(net_path) != 0) $fatal(1, "FAIL: model cannot load %s", net_path);
     last = rp_model_layers() - 1;
