@@ -2,7 +2,7 @@ module tb_uplink;
 
   import rp_pkg::*;
 
-  localparam int FRAMES = 300;
+  localparam int FRAMES = 600;
   localparam int CAPTURE_TO_READ = 1 + ALARM_LAT;  // first capture to the token read
 
   logic                     clk;
