@@ -133,15 +133,7 @@ module rp_fe_driver
 
   // Off-phase: the whole frame one cycle ahead of its slot
   task automatic early();
-    int cells[CELLS];
-
-    random_cells(cells);
-    wait_cycle(next_slot - 1);
-    drive_words(cells, tag);
-    idle_after();
-    tag++;
-    dropped++;
-    next_slot += ii;
+    offphase(-1);
   endtask
 
   // Off-phase by OFFSET cycles, leaving the slot of the frame empty
