@@ -749,15 +749,19 @@ class Scheduler:
             raise rp_map.MappingError(f"read of {tile}{register} at {t} before any write")
         return tile, register, max(starts)
 
+    def chosen_taps(self, tile):
+        """Convolution taps of a tile as (t, ky, kx, link, word, byte), earliest first."""
+        return sorted((self.taps[tile, tap].value(self.solver),) + tap for tap in conv_taps(*tile_pos(tile)))
+
     def emit_conv(self):
         solver = self.solver
         program = self.program
         conv = self.conv
-        for tile in range(rp_map.TILES):
+        for tile in self.conv_tiles:
             oy, ox = tile_pos(tile)
             pixel = oy * 4 + ox
-            taps = sorted((self.taps[tile, tap].value(solver), tap) for tap in conv_taps(oy, ox))
-            for number, (t, (ky, kx, link, word, byte)) in enumerate(taps):
+            taps = self.chosen_taps(tile)
+            for number, (t, ky, kx, link, word, byte) in enumerate(taps):
                 register = self.pick(self.input_flows[link, word], tile, t, REGISTERS)
                 weights = [conv.weights[(f * 3 + ky) * 3 + kx] for f in range(rp_map.LANES)]
                 program.add(tile, t, "mac",
@@ -773,7 +777,7 @@ class Scheduler:
                                             "rq_mult": conv.mult[output], "rq_shift": conv.shift[output],
                                             "rq_relu": conv.relu[output]})
                 rq_times.append(t)
-            program.add_value(f"conv sums of tile {tile}", (tile, "acc"), [t for t, _ in taps], rq_times)
+            program.add_value(f"conv sums of tile {tile}", (tile, "acc"), [t for t, *_ in taps], rq_times)
 
     def conv_bytes(self, tile, q):
         """Dense input indices of the low and high byte of output buffer word q of a tile."""

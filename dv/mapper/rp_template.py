@@ -377,35 +377,13 @@ class TemplateScheduler(rp_sched.Scheduler):
             self.emit_flow(flow)
         return program
 
-    def emit_conv(self):
+    def chosen_taps(self, tile):
         solver = self.solver
-        program = self.program
-        conv = self.conv
-        for tile in self.conv_tiles:
-            oy, ox = tile_pos(tile)
-            pixel = oy * 4 + ox
-            chosen = []
-            for ky, kx, word, pair, byte in conv_cells(oy, ox):
-                link, t = [key for key, b in self.taps[tile, (ky, kx)].items() if solver.Value(b)][0]
-                chosen.append((t, ky, kx, link, word, byte))
-            chosen.sort()
-            for number, (t, ky, kx, link, word, byte) in enumerate(chosen):
-                register = self.pick(self.input_flows[link, word], tile, t, REGISTERS)
-                weights = [conv.weights[(f * 3 + ky) * 3 + kx] for f in range(rp_map.LANES)]
-                program.add(tile, t, "mac",
-                            {"mac_en": 1, "mac_group": 0, "mac_clear": int(number == 0),
-                             "mac_mode": rp_map.MODE_BCAST,
-                             "mac_sel": 2 * REGISTERS.index(register) + byte},
-                            weights, useful=rp_map.LANES)
-            rq_times = []
-            for lane in range(rp_map.LANES):
-                t = self.conv_rq[tile, lane].value(solver)
-                output = lane * 16 + pixel
-                program.add(tile, t, "rq", {"rq_en": 1, "rq_src": lane, "rq_dst": lane,
-                                            "rq_mult": conv.mult[output], "rq_shift": conv.shift[output],
-                                            "rq_relu": conv.relu[output]})
-                rq_times.append(t)
-            program.add_value(f"conv sums of tile {tile}", (tile, "acc"), [t for t, *_ in chosen], rq_times)
+        chosen = []
+        for ky, kx, word, pair, byte in conv_cells(*tile_pos(tile)):
+            link, t = [key for key, b in self.taps[tile, (ky, kx)].items() if solver.Value(b)][0]
+            chosen.append((t, ky, kx, link, word, byte))
+        return sorted(chosen)
 
     def emit_tail(self):
         program = self.program
