@@ -234,8 +234,9 @@ module tb_i2c;
     if (errors >= MAX_ERRORS) $fatal(1, "tb_i2c stopped after %0d failures", errors);
   endtask
 
-  task automatic check_eq(input string what, input longint unsigned got,
-                          input longint unsigned exp);
+  // Wide enough for a golden word
+  task automatic check_eq(input string what, input logic [FE_W-1:0] got,
+                          input logic [FE_W-1:0] exp);
     checks++;
     if (got !== exp) fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, exp));
   endtask
