@@ -91,6 +91,14 @@ word was read at all. The pending correction, rewrite watch and stuck-bit block 
 from it. This keeps the SRAM access and the SECDED decode alone in their cycle, which the
 slow corner needs because the macro's clock-to-output is about half the period there.
 
+A host command read uses the same port. The raw codeword of the read memory is gated onto
+the read-back output and registered in the tile in the cycle after the access, and
+``rp_array`` ORs the tiles into its read-back register and corrects the word behind it. We
+register the codeword in the tile because the first layout of the tile (``make pnr-unit``),
+with the gating feeding the array register directly, missed setup by 0.48 ns on that path
+after global route. A command read therefore reaches the register file four cycles after
+the command is at the array input.
+
 Maintenance
 ^^^^^^^^^^^
 
@@ -684,10 +692,10 @@ triplicated register.
    * - ``o_mem_done``, ``o_mem_refused``, ``o_mem_code``, ``o_mem_wgt``
      - out
      -
-     - response to a command addressed to this tile, a fixed number of cycles after it;
-       ``o_mem_code`` is the raw codeword of a command read in its one response cycle and
-       zero otherwise, so ``rp_array`` can OR the tiles onto one register and correct it
-       there
+     - registered response to a command addressed to this tile, three cycles after the
+       command is at the tile input; ``o_mem_code`` is the raw codeword of a command read in
+       its one response cycle and zero otherwise, so ``rp_array`` can OR the tiles onto one
+       register and correct it there
    * - ``o_maint_armed``
      - out
      - ``tmr_bit_t``
@@ -764,7 +772,8 @@ controller must hold already exceeds the target:
    * - ``o_mem_done``, ``o_mem_refused``, ``o_mem_rdata``, ``o_mem_ce``, ``o_mem_ue``
      - out
      -
-     - OR of the tile responses
+     - registered OR of the tile responses, four cycles after the command is at the array
+       input; ``o_mem_rdata`` and the error flags are decoded after the register
    * - ``o_alarm``
      - out
      - ``logic``

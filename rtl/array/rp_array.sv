@@ -232,7 +232,7 @@ module rp_array
   /* verilator lint_on PINCONNECTEMPTY */
 
   // RESPONSES AND EVENTS
-  // A command reaches o_mem_* three cycles after it is at the array input, two in the tile
+  // A command reaches o_mem_* four cycles after it is at the array input, three in the tile
   // and one here.
   logic mem_done_r;
   logic mem_refused_r;

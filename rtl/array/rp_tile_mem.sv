@@ -31,7 +31,7 @@ module rp_tile_mem
 );
 
   // Command at the tile input to its response on the o_mem_* outputs
-  localparam int MEM_RESP_LAT = 2;
+  localparam int MEM_RESP_LAT = 3;
   localparam int BIT_W = $clog2(MEM_W);
   localparam int SCHED = 0;
   localparam int WGT = 1;
@@ -307,16 +307,37 @@ module rp_tile_mem
   assign o_exec_ce = exec_ce_r;
 
   // COMMAND RESPONSE
-  // The raw codeword goes to the array, which corrects it after its one read-back register.
-  logic rd_sched;
-  logic rd_wgt;
+  // The response is registered here, one cycle after the SRAM read, because the macro's
+  // clock-to-output leaves too little of the period for the gating and the array's OR. The
+  // raw codeword goes to the array, which corrects it after its own read-back register.
+  logic             rd_sched;
+  logic             rd_wgt;
+  logic [MEM_W-1:0] resp_code_r;
+  logic             resp_wgt_r;
+  logic             resp_done_r;
+  logic             resp_refused_r;
 
-  assign rd_sched      = stage_q.cmd_rd && (stage_q.mem == 1'(SCHED));
-  assign rd_wgt        = stage_q.cmd_rd && (stage_q.mem == 1'(WGT));
-  assign o_mem_code    = (code[SCHED] & {MEM_W{rd_sched}}) | (code[WGT] & {MEM_W{rd_wgt}});
-  assign o_mem_wgt     = rd_wgt;
-  assign o_mem_done    = stage_q.resp && !stage_q.refused;
-  assign o_mem_refused = stage_q.resp && stage_q.refused;
+  assign rd_sched = stage_q.cmd_rd && (stage_q.mem == 1'(SCHED));
+  assign rd_wgt   = stage_q.cmd_rd && (stage_q.mem == 1'(WGT));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resp_code_r    <= '0;
+      resp_wgt_r     <= 1'b0;
+      resp_done_r    <= 1'b0;
+      resp_refused_r <= 1'b0;
+    end else begin
+      resp_code_r    <= (code[SCHED] & {MEM_W{rd_sched}}) | (code[WGT] & {MEM_W{rd_wgt}});
+      resp_wgt_r     <= rd_wgt;
+      resp_done_r    <= stage_q.resp && !stage_q.refused;
+      resp_refused_r <= stage_q.resp && stage_q.refused;
+    end
+  end
+
+  assign o_mem_code    = resp_code_r;
+  assign o_mem_wgt     = resp_wgt_r;
+  assign o_mem_done    = resp_done_r;
+  assign o_mem_refused = resp_refused_r;
 
   // MAINTENANCE
   logic maint_mismatch;
@@ -393,7 +414,7 @@ module rp_tile_mem
 
   a_quiet_read_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !stage_q.cmd_rd |-> (o_mem_code == '0) && !o_mem_wgt);
+      !stage_q.cmd_rd |=> (o_mem_code == '0) && !o_mem_wgt);
 `endif
 
 endmodule

@@ -10,7 +10,7 @@ module tb_array;
   localparam int SCHED_BITS = 57;
   localparam int WGT_BITS = 53;
   localparam int HAM_BITS = 6;
-  localparam int MEM_LAT = 3;  // command at the array input to the registered response
+  localparam int MEM_LAT = 4;  // command at the array input to the registered response
 
   // Error injection: one wrong bit in the path A word of (0,2) before period 1 reads it, and
   // two wrong bits in the weight word of the path A hop of (0,1) before period 2 reads it. The

@@ -9,7 +9,7 @@ module tb_tile_mem;
   import rp_sched_pkg::*;
 
   localparam int TILE = 6;
-  localparam int RESP_LAT = 2;
+  localparam int RESP_LAT = 3;
   localparam int STOPPED_SLOT = 32;
   localparam int PASS_SLOTS = 256;  // one scrub pass over both memories, at most
   localparam int INIT_CYCLES = 64;
@@ -682,7 +682,7 @@ module tb_tile_mem;
         cycles(10);
         mem_access(1, 0, 3, 64'hffff, TILE, 1, rdata, ce, ue);
         mem_access(0, 1, 3, '0, TILE, 1, rdata, ce, ue);
-        cycles(INIT_CYCLES - 10 - 2 * (RESP_LAT + 1) - RESP_LAT - 1);
+        cycles(INIT_CYCLES - 13 - 2 * (RESP_LAT + 1));
         mem_access(0, 0, 7, '0, TILE, 1, rdata, ce, ue);
       end
     join
