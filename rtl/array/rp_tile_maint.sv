@@ -35,7 +35,6 @@ module rp_tile_maint
 );
 
   localparam int SCHED = 0;
-  localparam int WGT = 1;
 
   typedef struct packed {
     logic                  valid;
@@ -148,11 +147,11 @@ module rp_tile_maint
   // Only one memory of a read goes on to the check stage. An execution read that covers the
   // watched word keeps the watched memory, otherwise the schedule word wins if it has an error.
   // A weight error passed over here is found again by a later read.
-  logic             watch_on;
-  logic             block_on;
-  logic             sel_mem;
-  logic [MEM_W-1:0] sel_mask;
-  logic [MEM_W-1:0] sel_code;
+  logic                  watch_on;
+  logic                  block_on;
+  logic                  sel_mem;
+  logic [1:0][BIT_W-1:0] mem_bit_idx;
+  logic [1:0]            mem_value;
 
   assign watch_on = watch_q.loc.valid && !watch_q.blocked;
   assign block_on = watch_q.loc.valid && watch_q.blocked;
@@ -165,16 +164,20 @@ module rp_tile_maint
     end
   end
 
-  assign sel_mask = sel_mem ? i_fix_mask[WGT] : i_fix_mask[SCHED];
-  assign sel_code = sel_mem ? i_code[WGT] : i_code[SCHED];
+  // The bit index and value of both memories are formed before the selection, because the
+  // select depends on the schedule decode and the path from the SRAM failed setup in layout.
+  for (genvar m = 0; m < 2; m++) begin : g_chk_mem
+    assign mem_bit_idx[m] = one_hot_index(i_fix_mask[m]);
+    assign mem_value[m]   = |(i_fix_mask[m] & ~i_code[m]);
+  end
 
   assign chk_nxt.checked = i_exec_chk || i_scrub_chk;
   assign chk_nxt.found   = chk_nxt.checked && i_single[sel_mem]
       && !(i_cmd_wr && (i_cmd_mem == sel_mem) && (i_cmd_addr == i_chk_addr));
   assign chk_nxt.mem = sel_mem;
   assign chk_nxt.addr = i_chk_addr;
-  assign chk_nxt.bit_idx = one_hot_index(sel_mask);
-  assign chk_nxt.value = |(sel_mask & ~sel_code);
+  assign chk_nxt.bit_idx = mem_bit_idx[sel_mem];
+  assign chk_nxt.value = mem_value[sel_mem];
 
   // CHECK OF THE REGISTERED WORD
   logic stale;
@@ -298,7 +301,7 @@ module rp_tile_maint
 
   a_one_fix_mask_bit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_exec_chk || i_scrub_chk) |-> $onehot0(
-      sel_mask
+      i_fix_mask[sel_mem]
   ));
 `endif
 
