@@ -696,7 +696,7 @@ A command is refused, and ``MEM_STATUS`` shows refused and not done, when:
 * the tile refuses it because it is running, or does not answer within 31 cycles.
 
 A tile command completes within a few cycles, a table write in the cycle of the command and a
-table read within three cycles. All of them are far below one I2C byte time, so the host can
+table read within four cycles. All of them are far below one I2C byte time, so the host can
 read ``MEM_STATUS`` directly after ``MEM_CMD``. A refused command does not set ``STATUS`` bit
 5, which reports refused register writes only. A soft reset does not touch a command in
 progress.
@@ -745,7 +745,7 @@ in the first cycle that is free. A single error found by any read is written bac
 the same cycle, unless a host write to the table takes that cycle. A table has one write
 port, so the host write wins. When it is to another word, the error stays until the next
 read or scrub of that word corrects it, and it is counted again then. An uncorrectable word
-is not rewritten. Every read with an error counts in ``ECC_CORRECTED`` or
+keeps its contents. Every read with an error counts in ``ECC_CORRECTED`` or
 ``ECC_UNCORRECTED``.
 
 Reset

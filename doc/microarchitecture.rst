@@ -840,15 +840,24 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
 
 The gain table is an ``rp_cfg_table`` instance, ``u_gain_table``, read for a frame by the
 word stage (``word_valid_r``, ``word_idx_r``) and by the host on ``i_gain_rd``. The corrected
-word is registered in ``gain_word_r``, which also returns a host read one cycle after
+word is registered in ``gain_word_r``, which also returns a host read two cycles after
 ``i_gain_rd``.
+
+The front end requests a golden word in the cycle of its word (``o_golden_rd``,
+``o_golden_idx``). The self-test registers the request (``word_rd_r``, ``word_idx_r``) and
+reads and corrects the word in the next cycle, together with the gain word of the same
+index. The front end puts it in place of the input word at the gain stage
+(``word_golden_r`` selects ``i_golden_word`` into ``gain_cells_r``), so a golden frame has
+the timing of a front-end frame. With the read in the request cycle, the path from the front
+end's word stage through the self-test's corrector and back did not fit between the port
+delays of the two layout units.
 
 ``rp_cfg_table``
 ^^^^^^^^^^^^^^^^
 
 One table module serves the gain table (``DATA_W`` 144) and the golden frame table
 (``DATA_W`` 160), each with four words. Each instance has its own corrector, because a
-golden slot reads golden word ``k+1`` and gain word ``k`` in the same cycle.
+golden slot reads golden word ``k`` and gain word ``k`` in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -862,6 +871,9 @@ golden slot reads golden word ``k+1`` and gain word ``k`` in the same cycle.
    * - ``i_host_rd``, ``i_host_we``, ``i_host_idx``, ``i_host_wdata``
      - in
      - host read and write of one data word (check bits are computed inside)
+   * - ``o_host_rvalid``
+     - out
+     - ``o_data`` holds the word of a host read, one cycle after ``i_host_rd``
    * - ``o_data``
      - out
      - corrected data of the read in the same cycle
@@ -872,8 +884,18 @@ golden slot reads golden word ``k+1`` and gain word ``k`` in the same cycle.
      - out
      - event pulses, one cycle after the read
 
-The scrub takes the corrector when neither the frame nor the host reads. The corrected
-codeword is written back through the single write port, which a host write takes first.
+The host read request and index are registered in the table module before the read
+(``host_rd_r``, ``host_idx_r``). They come from the register file in another layout unit,
+and the port delay in front of the read, the decoder and the write-back enable made this the
+longest path of the front end. A frame read needs no such register, because its request
+comes from the front end's own word stage.
+
+The scrub takes the corrector when neither the frame nor the host reads. Every read writes
+its codeword back through the single write port, which a host write takes first. The word is
+corrected when it had a single error and unchanged otherwise (the fix mask is zero), so the
+write enable and the clock gate of the word do not wait for the syndrome. With the enable
+taken from the syndrome, the path from the read select through the corrector to the clock
+gate missed setup after global route in the front end.
 
 The words are stored in ``rp_latch_ram``, a latch array behind a wrapper like the SRAM
 model. A write in cycle ``t`` is captured in the write register ``wdata_r`` at edge ``t+1``,

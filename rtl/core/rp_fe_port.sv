@@ -185,25 +185,31 @@ module rp_fe_port
   assign o_golden_idx = word_idx;
 
   // WORD STAGE
+  // The self-test returns a golden word one cycle after the read, so it replaces the input
+  // word at the gain stage.
   logic                 word_valid_r;
+  logic                 word_golden_r;
   word_idx_t            word_idx_r;
   logic      [FE_W-1:0] word_cells_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      word_valid_r <= 1'b0;
+      word_valid_r  <= 1'b0;
+      word_golden_r <= 1'b0;
     end else begin
-      word_valid_r <= word_valid;
+      word_valid_r  <= word_valid;
+      word_golden_r <= golden_word;
     end
   end
 
   always_ff @(posedge i_clk) begin
     word_idx_r   <= word_idx;
-    word_cells_r <= golden_word ? i_golden_word : cells_r;
+    word_cells_r <= cells_r;
   end
 
   // GAIN TABLE
   logic [GAIN_WORD_W-1:0] gain_word;
+  logic                   gain_host_rvalid;
 
   // verilator lint_off PINCONNECTEMPTY
   // An uncorrectable gain word reaches the host through the event count only.
@@ -212,23 +218,24 @@ module rp_fe_port
       .WORDS (FE_WORDS),
       .IDX_W (WORD_IDX_W)
   ) u_gain_table (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_frame_rd  (word_valid_r),
-      .i_frame_idx (word_idx_r),
-      .i_host_we   (i_gain_we),
-      .i_host_rd   (i_gain_rd),
-      .i_host_idx  (i_gain_idx),
-      .i_host_wdata(i_gain_wdata),
-      .o_data      (gain_word),
-      .o_frame_ue  (),
-      .o_ce        (o_gain_ce),
-      .o_ue        (o_gain_ue)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_frame_rd   (word_valid_r),
+      .i_frame_idx  (word_idx_r),
+      .i_host_we    (i_gain_we),
+      .i_host_rd    (i_gain_rd),
+      .i_host_idx   (i_gain_idx),
+      .i_host_wdata (i_gain_wdata),
+      .o_host_rvalid(gain_host_rvalid),
+      .o_data       (gain_word),
+      .o_frame_ue   (),
+      .o_ce         (o_gain_ce),
+      .o_ue         (o_gain_ue)
   );
   // verilator lint_on PINCONNECTEMPTY
 
   // GAIN STAGE
-  // The gain word register also returns a host read of the table, one cycle after i_gain_rd.
+  // The gain word register also returns a host read of the table, two cycles after i_gain_rd.
   logic                   gain_valid_r;
   logic [GAIN_WORD_W-1:0] gain_word_r;
   logic [       FE_W-1:0] gain_cells_r;
@@ -240,7 +247,7 @@ module rp_fe_port
       gain_rdone_r <= 1'b0;
     end else begin
       gain_valid_r <= word_valid_r & live;
-      gain_rdone_r <= i_gain_rd;
+      gain_rdone_r <= gain_host_rvalid;
     end
   end
 
@@ -249,7 +256,7 @@ module rp_fe_port
 
   always_ff @(posedge i_clk) begin
     gain_word_r  <= gain_word;
-    gain_cells_r <= word_cells_r;
+    gain_cells_r <= word_golden_r ? i_golden_word : word_cells_r;
   end
 
   // MULTIPLY, ROUND, SATURATE
@@ -327,7 +334,7 @@ module rp_fe_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) golden_slot |-> i_expect && run_state);
 
   a_gain_read_outside_frames :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gain_rd |-> !word_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gain_rd |=> !word_valid_r);
 
   a_expect_only_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_expect |-> run_state);

@@ -13,7 +13,7 @@ module rp_selftest
     input logic i_slot,  // the golden frame took its slot
     input logic i_word_rd,
     input logic [1:0] i_word_idx,
-    output logic [FE_W-1:0] o_word,  // corrected, same cycle as i_word_rd
+    output logic [FE_W-1:0] o_word,  // corrected, one cycle after i_word_rd
     input logic i_frame_valid,
     input logic i_frame_selftest,
     input logic [LATENTS-1:0][ACT_W-1:0] i_frame_latent,
@@ -37,8 +37,41 @@ module rp_selftest
   localparam int WORD_IDX_W = 2;
   localparam int SIGNATURE_W = 16;
   localparam int SIGNATURE_BYTES = LATENTS;
+  localparam int SIGNATURE_IDX_W = $clog2(SIGNATURE_W);
 
   typedef logic [SIGNATURE_W-1:0] signature_t;
+  typedef logic [LATENTS-1:0][ACT_W-1:0] latent_t;
+
+  // CRC TABLES
+  function automatic signature_t crc_of(input latent_t data, input signature_t init);
+    signature_t value = init;
+    for (int b = 0; b < SIGNATURE_BYTES; b++) begin
+      for (int i = ACT_W - 1; i >= 0; i--) begin
+        if (value[SIGNATURE_W-1] ^ data[b][i]) begin
+          value = {value[SIGNATURE_W-2:0], 1'b0} ^ SIGNATURE_CRC_POLY;
+        end else begin
+          value = {value[SIGNATURE_W-2:0], 1'b0};
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic latent_t crc_mask(input logic [SIGNATURE_IDX_W-1:0] k);
+    latent_t mask = '0;
+    for (int b = 0; b < SIGNATURE_BYTES; b++) begin
+      for (int i = 0; i < ACT_W; i++) begin
+        latent_t unit = '0;
+        signature_t value;
+        unit[b][i] = 1'b1;
+        value = crc_of(unit, '0);
+        mask[b][i] = value[k];
+      end
+    end
+    return mask;
+  endfunction
+
+  localparam signature_t CRC_OF_ZERO = crc_of('0, SIGNATURE_CRC_INIT);
 
   typedef struct packed {
     logic pending;
@@ -50,28 +83,43 @@ module rp_selftest
   } test_state_t;
 
   // GOLDEN TABLE
-  // The golden slot reads this table and the gain table in the same cycle, so each has its own
-  // corrector.
+  // The frame read request comes from the front end, so it is registered here before the
+  // table read, and the front end takes the word one cycle later at its gain stage. The golden
+  // word k and the gain word k are then read in the same cycle, each by its own corrector.
+  logic            word_rd_r;
+  logic [     1:0] word_idx_r;
   logic [FE_W-1:0] golden_word;
   logic            golden_ue;
+  logic            golden_host_rvalid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_rd_r  <= 1'b0;
+      word_idx_r <= '0;
+    end else begin
+      word_rd_r  <= i_word_rd;
+      word_idx_r <= i_word_idx;
+    end
+  end
 
   rp_cfg_table #(
       .DATA_W(FE_W),
       .WORDS (FE_WORDS),
       .IDX_W (WORD_IDX_W)
   ) u_golden_table (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_frame_rd  (i_word_rd),
-      .i_frame_idx (i_word_idx),
-      .i_host_we   (i_host_we),
-      .i_host_rd   (i_host_rd),
-      .i_host_idx  (i_host_idx),
-      .i_host_wdata(i_host_wdata),
-      .o_data      (golden_word),
-      .o_frame_ue  (golden_ue),
-      .o_ce        (o_ce),
-      .o_ue        (o_ue)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_frame_rd   (word_rd_r),
+      .i_frame_idx  (word_idx_r),
+      .i_host_we    (i_host_we),
+      .i_host_rd    (i_host_rd),
+      .i_host_idx   (i_host_idx),
+      .i_host_wdata (i_host_wdata),
+      .o_host_rvalid(golden_host_rvalid),
+      .o_data       (golden_word),
+      .o_frame_ue   (golden_ue),
+      .o_ce         (o_ce),
+      .o_ue         (o_ue)
   );
 
   assign o_word = golden_word;
@@ -84,12 +132,12 @@ module rp_selftest
     if (!i_rst_n) begin
       host_rdone_r <= 1'b0;
     end else begin
-      host_rdone_r <= i_host_rd;
+      host_rdone_r <= golden_host_rvalid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_host_rd) host_rdata_r <= golden_word;
+    if (golden_host_rvalid) host_rdata_r <= golden_word;
   end
 
   assign o_host_rdone = host_rdone_r;
@@ -98,7 +146,7 @@ module rp_selftest
   // SIGNATURE STAGE
   // The latents are registered first and the CRC of all 16 bytes is taken in the next cycle.
   logic                                 check_valid_r;
-  logic        [LATENTS-1:0][ACT_W-1:0] check_latent_r;
+  latent_t                              check_latent_r;
   signature_t                           crc;
   logic                                 check_frame;
 
@@ -122,17 +170,14 @@ module rp_selftest
     if (check_frame) check_latent_r <= i_frame_latent;
   end
 
-  always_comb begin
-    crc = SIGNATURE_CRC_INIT;
-    for (int b = 0; b < SIGNATURE_BYTES; b++) begin
-      for (int i = ACT_W - 1; i >= 0; i--) begin
-        if (crc[SIGNATURE_W-1] ^ check_latent_r[b][i]) begin
-          crc = {crc[SIGNATURE_W-2:0], 1'b0} ^ SIGNATURE_CRC_POLY;
-        end else begin
-          crc = {crc[SIGNATURE_W-2:0], 1'b0};
-        end
-      end
-    end
+  // CRC
+  // The bit-serial form synthesizes to a chain of 128 steps. The CRC is linear in the latent
+  // bits, so each signature bit is taken instead as the XOR of a constant set of them, on top
+  // of the CRC of an all-zero frame.
+  for (genvar k = 0; k < SIGNATURE_W; k++) begin : g_crc
+    localparam latent_t MASK = crc_mask(SIGNATURE_IDX_W'(k));
+
+    assign crc[k] = CRC_OF_ZERO[k] ^ (^(check_latent_r & MASK));
   end
 
   // TEST STATE

@@ -36,3 +36,14 @@ if { [llength $wdata_out] > 0 } {
   set_multicycle_path -setup 2 -to $wdata_out
   set_multicycle_path -hold 1 -to $wdata_out
 }
+
+# LINK CONFIGURATION
+# LINK_CFG is written only in CONFIG, while the links are idle, and a frame can enter the
+# front end no earlier than the next I2C command. The path from the voted link configuration
+# through the pair multiplexers to the links therefore has two cycles. It is a port-to-port
+# path, and the hold delay cells that the link outputs need sit on it.
+set link_cfg_in [get_ports -quiet i_link_cfg*]
+if { [llength $link_cfg_in] > 0 } {
+  set_multicycle_path -setup 2 -from $link_cfg_in
+  set_multicycle_path -hold 1 -from $link_cfg_in
+}

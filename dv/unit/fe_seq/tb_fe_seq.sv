@@ -111,7 +111,12 @@ module tb_fe_seq;
       .o_tmr_mismatch(fe_mismatch)
   );
 
-  assign golden_word = golden_tab[golden_idx];
+  // The self-test returns a golden word one cycle after the read.
+  logic [1:0] golden_idx_r;
+
+  always @(posedge clk) golden_idx_r <= golden_idx;
+
+  assign golden_word = golden_tab[golden_idx_r];
 
   rp_sequencer u_seq (
       .i_clk         (clk),

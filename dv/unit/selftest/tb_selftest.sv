@@ -457,6 +457,8 @@ module tb_selftest;
     host_idx = 2'(k);
     @(negedge clk);
     host_rd = 1'b0;
+    check_eq({what, ": read not done after one cycle"}, host_rdone, 0);
+    @(negedge clk);
     check_eq({what, ": read done"}, host_rdone, 1);
     check_eq({what, ": read data"}, host_rdata, golden[k]);
   endtask
@@ -794,7 +796,7 @@ module tb_selftest;
     check_eq("both tables: one golden slot", golden_frames > 0, 1);
     check_eq("both tables: golden corrections", n_ce - ce_before, FE_WORDS);
     check_eq("both tables: gain corrections", n_gain_ce - gain_ce_before, FE_WORDS);
-    check_eq("both tables: cycles with two corrections", ce_pairs - pairs_before, FE_WORDS - 1);
+    check_eq("both tables: cycles with two corrections", ce_pairs - pairs_before, FE_WORDS);
     check_status(4'b0110, "both tables");
     for (int k = 0; k < FE_WORDS; k++) begin
       check_eq($sformatf("both tables: golden word %0d written back", k), golden_code(k),
