@@ -295,7 +295,7 @@ module rp_regfile
   );
 
   // RESPONSE
-  // A table write completes in the command cycle; a table read answers two cycles later.
+  // A table write completes in the command cycle; a table read answers three cycles later.
   mem_ctl_t ctl_nxt;
   logic     ctl_mismatch;
   logic     resp_done;
