@@ -28,7 +28,7 @@ grep -q "^PASS  top_gate_vectors" "$out/rtl.txt" || { echo "gate: RTL run of the
 rm -rf "$out/vectors"
 mkdir -p "$out/vectors"
 "$out/rtl/build_top_encoder/tb_encoder" +test=gate_vectors +seed=48 +frames="$frames" +net=$net +cfg=$cfg \
-  +vectors="$out/vectors" >"$out/rtl_vectors.log" 2>&1
+  +vectors="$out/vectors" +verilator+coverage+file+"$out/rtl_vectors.dat" >"$out/rtl_vectors.log" 2>&1
 grep -q "PASS: gate_vectors" "$out/rtl_vectors.log" || { echo "gate: vector run failed, see $out/rtl_vectors.log"; exit 1; }
 
 # NETLIST

@@ -110,8 +110,9 @@ variants except the glue in `rp_array` (read-back register and its decoders), `r
 the tops (reset synchronizer), which `make synth` times at full size and which is not laid
 out. Units are timed at 10.4 ns with propagated clocks at the slow and fast corners. Every
 port has a maximum delay of 30% of the period and a minimum of a tenth of the period for
-the neighbouring register's clock insertion, and the memory write data has two cycles
-(reasons in the SDC).
+the neighbouring register's clock insertion. The memory write data and the LINK_CFG
+settings, which change only while the array is stopped, have two cycles (reasons in the
+SDC).
 
 `make gate` replays the top-level test `top_gate_vectors` on the synthesized encoder netlist
 in Icarus, from X, with the tile memories loaded as in the RTL test, and compares every
@@ -135,8 +136,8 @@ because a full test is too slow at gate level.
 | One tile, standard cells | about 0.105 mm2 (share of the target) | 0.166 mm2: compute 0.092, memory 0.059, switch 0.010, control 0.006; worst path +1.158 ns before placement | `make synth-tile` |
 | Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.723 ns (self-test latent register to an upset counter) | `make synth` |
 | TMR copies kept through synthesis | three per register | 227 registers, 2,561 flops in each copy | `make synth` |
-| Layout, tile and front end (first attempt, RTL of the start of this round) | every net routed, no DRC, no negative slack at either corner | detailed route not finished; after global route the tile misses setup by 0.48 ns (host read-back path) and the front end by 0.08 ns (gain-table read path); hold +0.21 ns; areas after placement 0.291 and 0.243 mm2 | `make pnr-unit` |
-| Gate level, synthesized encoder from X in Icarus | one top-level test passes, control outputs known after reset | 4 frames of dense 64 -> 16 at II 32: 20 of 20 uplink words as the model expects; `o_up_valid`, `o_up_first`, `o_sda_oe` and `o_alarm` known after reset | `make gate` (steps run one by one) |
+| Layout, second attempt, after global route (detailed route not finished in any unit) | every net routed, no DRC, no negative slack at either corner | tile: setup -0.21 ns slow (TNS -2.94 ns), hold +0.20 ns fast, 0.290 mm2 placed; front end: setup +0.25 ns slow and +2.52 ns fast, hold +0.26 ns slow and +0.20 ns fast, 0.252 mm2; sequencer: setup -0.01 ns slow, hold -0.30 ns fast, 0.047 mm2; raw-frame pipe: setup +0.06 ns slow, hold +0.20 ns fast, 0.454 mm2 with its SRAMs; the other eight units not run | `make pnr-unit` |
+| Gate level, synthesized encoder from X in Icarus | one top-level test passes, control outputs known after reset | 4 frames of dense 64 -> 16 at II 32: 20 of 20 uplink words as the model expects (20,800 cycles, 606 s); `o_up_valid`, `o_up_first`, `o_sda_oe` and `o_alarm` known after reset | `make gate` |
 | Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 395 upsets (80 control, 81 configuration, 87 datapath, 65 single and 82 double SRAM) in 200,000 cycles; 6,250 frames, 6 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
 | Upset campaign, reference network at II 32 | as above | 396 upsets (81 control, 88 configuration, 67 datapath, 81 single and 79 double SRAM) in 200,000 cycles; 6,250 frames, 21 corrupted by datapath upsets, at most one per upset; 48 double errors in executed words flagged 83 frames, 31 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
 | Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (71 control, 76 configuration, 75 datapath, 86 single SRAM with 19 in the raw store, 89 double SRAM with 26 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted by datapath upsets, at most one per upset; 34 double errors in executed tile words flagged 57 decisions, 29 found by scrub, none missed; all 8 packets read from a row with a double error flagged | `make test` (`trig_upset_full`) |
@@ -162,14 +163,31 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   0.003 mm2 of tile control for the maintenance syncs, so the tile did not shrink. What the
   controller must keep (two SECDED decoders, the triplicated decode register, the pending,
   stuck-bit and check records) is already about 0.040 mm2.
-- Layout: `make pnr` is built, but only its first attempt at the tile and the front end was
-  run, on the RTL of the start of this round, and neither finished detailed route in the
-  time given. After global route the tile misses setup by 0.48 ns on the path from the SRAM
-  read data through the host read-back AND-OR to the array's read-back register, and the
-  front end by 0.08 ns on the gain-table read path. The fixes are RTL changes that are not
-  made yet: a register on the tile's read-back codeword, and a registered gain read request.
-  The other ten units have not been laid out, and `make pnr` and `make gate` have not been
-  run end to end through make (their steps were run one by one).
+- Layout, after two attempts: no unit has finished detailed route, so no DRC or unrouted
+  count exists. The first attempt's misses were fixed in the RTL: the tile registers its
+  read-back codeword (a command read now answers four cycles after it reaches the array),
+  and the gain and golden tables register the host read request and write every read word
+  back through the corrector, so their clock-gate enables no longer wait for the syndrome.
+  In the second attempt, after global route, the tile still misses setup by 0.21 ns at the
+  slow corner on the path from the weight SRAM through the SECDED decoder into the
+  maintenance check register, with paths into the decode register near -0.24 ns during
+  repair. The SRAM's clock-to-output is about 5.2 ns there. The check-stage select was
+  then moved after the index and value are formed (proved equivalent by Yosys), which has not
+  been laid out. The sequencer misses setup by 0.01 ns on the combinational path from
+  `i_cfg` to `o_token`, which the SDC gives only the 40% of the period left by the two port
+  budgets, and hold by 0.30 ns at `o_token` against the minimum output delay. The front end
+  and the raw-frame pipe meet timing after global route. The front end's detailed route had
+  3,975 open violations at 40% of its first iteration and the sequencer's 1,280 at 80% when
+  the runs were stopped for machine time. `rp_selftest`, `rp_upset_mon`, `rp_regfile`,
+  `rp_i2c_target`, `rp_cfg_store`, `rp_egress`, `rp_uplink_fmt` and `rp_scorer` were not
+  laid out, so `make pnr` has not run end to end.
+- `make synth` gave 3.30 mm2 with the registered table reads, before the tile's response
+  register was added (64 codeword flops and three response flops per tile), which has not
+  been synthesized. The per-unit table in `doc/microarchitecture.rst` predates both.
+- The tile's new done and refused response flops are single copies, like the array's
+  response flops. An upset gives a false done, which is ignored with no command in flight,
+  or a lost one, which the register file reports as refused after its timeout. No directed
+  test covers this.
 - The input links into column 3 and row 3 cross the array from the front end without a
   register; their slow-corner timing is covered only by `make synth` before placement.
 - The 75% utilization target is met by the requirement's count of network MACs, which
@@ -178,10 +196,6 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
   fresh II 48 or II 64 solve reaches the committed egress time and reproduces the reference,
   not that it equals the committed image. The II 32 template solve repeats exactly.
-- The `+seed` argument does not change the upset draws of the encoder's full campaign (seeds
-  45 and 59 drew the same sequence), so `top_refnet32_upset_full` also sets
-  `+verilator+seed` to draw a sequence of its own. Other `$urandom` draws of `tb_encoder`
-  have not been checked for the same effect.
 - The upset campaigns with every flop (`top_upset_full`, `top_refnet32_upset_full`,
   `trig_upset_full`) switch assertions off for a short window after each datapath upset,
   because a link-register upset trips the switch's hold assertion.
@@ -226,8 +240,12 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
   tolerance, before the exact overflow prediction replaced it. Both tests and both coverage
   targets (`coverage_encoder`, `coverage_trigger`) are listed in
   `dv/tests/known_failures.list`, so CI prints their result without failing on it.
-- `uplink` fails its own sample-size check on the merged tree: it asks for at least 100
-  upsets of the packet control copies inside packets and the run gave 99 (105 before the
-  merge). Every packet stayed exact and every mismatch was reported. It is listed in
-  `dv/tests/known_failures.list` until the run is made long enough.
+- Coverage holes without a test: the encoder's cover point `cp_reset_cuts_packet` is
+  missed, because `top_reset_cut` asserts reset while the cover still samples the header
+  word, and no test asserts reset on a later word of a packet. The sequencer's path from
+  DRAIN to STOPPING (run cleared after an off-phase strobe, before relock) is not reached
+  by any test. `coverage_encoder` is listed in `dv/tests/known_failures.list` for the
+  missed cover point.
+- The array model in the `i2c` unit testbench answers a table read one cycle after the
+  command, where the RTL now takes three, so that unit test does not check the latency.
 - Mutants M25 and M57 are waived, with their reasons in `dv/mutants/mutants.tsv`.
