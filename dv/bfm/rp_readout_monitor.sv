@@ -25,6 +25,7 @@ module rp_readout_monitor
   logic stalled_last;
   int transfers;
   int stalls;
+  longint data_upset_cycle = -8;  // an upset campaign flipped the readout data register here
 
   initial begin
     state = 1;
@@ -65,7 +66,9 @@ module rp_readout_monitor
                i_cycle, count);
       count = 0;
     end else if (stalled && !quiet) begin
-      rp_scoreboard_pkg::sb.check(i_ro_valid === 1'b1 && i_ro_data === stalled_data && i_ro_first === stalled_first &&
+      // A held word may change only by an upset of the data register in this or the last cycle
+      rp_scoreboard_pkg::sb.check(i_ro_valid === 1'b1 && (i_ro_data === stalled_data || i_cycle - data_upset_cycle <= 1) &&
+                                  i_ro_first === stalled_first &&
                                   i_ro_last === stalled_last,
                                   $sformatf("readout word %h first %b last %b withdrawn or changed to valid %b %h %b %b at cycle %0d",
                                             stalled_data, stalled_first, stalled_last, i_ro_valid, i_ro_data,

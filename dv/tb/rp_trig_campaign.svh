@@ -229,6 +229,7 @@ task automatic test_upset_full();
             sb.add_datapath_upset(cycle);
             $assertoff;
             assertions_back = cycle + MISSING_AFTER + 2 * cfg_ii;
+            if (flop_name[index] == "u_raw_pipe.u_readout.data_r") u_ro.data_upset_cycle = cycle;
           end else if (flop_name[index].substr(0, 23) == "u_core.u_sequencer.sync_") begin
             // The sequencer asserts that its three sync copies agree, which this upset breaks until the next edge
             $assertoff;
