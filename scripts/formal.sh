@@ -16,7 +16,10 @@ done
 run_task() {
   local task=$1
   local start=$SECONDS
-  timeout "$limit" sby -f --prefix "$out/rp_formal" "$sby_file" "$task" >"$out/$task.log" 2>&1
+  # Each task gets a folder of its own, because sby keeps one status database per prefix and
+  # tasks that open a shared one at the same moment can fail with a disk I/O error.
+  mkdir -p "$out/$task"
+  timeout "$limit" sby -f --prefix "$out/$task/rp_formal" "$sby_file" "$task" >"$out/$task.log" 2>&1
   echo $((SECONDS - start)) >"$out/$task.seconds"
 }
 
