@@ -131,20 +131,20 @@ because a full test is too slow at gate level.
 | Latency, dense 64 -> 16 at II 32 | | 33 cycles on every frame | `make test` (`top_dense_random`) |
 | Trigger latency, reference network at II 32 | at most 96 cycles | 72 cycles on every frame | `make test` (`trig_refnet_ii32`) |
 | Trigger latency, dense 64 -> 16 at II 32 | at most 96 cycles | 50 cycles on every frame | `make test` (`trig_random`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.29 mm2 (3.44 mm2 at the start of this round); 32 SRAM macros, 1.62 mm2 | `make synth` |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.30 mm2 with the registered table reads, before the tile response register was added (3.29 mm2 before them, 3.44 mm2 at the start of this round); 32 SRAM macros, 1.62 mm2 | `make synth` |
 | Encoder area by unit | | tiles 16 x 0.166 = 2.66 mm2 (compute 0.093, memory 0.058, switch 0.010, control 0.006), front end 0.243, self-test 0.119, register file and I2C 0.087, upset monitor 0.055, sequencer 0.044, egress and uplink 0.030, configuration store 0.023, other 0.029 | `make synth` |
 | One tile, standard cells | about 0.105 mm2 (share of the target) | 0.166 mm2: compute 0.092, memory 0.059, switch 0.010, control 0.006; worst path +1.158 ns before placement | `make synth-tile` |
 | Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.723 ns (self-test latent register to an upset counter) | `make synth` |
 | TMR copies kept through synthesis | three per register | 227 registers, 2,561 flops in each copy | `make synth` |
 | Layout, second attempt, after global route (detailed route not finished in any unit) | every net routed, no DRC, no negative slack at either corner | tile: setup -0.21 ns slow (TNS -2.94 ns), hold +0.20 ns fast, 0.290 mm2 placed; front end: setup +0.25 ns slow and +2.52 ns fast, hold +0.26 ns slow and +0.20 ns fast, 0.252 mm2; sequencer: setup -0.01 ns slow, hold -0.30 ns fast, 0.047 mm2; raw-frame pipe: setup +0.06 ns slow, hold +0.20 ns fast, 0.454 mm2 with its SRAMs; the other eight units not run | `make pnr-unit` |
 | Gate level, synthesized encoder from X in Icarus | one top-level test passes, control outputs known after reset | 4 frames of dense 64 -> 16 at II 32: 20 of 20 uplink words as the model expects (20,800 cycles, 606 s); `o_up_valid`, `o_up_first`, `o_sda_oe` and `o_alarm` known after reset | `make gate` |
-| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 395 upsets (80 control, 81 configuration, 87 datapath, 65 single and 82 double SRAM) in 200,000 cycles; 6,250 frames, 6 corrupted by datapath upsets, at most one per upset; every double error flagged | `make test` (`top_upset_full`) |
-| Upset campaign, reference network at II 32 | as above | 396 upsets (81 control, 88 configuration, 67 datapath, 81 single and 79 double SRAM) in 200,000 cycles; 6,250 frames, 21 corrupted by datapath upsets, at most one per upset; 48 double errors in executed words flagged 83 frames, 31 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
-| Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (71 control, 76 configuration, 75 datapath, 86 single SRAM with 19 in the raw store, 89 double SRAM with 26 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted by datapath upsets, at most one per upset; 34 double errors in executed tile words flagged 57 decisions, 29 found by scrub, none missed; all 8 packets read from a row with a double error flagged | `make test` (`trig_upset_full`) |
+| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (81 control, 74 configuration, 79 datapath, 85 single and 77 double SRAM) in 200,000 cycles; 6,250 frames, 4 corrupted by datapath upsets, at most one per upset; 48 double errors in executed words flagged 48 frames, 29 found by scrub, none missed | `make test` (`top_upset_full`) |
+| Upset campaign, reference network at II 32 | as above | 396 upsets (94 control, 77 configuration, 86 datapath, 67 single and 72 double SRAM) in 200,000 cycles; 6,250 frames, 20 corrupted by datapath upsets, at most one per upset; 46 double errors in executed words flagged 79 frames, 26 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
+| Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (71 control, 81 configuration, 73 datapath, 86 single SRAM with 17 in the raw store, 86 double SRAM with 28 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted by datapath upsets, at most one per upset; 34 double errors in executed tile words flagged 55 decisions, 24 found by scrub, none missed; 7 packets read from a row with a planted double error, 8 packets flagged uncorrectable | `make test` (`trig_upset_full`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
-| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | not yet measured on this tree by a complete run (an earlier partial merge of six trigger tests gave 93.0% of lines and 90.2% of branches) | `make coverage` |
+| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | encoder: 97.1% of lines (908 of 935), 94.0% of branches, 8 of 9 cover points (`cp_reset_cuts_packet` missed); trigger: 99.2% of lines, 93.9% of branches, 14 of 14 cover points, measured before the registered table reads and the tile's response register | `make coverage` |
 | Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset: all unbounded (abc pdr, or k-induction of length 8); two covers reached at depths 130 and 24 | `make formal` |
-| Mutants (deliberate one-line faults) | 30, at most two waived | 44 rows, 22 in control logic, all run in CI. M56, M58 and M59, drawn over the shared table module, are killed and M57 is waived; M25 is waived; the other 39 rows were killed when last run, before this round's RTL changes, and have not yet completed a run on this tree | `make mutants` |
+| Mutants (deliberate one-line faults) | 30, at most two waived | 44 rows, 22 in control logic, all run in CI. 42 killed and M25 and M57 waived on the RTL before the registered table reads and the tile's response register; on the RTL with them the mutants have not completed a run | `make mutants` |
 
 `make synth` and `make synth-tile` run the OpenROAD flow's own synthesis script
 (`syn/orfs/synth.mk`: slang front end, area-oriented ABC with its buffering and sizing
@@ -233,13 +233,18 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - Formal: the proofs run at II 8 only, with the tile SRAMs free, the zeroing walk held off
   in the array harness, and upsets in triplicated registers and sync copies only
   (`doc/verification.rst` lists what is left out).
-- A complete `bash .ci/run` on the final tree had not finished when this was written, so
-  the CI time, the coverage figures and the results of two tests are not known yet. The new
-  test `trig_soft_reset_run` (soft reset in `RUN` at the trigger top level) has not run to
-  completion, and `trig_upset_full` passed only with the trigger monitor's former overflow
-  tolerance, before the exact overflow prediction replaced it. Both tests and both coverage
-  targets (`coverage_encoder`, `coverage_trigger`) are listed in
-  `dv/tests/known_failures.list`, so CI prints their result without failing on it.
+- CI time: the half-hour aim is not shown. On this 8-core machine, with a second full run
+  beside it, `.ci/run` of the tree before the layout fixes spent 36 minutes up to the end of
+  `make test`, and its mutants ran for more than 16 minutes after that. The longest single
+  item is the `i2c` unit testbench, whose build takes about 26 minutes at -Os since it
+  compares the golden words at full width, and each of its six mutants builds it again.
+  The cost table `dv/tests/costs.tsv`, which orders the builds and runs, was drawn from
+  partial runs and has not been regenerated from a complete one.
+- On the RTL with the registered table reads and the tile's response register, lint, elab,
+  every test and `make formal` have run (`trig_upset_full` first failed on the readout
+  monitor's hold check after a campaign upset of the readout data register, which the
+  monitor now accepts in that cycle, and was run again alone), but the mutants have not
+  completed a run.
 - Coverage holes without a test: the encoder's cover point `cp_reset_cuts_packet` is
   missed, because `top_reset_cut` asserts reset while the cover still samples the header
   word, and no test asserts reset on a later word of a packet. The sequencer's path from
