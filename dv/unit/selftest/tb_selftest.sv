@@ -927,10 +927,13 @@ module tb_selftest;
     end
   end
 
+  // WATCHDOG
+  // A count of cycles, about 25 times the length of the test, because the unit build has no
+  // timescale and a delay in time units would run for millions of cycles.
   initial begin
-    #400us;
-    $display("FAIL tb_selftest time-out");
-    $fatal(1, "tb_selftest time-out");
+    repeat (100000) @(posedge clk);
+    $display("FAIL tb_selftest cycle watchdog at cycle %0d", cyc);
+    $fatal(1, "tb_selftest cycle watchdog");
   end
 
 endmodule
