@@ -234,9 +234,16 @@ module tb_i2c;
     if (errors >= MAX_ERRORS) $fatal(1, "tb_i2c stopped after %0d failures", errors);
   endtask
 
-  // Wide enough for a golden word
-  task automatic check_eq(input string what, input logic [FE_W-1:0] got,
-                          input logic [FE_W-1:0] exp);
+  task automatic check_eq(input string what, input longint unsigned got,
+                          input longint unsigned exp);
+    checks++;
+    if (got !== exp) fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, exp));
+  endtask
+
+  // Golden words are compared at full width here only, because a 160-bit compare and format
+  // inlined at every check_eq call made the bench's build take many minutes.
+  task automatic check_word(input string what, input logic [FE_W-1:0] got,
+                            input logic [FE_W-1:0] exp);
     checks++;
     if (got !== exp) fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, exp));
   endtask
@@ -326,9 +333,17 @@ module tb_i2c;
   assign mem_ue      = 1'b0;
 
   // GAIN TABLE AND GOLDEN FRAME MODELS
-  // Both answer a read one cycle after the strobe, as the front end and the self-test do.
+  // A read answers TABLE_LAT cycles after the strobe, as the gain word register of the front
+  // end and the read register of the self-test do. The read word is valid in the answer cycle
+  // only, and other cycles carry noise, so a register file that takes it early or late fails.
+  localparam int TABLE_LAT = 2;
   logic [GAIN_WORD_W-1:0] gain_table[FE_WORDS];
   logic [FE_W-1:0] golden_table[FE_WORDS];
+  logic [TABLE_LAT-1:0] gain_rd_pipe;
+  logic [TABLE_LAT-1:0] golden_rd_pipe;
+  logic [TABLE_LAT-1:0][1:0] gain_idx_pipe;
+  logic [TABLE_LAT-1:0][1:0] golden_idx_pipe;
+  logic [FE_W-1:0] table_noise;
   int gain_writes;
   int golden_writes;
   int table_reads;
@@ -340,8 +355,11 @@ module tb_i2c;
       golden_writes = 0;
       table_reads   = 0;
     end
-    gain_rdone   <= rst_n && gain_rd;
-    golden_rdone <= rst_n && golden_rd;
+    gain_rd_pipe    <= rst_n ? {gain_rd_pipe[TABLE_LAT-2:0], gain_rd} : '0;
+    golden_rd_pipe  <= rst_n ? {golden_rd_pipe[TABLE_LAT-2:0], golden_rd} : '0;
+    gain_idx_pipe   <= {gain_idx_pipe[TABLE_LAT-2:0], gain_idx};
+    golden_idx_pipe <= {golden_idx_pipe[TABLE_LAT-2:0], golden_idx};
+    table_noise     <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
     if (rst_n && gain_we) begin
       gain_table[gain_idx] <= gain_wdata;
       gain_writes++;
@@ -350,13 +368,39 @@ module tb_i2c;
       golden_table[golden_idx] <= golden_wdata;
       golden_writes++;
     end
-    if (rst_n && gain_rd) begin
-      gain_rdata <= gain_table[gain_idx];
-      table_reads++;
+    if (rst_n && (gain_rd || golden_rd)) table_reads++;
+  end
+
+  assign gain_rdone   = gain_rd_pipe[TABLE_LAT-1];
+  assign golden_rdone = golden_rd_pipe[TABLE_LAT-1];
+  assign gain_rdata   = gain_rdone ? gain_table[gain_idx_pipe[TABLE_LAT-1]] :
+                                     table_noise[GAIN_WORD_W-1:0];
+  assign golden_rdata = golden_rdone ? golden_table[golden_idx_pipe[TABLE_LAT-1]] : ~table_noise;
+
+  // TABLE READ LATENCY
+  // A table read must show done in MEM_STATUS within TABLE_READ_CYCLES of the MEM_CMD write.
+  localparam int TABLE_READ_CYCLES = 4;
+  int cycle;
+  int cmd_cycle;
+  bit table_read_open;
+  int table_reads_timed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle             <= 0;
+      table_read_open   <= 1'b0;
+      table_reads_timed <= 0;
+    end else begin
+      cycle <= cycle + 1;
     end
-    if (rst_n && golden_rd) begin
-      golden_rdata <= golden_table[golden_idx];
-      table_reads++;
+    if (rst_n && bus_wr && bus_addr == ADDR_MEM_CMD) cmd_cycle <= cycle;
+    if (rst_n && (gain_rd || golden_rd)) table_read_open <= 1'b1;
+    if (rst_n && table_read_open && !u_regfile.ctl.busy) begin
+      table_read_open <= 1'b0;
+      table_reads_timed <= table_reads_timed + 1;
+      if (!u_regfile.ctl.done) fail("table read not done");
+      if (cycle - cmd_cycle > TABLE_READ_CYCLES)
+        fail($sformatf("table read done %0d cycles after the command", cycle - cmd_cycle));
     end
   end
 
@@ -368,18 +412,46 @@ module tb_i2c;
 
   // verilator lint_on BLKSEQ
 
+  // HOST PORT
+  // Every transfer runs in this one process. The master's bus tasks are inlined where they
+  // are called, and a call in each test task made the bench's C++ too large to build quickly.
+  bit host_busy = 1'b0;
+  bit host_read;
+  logic [6:0] host_device;
+  reg_addr_t host_addr;
+  int host_count;
+
+  initial begin
+    forever begin
+      wait (host_busy);
+      if (host_read) u_master.read_regs(host_device, host_addr, host_count);
+      else u_master.write_regs(host_device, host_addr, host_count);
+      host_busy = 1'b0;
+    end
+  end
+
+  task automatic host_transfer(input bit read, input logic [6:0] device, input reg_addr_t addr,
+                               input int count);
+    host_read   = read;
+    host_device = device;
+    host_addr   = addr;
+    host_count  = count;
+    host_busy   = 1'b1;
+    wait (!host_busy);
+  endtask
+
   // HOST ACCESS
   task automatic host_write(input reg_addr_t addr, input byte unsigned values[$],
                             input string what);
     foreach (values[i]) u_master.data_buf[i] = values[i];
-    u_master.write_regs(DEVICE, addr, values.size());
+    host_transfer(1'b0, DEVICE, addr, values.size());
     check_eq({what, ": address ACK"}, u_master.last_ack, 1);
     check_eq({what, ": data ACK"}, u_master.data_ok, 1);
   endtask
 
   task automatic host_read_check(input reg_addr_t addr, input byte unsigned expected[$],
                                  input string what);
-    u_master.read_regs(DEVICE, addr, expected.size());
+    host_transfer(1'b1, DEVICE, addr, expected.size());
     check_eq({what, ": address ACK"}, u_master.last_ack, 1);
     foreach (expected[i]) begin
       check_eq($sformatf("%s: byte at 0x%04h", what, addr + i), u_master.data_buf[i], expected[i]);
@@ -394,7 +466,7 @@ module tb_i2c;
   // TESTS
   task automatic test_not_ready();
     u_master.data_buf[0] = 8'd40;
-    u_master.write_regs(DEVICE, ADDR_II, 1);
+    host_transfer(1'b0, DEVICE, ADDR_II, 1);
     check_eq("own address NACKed during INIT", u_master.last_ack, 0);
     check_eq("II untouched during INIT", cfg.ii, 32);
   endtask
@@ -419,7 +491,7 @@ module tb_i2c;
     logic [6:0] others[3] = '{{4'b1010, STRAP ^ 3'b001}, {4'b1011, STRAP}, 7'h00};
     foreach (others[i]) begin
       u_master.data_buf[0] = 8'd50;
-      u_master.write_regs(others[i], ADDR_II, 1);
+      host_transfer(1'b0, others[i], ADDR_II, 1);
       check_eq($sformatf("address 0x%02h NACKed", others[i]), u_master.last_ack, 0);
       check_eq("II untouched by other device", cfg.ii, 40);
     end
@@ -583,7 +655,7 @@ module tb_i2c;
     host_write(ADDR_MEM_DATA_FIRST, bytes, "golden staging");
     mem_command(8'h01, 8'h02, "golden write");
     check_eq("one golden write", golden_writes, count_before + 1);
-    check_eq("golden word 3", golden_table[3], word);
+    check_word("golden word 3", golden_table[3], word);
     check_eq("no gain write for the golden kind", gain_writes, gain_before);
     host_write(ADDR_MEM_DATA_FIRST, zeros, "golden clear staging");
     reads_before = table_reads;
@@ -789,6 +861,7 @@ module tb_i2c;
     test_i2c_upsets();
     test_mem_status_upset();
     check_eq("no monitor upset", mon_mismatch, 0);
+    check_eq("every table read timed", table_reads_timed, table_reads);
 
     if (errors == 0) begin
       $display("PASS tb_i2c (%0d checks)", checks);
