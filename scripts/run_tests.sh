@@ -21,6 +21,9 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSE
 # is left at -O0, because at -O1 that one function takes gcc longer than the rest of the build.
 top_flags="--timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
   -CFLAGS -I$PWD/dv/model $PWD/dv/model/rp_model.c"
+# Unit benches run for seconds, so their model code is compiled at -O0, which builds about
+# three times faster than the default -Os. The runtime library keeps -Os and comes from ccache.
+unit_flags="-MAKEFLAGS OPT_FAST=-O0"
 # The two top-level builds are the longest path of the run, so they compile with half the jobs
 # each. The -j 2 above would keep their code in two compile units, so --output-groups is given
 # as well. A top-level build still holds two slots, as a unit build does, because Verilator
@@ -142,7 +145,7 @@ add_build() {
 for i in "${!names[@]}"; do
   rm -f "$out/${names[$i]}.status"
   case "${kinds[$i]}" in
-    unit) add_build "${names[$i]}" "dv/unit/${names[$i]}/files.f" "tb_${names[$i]}" "" \
+    unit) add_build "${names[$i]}" "dv/unit/${names[$i]}/files.f" "tb_${names[$i]}" "$unit_flags" \
             "${default_cost[build_unit]}" ;;
     top) add_build top_encoder dv/tb/files.f tb_encoder "$top_flags" "${default_cost[build_top]}" ;;
     trig) add_build top_trigger dv/tb/files_trigger.f tb_trigger "$top_flags" "${default_cost[build_top]}" ;;
