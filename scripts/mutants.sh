@@ -7,6 +7,7 @@
 set -uo pipefail
 table=dv/mutants/mutants.tsv
 costs=dv/tests/costs.tsv
+source scripts/costs.sh
 cmd=${1:-run}
 
 # UNITS AND THEIR TESTS
@@ -135,9 +136,11 @@ one() {
     rm -rf "$tree"
     return
   fi
-  # Only the test's own unit bench is built; its cycle watchdog ends a hung run.
+  # Only the test's own unit bench is built, at -O0 and on one core, because rows run side by
+  # side and a unit run takes seconds. Its cycle watchdog ends a hung run.
   if ! (cd "$tree" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -j 2 -f "dv/unit/$test/files.f" --top-module "tb_$test" -Mdir obj -o tb >"$log" 2>&1); then
+      -j 1 -MAKEFLAGS OPT_FAST=-O0 -f "dv/unit/$test/files.f" --top-module "tb_$test" \
+      -Mdir obj -o tb >"$log" 2>&1); then
     echo "NOBUILD $id $file:$line" >"$result"
     rm -rf "$tree"
     return
@@ -155,8 +158,9 @@ one() {
 }
 
 run() {
-  local which=$1 out=$2 jobs=${3:-4}
-  # The runtime library objects are the same in every build, so ccache keeps them.
+  local which=$1 out=$2 jobs=${3:-$(nproc)}
+  # The runtime library and the unmutated code of a bench compile alike in every row, and the
+  # generated files name their sources by relative paths, so ccache serves them across rows.
   if command -v ccache >/dev/null; then
     export OBJCACHE=ccache
     export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
@@ -177,31 +181,37 @@ run() {
     rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$op"$'\t'"$old"$'\t'"$test")
   done <"$table"
 
-  # Rows start in order of the measured build and run time of their test, longest first, so
-  # the last slow builds do not run alone at the end.
-  declare -A cost=()
-  if [ -f "$costs" ]; then
-    while read -r key seconds _; do
-      case "$key" in ''|'#'*) continue ;; esac
-      cost[$key]=$seconds
-    done <"$costs"
-  fi
-  local row
+  # ORDER
+  # The first row of each test starts first, longest test first, and the other rows follow in
+  # the same order of tests. A mutant changes one unit, so most of the bench's code of a later
+  # row comes from ccache, which the first row of its test filled.
+  declare -A cost=() first=()
+  read_costs cost "$costs"
+  local row wave
   for row in "${rows[@]}"; do
     IFS=$'\t' read -r id file line op old test <<<"$row"
-    echo "$((${cost[build_$test]:-150} + ${cost[$test]:-20}))"$'\t'"$row"
-  done | sort -t$'\t' -k1,1nr -s >"$out/order.tsv"
+    wave=2
+    [ -n "${first[$test]:-}" ] || { wave=1; first[$test]=$id; }
+    echo "$wave"$'\t'"$((${cost[build_$test]:-150} + ${cost[$test]:-20}))"$'\t'"$row"
+  done | sort -t$'\t' -k1,1n -k2,2nr -s >"$out/order.tsv"
 
-  while IFS=$'\t' read -r _ id file line op old test; do
+  # RUNS
+  # Each row's wall, user and system seconds go to OUT/time for the cost of the row.
+  mkdir -p "$out/time"
+  while IFS=$'\t' read -r _ _ id file line op old test; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-    one "$out" "$id" "$file" "$line" "$op" "$old" "$test" &
+    (
+      TIMEFORMAT='%R %U %S'
+      { time one "$out" "$id" "$file" "$line" "$op" "$old" "$test" 2>&3; } 3>&2 2>"$out/time/$id"
+    ) &
   done <"$out/order.tsv"
   wait
   local killed=0 survived=0 unbuilt=0 waived=0
   for id in "${ids[@]}"; do
-    local result
+    local result seconds
     result=$(cat "$out/$id.result" 2>/dev/null || echo "SURVIVED $id (no result)")
-    echo "$result"
+    seconds=$(awk '{ printf "%.0f", $2 + $3 }' "$out/time/$id" 2>/dev/null)
+    echo "$result${seconds:+ [$seconds cpu s]}"
     case "$result" in
       KILLED* | EQUIVALENT*) killed=$((killed + 1)) ;;
       WAIVED*) waived=$((waived + 1)) ;;
@@ -225,6 +235,6 @@ run() {
 
 case "$cmd" in
   draw) draw "${2:-30}" "${3:-1}" "${4:-.}" ;;
-  run) run "${2:-all}" "${3:-build/mutants}" "${4:-4}" ;;
+  run) run "${2:-all}" "${3:-build/mutants}" "${4:-$(nproc)}" ;;
   *) echo "usage: mutants.sh draw N SEED [RE] | run all|ci OUT [JOBS]"; exit 2 ;;
 esac

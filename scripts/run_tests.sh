@@ -58,12 +58,8 @@ done <"$list"
 # Measured seconds per build and run, used only to start the longest work first. A name
 # missing from the table takes the default of its kind.
 declare -A cost=()
-if [ -f "$costs" ]; then
-  while read -r key seconds _; do
-    case "$key" in ''|'#'*) continue ;; esac
-    cost[$key]=$seconds
-  done <"$costs"
-fi
+source scripts/costs.sh
+read_costs cost "$costs"
 declare -A default_cost=([unit]=10 [top]=120 [trig]=120 [py]=30 [build_unit]=200 [build_top]=1500)
 
 # BUILDS
