@@ -1,3 +1,6 @@
+// Loop unrolling took Verilator over two minutes on this bench, and the run is seconds
+// long either way
+--unroll-count 1
 rtl/pkg/rp_pkg.sv
 rtl/pkg/rp_sched_pkg.sv
 rtl/common/rp_secded_dec.sv
