@@ -2,10 +2,11 @@
 # Runs the SymbiYosys tasks of dv/formal and fails unless every task ends in PASS.
 set -u
 out=${1:-build/formal}
-jobs=${2:-3}
+jobs=${2:-${FORMAL_JOBS:-$(nproc)}}
 limit=${FORMAL_TIMEOUT:-600}
 sby_file=dv/formal/rp_formal.sby
-tasks=(tmr seq seq_cover array array_cover)
+# Longest first, so that seq_cover does not run alone at the end
+tasks=(seq_cover array seq array_cover tmr)
 mkdir -p "$out"
 
 for tool in sby yosys yices-smt2; do
