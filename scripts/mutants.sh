@@ -192,7 +192,7 @@ run() {
     IFS=$'\t' read -r id file line op old test <<<"$row"
     wave=2
     [ -n "${first[$test]:-}" ] || { wave=1; first[$test]=$id; }
-    echo "$wave"$'\t'"$((${cost[build_$test]:-150} + ${cost[$test]:-20}))"$'\t'"$row"
+    echo "$wave"$'\t'"$((${cost[build_$test]:-50} + ${cost[$test]:-10}))"$'\t'"$row"
   done | sort -t$'\t' -k1,1n -k2,2nr -s >"$out/order.tsv"
 
   # RUNS

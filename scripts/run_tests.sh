@@ -60,7 +60,7 @@ done <"$list"
 declare -A cost=()
 source scripts/costs.sh
 read_costs cost "$costs"
-declare -A default_cost=([unit]=10 [top]=120 [trig]=120 [py]=30 [build_unit]=200 [build_top]=1500)
+declare -A default_cost=([unit]=5 [top]=30 [trig]=30 [py]=10 [build_unit]=50 [build_top]=350)
 
 # BUILDS
 build() {
