@@ -2,7 +2,7 @@
 # Runs the SymbiYosys tasks of dv/formal and fails unless every task ends in PASS.
 set -u
 out=${1:-build/formal}
-jobs=${2:-${FORMAL_JOBS:-$(nproc)}}
+jobs=${2:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-600}
 sby_file=dv/formal/rp_formal.sby
 # Longest first, so that seq_cover does not run alone at the end
