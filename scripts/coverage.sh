@@ -3,7 +3,7 @@
 set -uo pipefail
 tests=${1:-build/test}
 out=${2:-build/coverage}
-jobs=${3:-4}
+jobs=${3:-$(nproc)}
 list=dv/tests/tests.list
 known=dv/tests/known_failures.list
 mkdir -p "$out"

@@ -24,10 +24,9 @@ top_flags="--timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 # Unit benches run for seconds, so their model code is compiled at -O0, which builds about
 # three times faster than the default -Os. The runtime library keeps -Os and comes from ccache.
 unit_flags="-MAKEFLAGS OPT_FAST=-O0"
-# The two top-level builds are the longest path of the run, so they compile with half the jobs
-# each. The -j 2 above would keep their code in two compile units, so --output-groups is given
-# as well. A top-level build still holds two slots, as a unit build does, because Verilator
-# converts for minutes on about one core first and the unit builds fill the cores meanwhile.
+# The two top-level builds are the longest path of the run, so each compiles with half the jobs
+# and holds as many slots. The -j 2 above would keep their code in two compile units, so
+# --output-groups is given as well.
 top_jobs=$((jobs / 2))
 [ "$top_jobs" -ge 2 ] || top_jobs=2
 top_flags+=" --build-jobs $top_jobs --output-groups $top_jobs"
@@ -111,8 +110,8 @@ run() {
 }
 
 # TASKS
-# A task is a build or a run, and a run waits for the build of its bench. A build holds two
-# job slots (Verilator -j 2) and a run one.
+# A task is a build or a run, and a run waits for the build of its bench. A unit build holds
+# two job slots (Verilator -j 2), a top-level build top_jobs and a run one.
 task_key=()
 task_step=()
 task_after=()
@@ -129,22 +128,24 @@ add_task() {
 }
 
 add_build() {
-  local name=$1 fallback=$5
+  local name=$1 weight=$5 fallback=$6
   [ -n "${build_task[$name]:-}" ] && return
   build_task[$name]=${#task_key[@]}
   build_flist[$name]=$2
   build_top[$name]=$3
   build_extra[$name]=$4
-  add_task "build_$name" "build $name" -1 2 "${cost[build_$name]:-$fallback}"
+  add_task "build_$name" "build $name" -1 "$weight" "${cost[build_$name]:-$fallback}"
 }
 
 for i in "${!names[@]}"; do
   rm -f "$out/${names[$i]}.status"
   case "${kinds[$i]}" in
-    unit) add_build "${names[$i]}" "dv/unit/${names[$i]}/files.f" "tb_${names[$i]}" "$unit_flags" \
+    unit) add_build "${names[$i]}" "dv/unit/${names[$i]}/files.f" "tb_${names[$i]}" "$unit_flags" 2 \
             "${default_cost[build_unit]}" ;;
-    top) add_build top_encoder dv/tb/files.f tb_encoder "$top_flags" "${default_cost[build_top]}" ;;
-    trig) add_build top_trigger dv/tb/files_trigger.f tb_trigger "$top_flags" "${default_cost[build_top]}" ;;
+    top) add_build top_encoder dv/tb/files.f tb_encoder "$top_flags" "$top_jobs" \
+           "${default_cost[build_top]}" ;;
+    trig) add_build top_trigger dv/tb/files_trigger.f tb_trigger "$top_flags" "$top_jobs" \
+            "${default_cost[build_top]}" ;;
   esac
 done
 for i in "${!names[@]}"; do
