@@ -403,7 +403,8 @@ stops a run at 120 minutes, so every stage takes its job count from ``nproc``.
      - one core each, side by side
      - one check each
    * - ``make test``
-     - ``nproc`` slots, two for a build and one for a run
+     - ``nproc`` slots, two for a unit build, half of them for a top-level build and one
+       for a run
      - one check per test
    * - ``make coverage``
      - one core
