@@ -343,11 +343,18 @@ module tb_i2c;
   logic [TABLE_LAT-1:0] golden_rd_pipe;
   logic [TABLE_LAT-1:0][1:0] gain_idx_pipe;
   logic [TABLE_LAT-1:0][1:0] golden_idx_pipe;
-  logic [FE_W-1:0] table_noise;
+  logic [31:0] table_noise;  // xorshift, apart from the tests' random stream
   int gain_writes;
   int golden_writes;
   int table_reads;
   bit inject_ue = 1'b0;
+
+  function automatic logic [31:0] next_noise(input logic [31:0] x);
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    return x;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -359,7 +366,7 @@ module tb_i2c;
     golden_rd_pipe  <= rst_n ? {golden_rd_pipe[TABLE_LAT-2:0], golden_rd} : '0;
     gain_idx_pipe   <= {gain_idx_pipe[TABLE_LAT-2:0], gain_idx};
     golden_idx_pipe <= {golden_idx_pipe[TABLE_LAT-2:0], golden_idx};
-    table_noise     <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    table_noise     <= rst_n ? next_noise(table_noise) : 32'h2c0f_5a17;
     if (rst_n && gain_we) begin
       gain_table[gain_idx] <= gain_wdata;
       gain_writes++;
@@ -374,8 +381,9 @@ module tb_i2c;
   assign gain_rdone   = gain_rd_pipe[TABLE_LAT-1];
   assign golden_rdone = golden_rd_pipe[TABLE_LAT-1];
   assign gain_rdata   = gain_rdone ? gain_table[gain_idx_pipe[TABLE_LAT-1]] :
-                                     table_noise[GAIN_WORD_W-1:0];
-  assign golden_rdata = golden_rdone ? golden_table[golden_idx_pipe[TABLE_LAT-1]] : ~table_noise;
+                                     GAIN_WORD_W'({5{table_noise}});
+  assign golden_rdata = golden_rdone ? golden_table[golden_idx_pipe[TABLE_LAT-1]] :
+                                       ~{5{table_noise}};
 
   // TABLE READ LATENCY
   // A table read must show done in MEM_STATUS within TABLE_READ_CYCLES of the MEM_CMD write.
