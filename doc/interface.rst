@@ -752,14 +752,21 @@ Reset
 -----
 
 The block has one clock and one reset, so a reset always covers the whole block. The reset
-input passes through a two-flop synchronizer. Counting rising clock edges:
+input drives three two-flop synchronizer chains, and the block is reset by the majority of
+the three chain outputs. Counting rising clock edges:
 
-* the first edge that samples ``i_rst_n`` low clears the synchronizer, and the next edge
-  resets every register of the block, so ``o_up_valid`` is low from that edge on and a
-  packet in progress is cut without any further word;
+* the first edge that samples ``i_rst_n`` low clears every chain, and the next edge resets
+  every register of the block, so ``o_up_valid`` is low from that edge on and a packet in
+  progress is cut without any further word;
 * the first edge that samples ``i_rst_n`` high starts the release, and the block runs from
   the second edge after it. The input registers of the front end first capture the pins at
   that second edge.
+
+An upset in one flop of one chain is outvoted. It neither resets a running block nor moves
+the release edge, and the chain refills from its input within two cycles. A chain that
+disagrees with the other two is not counted in ``CONTROL_UPSETS``, because a chain that
+resolves the released input one edge later than the others would be counted after every
+reset.
 
 The block is then in ``INIT`` for 64 cycles while the tile memories are zeroed. Every
 strobe in ``INIT``, including one captured at the first running edge, is dropped and

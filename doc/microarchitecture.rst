@@ -17,7 +17,7 @@ Hierarchy
 .. code-block:: text
 
    rp_encoder_top / rp_trigger_top
-     rp_sync (reset)
+     rp_rst_sync         (reset, three chains)
      rp_core
        rp_i2c_target
        rp_regfile
@@ -1028,3 +1028,19 @@ that refuses datapath writes outside ``CONFIG`` and out-of-range values
 
 ``rp_upset_mon`` keeps the eight 16-bit saturating counters of the register map in
 triplicated registers, from event pulses, and the sticky alarm.
+
+``rp_rst_sync``
+^^^^^^^^^^^^^^^
+
+Both tops reset the core and the variant units from ``rp_rst_sync`` (``u_rst_sync``). It
+holds three two-flop chains (``g_chain[k].meta_r`` and ``g_chain[k].sync_r``), each in its own
+kept process, and ``o_rst_n`` is the majority of the three ``sync_r`` flops. Every chain is
+cleared by ``i_rst_n`` directly and loads a constant 1 once it is released, so a chain hit by
+an upset is back in step two cycles later without a refresh from the vote. The vote is
+combinational, which keeps the edges of the Reset section of the interface specification.
+
+With a single synchronizer, an upset of its second flop reset the whole block in traffic:
+frames in flight were lost and every configuration register took its reset value. With the
+vote, one upset chain changes nothing at the output. The chains report no mismatch, because a
+chain that resolves the released input one edge after the others would count an upset after
+every reset.

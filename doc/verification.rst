@@ -26,8 +26,11 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - every single-bit error corrected and named, every double-bit error detected,
        encoder equal to an encoder written from the check-bit rule
    * - ``tmr``
-     - ``rp_tmr_reg``
-     - any single-copy upset is voted out and repaired the next cycle
+     - ``rp_tmr_reg``, ``rp_rst_sync``
+     - any single-copy upset is voted out and repaired the next cycle; an upset of any one
+       flop of the reset synchronizer, in reset, in either cycle of the release or while
+       running, neither changes the reset output nor moves the release edge, and two low
+       chains reset the block
    * - ``tile_switch``
      - crossbar
      - every source to every output, multicast, hold, compute input register

@@ -7,6 +7,7 @@ rtl/common/rp_clk_gate.sv
 rtl/common/rp_latch.sv
 rtl/common/rp_latch_ram.sv
 rtl/common/rp_sync.sv
+rtl/common/rp_rst_sync.sv
 rtl/array/rp_tile_ctrl.sv
 rtl/array/rp_tile_maint.sv
 rtl/array/rp_tile_mem.sv

@@ -31,14 +31,10 @@ module rp_trigger_top
   // RESET SYNCHRONIZER
   logic rst_n;
 
-  rp_sync #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_rst_sync (
+  rp_rst_sync u_rst_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_d    (1'b1),
-      .o_q    (rst_n)
+      .o_rst_n(rst_n)
   );
 
   // CORE

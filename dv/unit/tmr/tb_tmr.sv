@@ -209,9 +209,9 @@ module tb_tmr;
   localparam int MAX_CYCLES = 5000;
 
   logic clk = 1'b0;
-  logic [1:0] done;
-  int checks[2];
-  int failures[2];
+  logic [2:0] done;
+  int checks[3];
+  int failures[3];
   int cycle = 0;
 
   always #5 clk = ~clk;
@@ -239,15 +239,21 @@ module tb_tmr;
       .o_failures(failures[1])
   );
 
+  tb_rst_sync u_rst_sync (
+      .i_clk(clk),
+      .o_done(done[2]),
+      .o_checks(checks[2]),
+      .o_failures(failures[2])
+  );
+
   initial begin
-    while (done !== 2'b11 && cycle < MAX_CYCLES) @(negedge clk);
-    if (done !== 2'b11) begin
+    while (done !== 3'b111 && cycle < MAX_CYCLES) @(negedge clk);
+    if (done !== 3'b111) begin
       $display("FAIL: watchdog expired after %0d cycles", cycle);
       $fatal(1, "watchdog");
     end
-    $display("%0d passed, %0d failed", checks[0] + checks[1] - failures[0] - failures[1],
-             failures[0] + failures[1]);
-    if (failures[0] + failures[1] != 0 || checks[0] == 0 || checks[1] == 0) begin
+    $display("%0d passed, %0d failed", checks.sum() - failures.sum(), failures.sum());
+    if (failures.sum() != 0 || checks[0] == 0 || checks[1] == 0 || checks[2] == 0) begin
       $display("FAIL");
       $fatal(1, "tb_tmr failed");
     end
