@@ -176,16 +176,16 @@ Flags
   in-frame strobe cut into its input words;
 * ECC alarm: an uncorrectable error was read for execution anywhere in the array
   (schedule or weight word of any step) while the frame was in flight. An error in any step
-  up to and including the frame's last egress step always sets it. An error in the step
-  right after the last egress step is read while the flags are being formed and can set it
-  as well, so a checker must accept either value for that one step;
+  up to and including the frame's last egress step always sets it, and an error in a later
+  step never does;
 * tag gap: see `Frame alignment`_;
 * self-test: the slot carried the golden frame (see `Self-test`_).
 
-A frame is in flight from the cycle its strobe is accepted to the cycle its flags are read,
-``ALARM_LAT`` cycles after its second egress capture. An alarm is applied to every frame in
-flight, so a double error can flag several frames; it never leaves one unflagged. The golden
-frame is in flight from the cycle of its slot and is flagged like any other frame.
+A frame is in flight from the cycle its strobe is accepted to the cycle before its flags
+are read. The flags are read ``ALARM_LAT`` cycles after its second egress capture, from a
+register loaded in that last cycle in flight. An alarm is applied to every frame in flight,
+so a double error can flag several frames; it never leaves one unflagged. The golden frame
+is in flight from the cycle of its slot and is flagged like any other frame.
 
 Array timing
 ------------

@@ -990,7 +990,7 @@ simulator refuse a ``link`` line with a nonzero delay.
      - out
      - ``logic``, ``token_t``
      - ``ALARM_LAT`` cycles after ``o_eg_cap[1]``: the token of the frame just captured,
-       read and freed
+       read and freed; from the voted read register ``u_read``
    * - ``o_mem_allow``
      - out
      - ``logic``
@@ -999,6 +999,29 @@ simulator refuse a ``link`` line with a nonzero delay.
      - out
      - ``logic``
      - event pulse
+
+The read register ``u_read`` (an ``rp_tmr_reg`` of the read flag, the token index and the
+token) and the capture register ``u_eg_cap`` are loaded one cycle ahead from the next state,
+phase, run flags, period and token table, so no input port reaches ``o_token``, ``o_tok_rd``
+or ``o_eg_cap`` through logic. They replaced a combinational read from ``i_cfg`` that missed
+setup by 0.01 ns and hold by 0.30 ns in the layout of the sequencer (``make pnr-unit
+UNIT=rp_sequencer``). Three things differ from that read:
+
+* an alarm in the read cycle no longer reaches the token, so the last alarm that flags a
+  frame is the one caused by its last egress step;
+* ``o_tok_rd`` and ``o_eg_cap`` are not gated in a soft-reset cycle. The egress gates its
+  frame with the soft reset and clears its captures in that cycle, so nothing reaches the
+  uplink;
+* a stop in the read cycle still marks the token invalid, through the next state.
+
+One path from an input port to an output port is left. ``i_soft_reset`` gates ``o_expect``,
+because the front end reads ``o_expect`` in the soft-reset cycle to count a missing frame,
+and a registered ``o_expect`` would count one there. Removing it needs the front end to gate
+its missing count with the soft reset itself.
+
+The sync and maintenance copies (``g_sync[k]``) are each written by a kept process of their
+own. Written from one process, Yosys merged the three copies of each bit into one flop, so
+one upset would have reached all three copies in the tiles.
 
 ``rp_egress``
 ^^^^^^^^^^^^^

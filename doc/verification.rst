@@ -69,7 +69,9 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        mid-traffic, in ``DRAIN`` and ``STOPPING``, and a strobe in its first cycle, every
        pair on every input link at II 16 and 64, a soft reset with half of a frame on the
        links, golden frames on the links, reset in mid-frame, timing and
-       addresses of the maintenance syncs
+       addresses of the maintenance syncs, an alarm in the cycle before a read (flags the
+       frame) and in the read cycle (does not), the registered read and captures in a
+       soft-reset cycle
    * - ``cfg``, ``i2c``
      - configuration store, monitor, register file, I2C target
      - range refusals, link settings and their upsets, counters, sticky bits, register access over I2C, atomic counter reads

@@ -47,6 +47,12 @@ module rp_sequencer
   typedef token_t [TOKENS-1:0] token_table_t;
   typedef logic [MAINT_ADDR_W-1:0] scrub_addr_t;
 
+  typedef struct packed {
+    logic       rd;
+    token_idx_t idx;
+    token_t     token;
+  } token_read_t;
+
   // VOTED STATE
   // verilator lint_off PINCONNECTEMPTY
   // Only the voted value of the triplicated registers is used.
@@ -75,6 +81,12 @@ module rp_sequencer
   logic         [ SLOT_W-1:0] slot_count;
   logic         [ SLOT_W-1:0] slot_count_nxt;
   logic                       slot_mismatch;
+  token_read_t                read_r;
+  token_read_t                read_nxt;
+  logic                       read_mismatch;
+  logic         [        1:0] eg_cap;
+  logic         [        1:0] eg_cap_nxt;
+  logic                       eg_cap_mismatch;
 
   rp_tmr_reg #(
       .WIDTH      (STATE_W),
@@ -173,13 +185,37 @@ module rp_sequencer
       .o_mismatch(slot_mismatch)
   );
 
+  rp_tmr_reg #(
+      .WIDTH($bits(token_read_t))
+  ) u_read (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (read_nxt),
+      .o_q       (read_r),
+      .o_copy    (),
+      .o_mismatch(read_mismatch)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH(2)
+  ) u_eg_cap (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (eg_cap_nxt),
+      .o_q       (eg_cap),
+      .o_copy    (),
+      .o_mismatch(eg_cap_mismatch)
+  );
+
   // verilator lint_on PINCONNECTEMPTY
 
   assign state = seq_state_e'(state_bits);
 
   assign o_tmr_mismatch = state_mismatch | phase_mismatch | period_mismatch |
                           elapsed_mismatch | run_mismatch | tokens_mismatch |
-                          scrub_mismatch | slot_mismatch;
+                          scrub_mismatch | slot_mismatch | read_mismatch | eg_cap_mismatch;
 
   // CONFIGURATION CHECKS
   logic cfg_ok;
@@ -224,7 +260,6 @@ module rp_sequencer
   logic prev_ran;
   logic any_valid;
   logic stop_now;
-  logic late_cap;
 
   assign counting   = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
   assign start      = (state == SEQ_ARMED) & i_accept & ~i_soft_reset;
@@ -236,7 +271,6 @@ module rp_sequencer
   // The run flags move at the end of phase 0, so in that cycle run_cur still describes
   // the period before.
   assign prev_ran   = (phase == '0) ? run_cur : run_prev;
-  assign late_cap   = run_flags[2];
 
   always_comb begin
     any_valid = 1'b0;
@@ -276,7 +310,8 @@ module rp_sequencer
 
   // A wrapped capture falls at phase 2 at the latest, and CONFIG clears the flags only at the
   // end of its first cycle, so the wrapped captures of the last period still leave. A start
-  // in old phase 1 moves the phase, so a capture due in old phase 2 is carried by late_cap.
+  // in old phase 1 moves the phase, so a capture due in old phase 2 is carried by the late
+  // capture flag.
   always_comb begin
     run_flags_nxt = {1'b0, run_flags[1:0]};
     if ((state == SEQ_INIT) || (state == SEQ_CONFIG) || i_soft_reset) begin
@@ -292,16 +327,15 @@ module rp_sequencer
   // Zeroing after reset takes one slot per cycle and walks the word address of the scrub
   // pointer, which it leaves at word 0 of the schedule memory. A running period gives the
   // slot of its reserved step, and a stopped array one slot every 32 cycles.
-  logic           zeroing;
-  logic           zero_last;
-  logic           armed;
-  logic           mem_req;
-  logic           run_slot;
-  logic           stop_slot;
-  maint_t         maint_nxt;
-  maint_t   [2:0] maint_r;
-  tmr_bit_t       sent_copy;
-  logic           scrub_sent;
+  logic     zeroing;
+  logic     zero_last;
+  logic     armed;
+  logic     mem_req;
+  logic     run_slot;
+  logic     stop_slot;
+  maint_t   maint_nxt;
+  tmr_bit_t sent_copy;
+  logic     scrub_sent;
 
   // verilator lint_off PINCONNECTEMPTY
   // Mismatches of these copies are reported where the copies are held.
@@ -331,7 +365,7 @@ module rp_sequencer
   // verilator lint_on PINCONNECTEMPTY
 
   for (genvar k = 0; k < 3; k++) begin : g_sent
-    assign sent_copy[k] = maint_r[k].slot & ~maint_r[k].zero;
+    assign sent_copy[k] = o_sync_maint[k].slot & ~o_sync_maint[k].zero;
   end
 
   assign zeroing = (state == SEQ_INIT);
@@ -364,16 +398,6 @@ module rp_sequencer
       scrub_ptr_nxt = scrub_ptr + 1'b1;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_r <= '0;
-    end else begin
-      maint_r <= {3{maint_nxt}};
-    end
-  end
-
-  assign o_sync_maint = maint_r;
 
   // STATE
   always_comb begin
@@ -434,55 +458,82 @@ module rp_sequencer
 
   // SYNC COPIES
   // A soft reset stops the tiles in the cycle it arrives, wherever they are in the period.
-  logic     soft_stop;
-  logic     sync_start_nxt;
-  logic     sync_stop_nxt;
-  logic     sync_period_nxt;
-  tmr_bit_t sync_start_r;
-  tmr_bit_t sync_stop_r;
-  tmr_bit_t sync_period_r;
+  logic soft_stop;
+  logic sync_start_nxt;
+  logic sync_stop_nxt;
+  logic sync_period_nxt;
 
   assign soft_stop       = i_soft_reset & counting;
   assign sync_start_nxt  = start;
   assign sync_stop_nxt   = (stop_now & ~i_soft_reset) | soft_stop;
   assign sync_period_nxt = start | (boundary & run_cur & ~stop_now & ~i_soft_reset);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sync_start_r  <= '0;
-      sync_stop_r   <= '0;
-      sync_period_r <= '0;
-    end else begin
-      sync_start_r  <= {3{sync_start_nxt}};
-      sync_stop_r   <= {3{sync_stop_nxt}};
-      sync_period_r <= {3{sync_period_nxt}};
+  // The tiles vote the copies. Each copy is its own kept process, because synthesis merges
+  // identical flops of one process into a single flop that one upset would hit in all copies.
+  for (genvar k = 0; k < 3; k++) begin : g_sync
+    (* keep *)logic   start_r;
+    (* keep *)logic   stop_r;
+    (* keep *)logic   period_r;
+    (* keep *)maint_t maint_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        start_r  <= 1'b0;
+        stop_r   <= 1'b0;
+        period_r <= 1'b0;
+        maint_r  <= '0;
+      end else begin
+        start_r  <= sync_start_nxt;
+        stop_r   <= sync_stop_nxt;
+        period_r <= sync_period_nxt;
+        maint_r  <= maint_nxt;
+      end
     end
+
+    assign o_sync_start[k]  = start_r;
+    assign o_sync_stop[k]   = stop_r;
+    assign o_sync_period[k] = period_r;
+    assign o_sync_maint[k]  = maint_r;
   end
 
-  assign o_sync_start = sync_start_r;
-  assign o_sync_stop = sync_stop_r;
-  assign o_sync_period = sync_period_r;
-
   // EGRESS CAPTURE
-  assign o_eg_cap[0] = (phase == cap0_phase) & (cap0_wrap ? prev_ran : run_cur) & ~i_soft_reset;
-  assign o_eg_cap[1] = (((phase == cap1_phase) & (cap1_wrap ? prev_ran : run_cur)) | late_cap) &
-      ~i_soft_reset;
+  // Formed a cycle ahead from the next phase and run flags, and registered. A capture in the
+  // soft-reset cycle is not gated, because the egress clears its captures in that cycle.
+  logic run_cur_nxt;
+  logic prev_ran_nxt;
+
+  assign run_cur_nxt = run_flags_nxt[0];
+  assign prev_ran_nxt = (phase_nxt == '0) ? run_flags_nxt[0] : run_flags_nxt[1];
+  assign eg_cap_nxt[0] = (phase_nxt == cap0_phase) & (cap0_wrap ? prev_ran_nxt : run_cur_nxt);
+  assign eg_cap_nxt[1] = ((phase_nxt == cap1_phase) & (cap1_wrap ? prev_ran_nxt : run_cur_nxt)) |
+      run_flags_nxt[2];  // late capture
+  assign o_eg_cap = eg_cap;
 
   // TOKEN READ
+  // The read is formed a cycle ahead from the next state and token table and leaves from a
+  // register, so no input port reaches o_token or o_tok_rd. The frame is in flight up to the
+  // cycle before its read, so an alarm in the read cycle no longer reaches the token. A stop
+  // in the read cycle still does, through the next state.
+  logic       counting_nxt;
   token_idx_t read_idx;
   logic       tok_rd;
 
-  assign read_idx = period - read_back;
-  assign tok_rd   = counting & (phase == read_phase) & (elapsed >= read_back) & ~i_soft_reset;
+  assign counting_nxt = (state_nxt == SEQ_RUN) || (state_nxt == SEQ_DRAIN) ||
+      (state_nxt == SEQ_STOPPING);
 
-  // The frame is in flight up to and including its read cycle, so an alarm or a stop in
-  // that cycle reaches the token directly.
   always_comb begin
-    o_token = tokens[read_idx];
-    o_token.flags.ecc = o_token.flags.ecc | (i_alarm & o_token.valid);
-    o_token.flags.invalid = o_token.flags.invalid | ((state == SEQ_STOPPING) & o_token.valid);
+    read_nxt.rd = counting_nxt & (phase_nxt == read_phase) & (elapsed_nxt >= read_back);
+    read_nxt.idx = period_nxt - read_back;
+    read_nxt.token = tokens_nxt[read_nxt.idx];
+    read_nxt.token.flags.invalid = read_nxt.token.flags.invalid |
+        ((state_nxt == SEQ_STOPPING) & read_nxt.token.valid);
   end
 
+  // A soft reset in the read cycle clears the table, and the egress drops the read.
+  assign read_idx = read_r.idx;
+  assign tok_rd   = read_r.rd;
+  assign o_token  = read_r.token;
   assign o_tok_rd = tok_rd;
 
   // TOKEN TABLE
@@ -534,8 +585,17 @@ module rp_sequencer
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  function automatic logic vote3(tmr_bit_t copies);
+    return (copies[0] & copies[1]) | (copies[1] & copies[2]) | (copies[0] & copies[2]);
+  endfunction
+
   a_token_read_before_rewrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) boundary |-> !tokens[period].valid);
+
+  a_read_from_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tok_rd |-> (o_token.valid == tokens[read_idx].valid) &&
+      (o_token.tag == tokens[read_idx].tag));
 
   a_read_not_write_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -553,10 +613,19 @@ module rp_sequencer
   a_start_with_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sync_start_nxt |-> sync_period_nxt);
 
-  a_sync_copies_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sync_start_r inside {3'b000, 3'b111}) && (sync_stop_r inside {3'b000, 3'b111}) &&
-      (sync_period_r inside {3'b000, 3'b111}));
+  // Checked by vote, so that it holds under an upset of one copy
+  logic [2:0] sync_nxt_bits;
+  logic [2:0] sync_vote;
+
+  assign sync_nxt_bits = {sync_start_nxt, sync_stop_nxt, sync_period_nxt};
+  assign sync_vote = {vote3(o_sync_start), vote3(o_sync_stop), vote3(o_sync_period)};
+
+  a_sync_copies_vote :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (sync_vote == $past(
+      sync_nxt_bits
+  )));
 
   a_sync_every_running_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -340,15 +340,23 @@ module tb_fe_seq;
   endfunction
 
   // SOFT-RESET STEP
-  // Nothing is classified, read or captured; the strobe sampled in this cycle is lost, the
-  // tiles are stopped if they count, and every frame in flight is dropped.
+  // Nothing is classified; the strobe sampled in this cycle is lost, the tiles are stopped if
+  // they count, and every frame in flight is dropped. The read and the captures leave
+  // registers loaded before the soft reset, so they follow the plan of this cycle, and the
+  // egress drops them.
   task automatic soft_step(input int c);
     bit counting;
+    bit read_due;
     counting = m_state inside {SEQ_RUN, SEQ_DRAIN, SEQ_STOPPING};
+    read_due = rd_plan.exists(c) && frames.size() > rd_plan[c] && frames[rd_plan[c]].rd_cycle == c;
     if (state !== m_state) fail($sformatf("state %s, model %s", state.name(), m_state.name()));
-    if (expect_frame || accept || missing || inframe || offphase || dropped || tok_rd)
+    if (expect_frame || accept || missing || inframe || offphase || dropped)
       fail("frame path active in the soft-reset cycle");
-    if (eg_cap !== 2'b00) fail("capture in the soft-reset cycle");
+    if (tok_rd && !read_due) fail("token read in the soft-reset cycle outside a read cycle");
+    if (read_due && frames[rd_plan[c]].valid && (!tok_rd || !token.valid || token.tag !== frames[rd_plan[c]].tag))
+      fail("token due in the soft-reset cycle not presented");
+    if (eg_cap !== {cap1_plan.exists(c), cap0_plan.exists(c)})
+      fail($sformatf("captures %b in the soft-reset cycle off the plan", eg_cap));
     if (raw_valid) fail("raw word in the soft-reset cycle");
     if (sync_plan.exists(c)) begin
       sync_t sy;
@@ -541,9 +549,10 @@ module tb_fe_seq;
       foreach (frames[i])
       if (frames[i].valid && frames[i].acc_cycle == m_last_acc) frames[i].invalid = 1;
     end
+    // The token leaves a register, so an alarm in the read cycle comes too late for it
     foreach (frames[i]) begin
       if (frames[i].valid && frames[i].acc_cycle <= c && frames[i].rd_cycle >= c) begin
-        if (alarm) frames[i].ecc = 1;
+        if (alarm && frames[i].rd_cycle > c) frames[i].ecc = 1;
         if (m_state == SEQ_STOPPING) frames[i].invalid = 1;
       end
     end
@@ -914,15 +923,15 @@ module tb_fe_seq;
     for (int n = 0; n < 12; n++) tags.push_back(100 + n);
     tags[5] = -1;
     plan_frames(c0, 32, tags);
-    // alarm in the read cycle of frame 2 and one cycle after the read of frame 10
-    alarm_plan[frame_read(c0+2*32, 32, 6, 29)] = 1;
-    alarm_plan[frame_read(c0+10*32, 32, 6, 29)+1] = 1;
+    // alarm in the cycle before the read of frame 2 and in the read cycle of frame 10
+    alarm_plan[frame_read(c0+2*32, 32, 6, 29)-1] = 1;
+    alarm_plan[frame_read(c0+10*32, 32, 6, 29)] = 1;
     reads_before = n_reads;
     wait_cycle(c0 + 20 * 32);
     if (n_reads - reads_before != 11) fail("II 32 frames not all read");
-    if (!tok_seen[102].flags.ecc) fail("alarm in the read cycle did not flag the frame");
+    if (!tok_seen[102].flags.ecc) fail("alarm in the cycle before the read did not flag the frame");
     if (!tok_seen[109].flags.ecc) fail("alarm did not flag a frame accepted before it");
-    if (tok_seen[110].flags.ecc) fail("alarm after the read flagged the frame");
+    if (tok_seen[110].flags.ecc) fail("alarm in the read cycle flagged the frame");
     if (!tok_seen[111].flags.ecc) fail("alarm did not flag a later frame in flight");
     if (tok_seen[101].flags.ecc) fail("frame read before the alarms carries the ECC flag");
     stop_run(400);
