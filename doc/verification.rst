@@ -388,6 +388,43 @@ three copies of a register at once, so the vote is checked only in cycles with o
 The ``rp_tmr_reg`` checks assume a single upset and are left out of the ``tmr`` unit test,
 which outvotes a copy on purpose.
 
+Single control flops
+--------------------
+
+Every flop that ``scripts/flop_list.py`` classes as control is a copy of a triplicated
+register, a sync or maintenance copy that the tiles vote (``g_sync[k]`` of the sequencer),
+a chain of the reset synchronizer, or one of the flops below. The full campaigns
+(``top_upset_full``, ``top_refnet32_upset_full``, ``trig_upset_full``) draw them with the
+other control flops, but a campaign runs without host traffic, so for the I2C and memory
+access flops it shows only that an upset between transfers is harmless. The effect during a
+transfer rests on the reasoning in the table, and no test upsets these flops during one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flop
+     - Why one copy is safe
+     - Test
+   * - ``u_i2c_target.u_sync.meta_r``, ``u_i2c_target.u_sync.sync_r``
+     - An upset gives one wrong sample of SCL or SDA. The filter behind them changes a line
+       level only when three samples in a row agree, so the sample is ignored.
+     - full campaigns, between transfers
+   * - ``u_i2c_target.scl_hist_r``, ``u_i2c_target.sda_hist_r``
+     - The filter history. One flipped sample is ignored, and next to an edge it moves the
+       edge by one cycle, which is far inside the I2C setup and hold times at 96 MHz.
+     - full campaigns, between transfers
+   * - ``u_regfile.wdata_r``
+     - The codeword of a tile memory write, with its check bits. An upset is a single-bit
+       error in the written word, which is corrected on every read and by scrub.
+     - full campaigns, between transfers
+   * - ``u_regfile.rdata_r``
+     - The byte returned to a host read. An upset changes that byte and nothing else.
+     - full campaigns, between transfers
+   * - ``u_upset_mon.self_mismatch_r``
+     - The monitor's own copy mismatch, delayed a cycle. An upset adds or drops one
+       ``CONTROL_UPSETS`` count.
+     - full campaigns
+
 Not covered
 -----------
 
