@@ -176,16 +176,16 @@ Flags
   in-frame strobe cut into its input words;
 * ECC alarm: an uncorrectable error was read for execution anywhere in the array
   (schedule or weight word of any step) while the frame was in flight. An error in any step
-  up to and including the frame's last egress step always sets it. An error in the step
-  right after the last egress step is read while the flags are being formed and can set it
-  as well, so a checker must accept either value for that one step;
+  up to and including the frame's last egress step always sets it, and an error in a later
+  step never does;
 * tag gap: see `Frame alignment`_;
 * self-test: the slot carried the golden frame (see `Self-test`_).
 
-A frame is in flight from the cycle its strobe is accepted to the cycle its flags are read,
-``ALARM_LAT`` cycles after its second egress capture. An alarm is applied to every frame in
-flight, so a double error can flag several frames; it never leaves one unflagged. The golden
-frame is in flight from the cycle of its slot and is flagged like any other frame.
+A frame is in flight from the cycle its strobe is accepted to the cycle before its flags
+are read. The flags are read ``ALARM_LAT`` cycles after its second egress capture, from a
+register loaded in that last cycle in flight. An alarm is applied to every frame in flight,
+so a double error can flag several frames; it never leaves one unflagged. The golden frame
+is in flight from the cycle of its slot and is flagged like any other frame.
 
 Array timing
 ------------
@@ -752,14 +752,21 @@ Reset
 -----
 
 The block has one clock and one reset, so a reset always covers the whole block. The reset
-input passes through a two-flop synchronizer. Counting rising clock edges:
+input drives three two-flop synchronizer chains, and the block is reset by the majority of
+the three chain outputs. Counting rising clock edges:
 
-* the first edge that samples ``i_rst_n`` low clears the synchronizer, and the next edge
-  resets every register of the block, so ``o_up_valid`` is low from that edge on and a
-  packet in progress is cut without any further word;
+* the first edge that samples ``i_rst_n`` low clears every chain, and the next edge resets
+  every register of the block, so ``o_up_valid`` is low from that edge on and a packet in
+  progress is cut without any further word;
 * the first edge that samples ``i_rst_n`` high starts the release, and the block runs from
   the second edge after it. The input registers of the front end first capture the pins at
   that second edge.
+
+An upset in one flop of one chain is outvoted. It neither resets a running block nor moves
+the release edge, and the chain refills from its input within two cycles. A chain that
+disagrees with the other two is not counted in ``CONTROL_UPSETS``, because a chain that
+resolves the released input one edge later than the others would be counted after every
+reset.
 
 The block is then in ``INIT`` for 64 cycles while the tile memories are zeroed. Every
 strobe in ``INIT``, including one captured at the first running edge, is dropped and

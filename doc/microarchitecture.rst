@@ -17,7 +17,7 @@ Hierarchy
 .. code-block:: text
 
    rp_encoder_top / rp_trigger_top
-     rp_sync (reset)
+     rp_rst_sync         (reset, three chains)
      rp_core
        rp_i2c_target
        rp_regfile
@@ -990,7 +990,7 @@ simulator refuse a ``link`` line with a nonzero delay.
      - out
      - ``logic``, ``token_t``
      - ``ALARM_LAT`` cycles after ``o_eg_cap[1]``: the token of the frame just captured,
-       read and freed
+       read and freed; from the voted read register ``u_read``
    * - ``o_mem_allow``
      - out
      - ``logic``
@@ -999,6 +999,29 @@ simulator refuse a ``link`` line with a nonzero delay.
      - out
      - ``logic``
      - event pulse
+
+The read register ``u_read`` (an ``rp_tmr_reg`` of the read flag, the token index and the
+token) and the capture register ``u_eg_cap`` are loaded one cycle ahead from the next state,
+phase, run flags, period and token table, so no input port reaches ``o_token``, ``o_tok_rd``
+or ``o_eg_cap`` through logic. They replaced a combinational read from ``i_cfg`` that missed
+setup by 0.01 ns and hold by 0.30 ns in the layout of the sequencer (``make pnr-unit
+UNIT=rp_sequencer``). Three things differ from that read:
+
+* an alarm in the read cycle no longer reaches the token, so the last alarm that flags a
+  frame is the one caused by its last egress step;
+* ``o_tok_rd`` and ``o_eg_cap`` are not gated in a soft-reset cycle. The egress gates its
+  frame with the soft reset and clears its captures in that cycle, so nothing reaches the
+  uplink;
+* a stop in the read cycle still marks the token invalid, through the next state.
+
+One path from an input port to an output port is left. ``i_soft_reset`` gates ``o_expect``,
+because the front end reads ``o_expect`` in the soft-reset cycle to count a missing frame,
+and a registered ``o_expect`` would count one there. Removing it needs the front end to gate
+its missing count with the soft reset itself.
+
+The sync and maintenance copies (``g_sync[k]``) are each written by a kept process of their
+own. Written from one process, Yosys merged the three copies of each bit into one flop, so
+one upset would have reached all three copies in the tiles.
 
 ``rp_egress``
 ^^^^^^^^^^^^^
@@ -1028,3 +1051,19 @@ that refuses datapath writes outside ``CONFIG`` and out-of-range values
 
 ``rp_upset_mon`` keeps the eight 16-bit saturating counters of the register map in
 triplicated registers, from event pulses, and the sticky alarm.
+
+``rp_rst_sync``
+^^^^^^^^^^^^^^^
+
+Both tops reset the core and the variant units from ``rp_rst_sync`` (``u_rst_sync``). It
+holds three two-flop chains (``g_chain[k].meta_r`` and ``g_chain[k].sync_r``), each in its own
+kept process, and ``o_rst_n`` is the majority of the three ``sync_r`` flops. Every chain is
+cleared by ``i_rst_n`` directly and loads a constant 1 once it is released, so a chain hit by
+an upset is back in step two cycles later without a refresh from the vote. The vote is
+combinational, which keeps the edges of the Reset section of the interface specification.
+
+With a single synchronizer, an upset of its second flop reset the whole block in traffic:
+frames in flight were lost and every configuration register took its reset value. With the
+vote, one upset chain changes nothing at the output. The chains report no mismatch, because a
+chain that resolves the released input one edge after the others would count an upset after
+every reset.
