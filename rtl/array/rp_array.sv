@@ -234,8 +234,32 @@ module rp_array
   // RESPONSES AND EVENTS
   // A command reaches o_mem_* four cycles after it is at the array input, three in the tile
   // and one here.
-  logic mem_done_r;
-  logic mem_refused_r;
+  typedef struct packed {
+    logic done;
+    logic refused;
+  } resp_t;
+
+  resp_t resp_nxt;
+  resp_t resp_q;
+  logic  resp_mismatch;
+
+  assign resp_nxt.done    = |tile_mem_done;
+  assign resp_nxt.refused = |tile_mem_refused;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_tmr_reg #(
+      .WIDTH($bits(resp_t))
+  ) u_resp (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (resp_nxt),
+      .o_q       (resp_q),
+      .o_copy    (),
+      .o_mismatch(resp_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   logic exec_ce_r;
   logic scrub_ce_r;
   logic scrub_ue_r;
@@ -245,8 +269,6 @@ module rp_array
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mem_done_r     <= 1'b0;
-      mem_refused_r  <= 1'b0;
       exec_ce_r      <= 1'b0;
       scrub_ce_r     <= 1'b0;
       scrub_ue_r     <= 1'b0;
@@ -254,14 +276,12 @@ module rp_array
       lockstep_err_r <= 1'b0;
       tmr_mismatch_r <= 1'b0;
     end else begin
-      mem_done_r     <= |tile_mem_done;
-      mem_refused_r  <= |tile_mem_refused;
       exec_ce_r      <= |tile_exec_ce;
       scrub_ce_r     <= |tile_scrub_ce;
       scrub_ue_r     <= |tile_scrub_ue;
       stuck_r        <= |tile_stuck;
       lockstep_err_r <= |tile_lockstep_err;
-      tmr_mismatch_r <= (|tile_tmr_mismatch) || alarm_mismatch;
+      tmr_mismatch_r <= (|tile_tmr_mismatch) || alarm_mismatch || resp_mismatch;
     end
   end
 
@@ -286,8 +306,8 @@ module rp_array
     end
   end
 
-  assign o_mem_done     = mem_done_r;
-  assign o_mem_refused  = mem_refused_r;
+  assign o_mem_done     = resp_q.done;
+  assign o_mem_refused  = resp_q.refused;
   assign o_exec_ce      = exec_ce_r;
   assign o_scrub_ce     = scrub_ce_r;
   assign o_scrub_ue     = scrub_ue_r;

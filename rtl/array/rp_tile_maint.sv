@@ -252,26 +252,38 @@ module rp_tile_maint
   end
 
   // EVENTS
-  logic scrub_ce_r;
-  logic scrub_ue_r;
-  logic stuck_r;
+  typedef struct packed {
+    logic scrub_ce;
+    logic scrub_ue;
+    logic stuck;
+  } event_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scrub_ce_r <= 1'b0;
-      scrub_ue_r <= 1'b0;
-      stuck_r    <= 1'b0;
-    end else begin
-      scrub_ce_r <= i_scrub_chk && i_single[i_chk_mem];
-      scrub_ue_r <= i_scrub_chk && i_double[i_chk_mem];
-      stuck_r    <= stuck;
-    end
-  end
+  event_t event_nxt;
+  event_t event_q;
+  logic   event_mismatch;
 
-  assign o_scrub_ce = scrub_ce_r;
-  assign o_scrub_ue = scrub_ue_r;
-  assign o_stuck = stuck_r;
-  assign o_tmr_mismatch = pend_mismatch || watch_mismatch || chk_mismatch;
+  assign event_nxt.scrub_ce = i_scrub_chk && i_single[i_chk_mem];
+  assign event_nxt.scrub_ue = i_scrub_chk && i_double[i_chk_mem];
+  assign event_nxt.stuck    = stuck;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_tmr_reg #(
+      .WIDTH($bits(event_t))
+  ) u_event (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (event_nxt),
+      .o_q       (event_q),
+      .o_copy    (),
+      .o_mismatch(event_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign o_scrub_ce = event_q.scrub_ce;
+  assign o_scrub_ue = event_q.scrub_ue;
+  assign o_stuck = event_q.stuck;
+  assign o_tmr_mismatch = pend_mismatch || watch_mismatch || chk_mismatch || event_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -310,34 +310,54 @@ module rp_tile_mem
   // The response is registered here, one cycle after the SRAM read, because the macro's
   // clock-to-output leaves too little of the period for the gating and the array's OR. The
   // raw codeword goes to the array, which corrects it after its own read-back register.
-  logic             rd_sched;
-  logic             rd_wgt;
-  logic [MEM_W-1:0] resp_code_r;
-  logic             resp_wgt_r;
-  logic             resp_done_r;
-  logic             resp_refused_r;
+  typedef struct packed {
+    logic done;
+    logic refused;
+  } resp_t;
+
+  logic              rd_sched;
+  logic              rd_wgt;
+  logic  [MEM_W-1:0] resp_code_r;
+  logic              resp_wgt_r;
+  resp_t             resp_nxt;
+  resp_t             resp_q;
+  logic              resp_mismatch;
 
   assign rd_sched = stage_q.cmd_rd && (stage_q.mem == 1'(SCHED));
   assign rd_wgt   = stage_q.cmd_rd && (stage_q.mem == 1'(WGT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      resp_code_r    <= '0;
-      resp_wgt_r     <= 1'b0;
-      resp_done_r    <= 1'b0;
-      resp_refused_r <= 1'b0;
+      resp_code_r <= '0;
+      resp_wgt_r  <= 1'b0;
     end else begin
-      resp_code_r    <= (code[SCHED] & {MEM_W{rd_sched}}) | (code[WGT] & {MEM_W{rd_wgt}});
-      resp_wgt_r     <= rd_wgt;
-      resp_done_r    <= stage_q.resp && !stage_q.refused;
-      resp_refused_r <= stage_q.resp && stage_q.refused;
+      resp_code_r <= (code[SCHED] & {MEM_W{rd_sched}}) | (code[WGT] & {MEM_W{rd_wgt}});
+      resp_wgt_r  <= rd_wgt;
     end
   end
 
+  // A single done or refused flop would give a lost or false answer on one upset.
+  assign resp_nxt.done    = stage_q.resp && !stage_q.refused;
+  assign resp_nxt.refused = stage_q.resp && stage_q.refused;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_tmr_reg #(
+      .WIDTH($bits(resp_t))
+  ) u_resp (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (resp_nxt),
+      .o_q       (resp_q),
+      .o_copy    (),
+      .o_mismatch(resp_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   assign o_mem_code    = resp_code_r;
   assign o_mem_wgt     = resp_wgt_r;
-  assign o_mem_done    = resp_done_r;
-  assign o_mem_refused = resp_refused_r;
+  assign o_mem_done    = resp_q.done;
+  assign o_mem_refused = resp_q.refused;
 
   // MAINTENANCE
   logic maint_mismatch;
@@ -377,7 +397,7 @@ module rp_tile_mem
 
   // OUTPUTS
   assign o_tmr_mismatch = cmd_mismatch || stage_mismatch || ctrl_mismatch || exec_ue_mismatch
-      || maint_mismatch;
+      || resp_mismatch || maint_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -15,3 +15,4 @@ rtl/array/rp_array.sv
 dv/formal/rp_tmr_reg_sva.sv
 dv/formal/rp_array_sva.sv
 dv/unit/array/tb_array.sv
++incdir+dv/unit/array

@@ -621,7 +621,7 @@ module tb_array;
       fail($sformatf("exec_ce %0b", exec_ce));
     end
     if ((scrub_ce || scrub_ue) && now < CE_INJECT_CYCLE) fail("scrub event before injection");
-    if (lockstep_err || tmr_mismatch) begin
+    if (lockstep_err || tmr_mismatch != mismatch_due(now)) begin
       fail($sformatf("lockstep %0b tmr %0b", lockstep_err, tmr_mismatch));
     end
 
@@ -667,6 +667,8 @@ module tb_array;
     end
   endtask
 
+  `include "tb_array_upset.svh"
+
   initial begin
     void'($urandom(32'd4711));
     foreach (word[p, k, l]) word[p][k][l] = link_t'($urandom());
@@ -697,7 +699,10 @@ module tb_array;
         flip_bit(tile_index(0, 1), 1'b1, 1, 1);
       end
       drive(cycle);
-      #3;
+      plan_upsets(cycle);
+      #1;
+      apply_upsets(cycle);
+      #2;
       if (cycle > 100) check(cycle);
     end
 
@@ -705,6 +710,7 @@ module tb_array;
     if (refused_count == 0) fail("no command refused during the run");
     if (sweep_count != SWEEP_READS) fail($sformatf("%0d sweep reads", sweep_count));
     if (pending.size() != 0) fail("command left without a response");
+    if (upsets_done != resp_upsets.size()) fail($sformatf("%0d response upsets made", upsets_done));
     if (errors == 0) begin
       $display("PASS tb_array: %0d periods, %0d egress words, %0d commands (%0d refused)", PERIODS,
                egress_seen, cmd_count, refused_count);

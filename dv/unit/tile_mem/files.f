@@ -8,3 +8,4 @@ rtl/array/rp_tile_maint.sv
 rtl/array/rp_tile_ctrl.sv
 rtl/array/rp_tile_mem.sv
 dv/unit/tile_mem/tb_tile_mem.sv
++incdir+dv/unit/tile_mem

@@ -1185,6 +1185,8 @@ module tb_tile_mem;
     $display("test upset done");
   endtask
 
+  `include "tb_tile_mem_resp.svh"
+
   initial begin
     void'($urandom(SEED));
     errors       = 0;
@@ -1233,6 +1235,7 @@ module tb_tile_mem;
     test_start_in_scrub(0);
     test_start_in_scrub(1);
     test_upset();
+    test_resp_upset();
 
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
