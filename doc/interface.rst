@@ -446,8 +446,8 @@ pointer for the whole array, so every tile scrubs the same word in the same slot
 * A bit found wrong again on the first read after its rewrite is a stuck bit. It is not
   recorded again until the scrub pass in progress has ended, and it sets ``STATUS`` bit 6.
 * A memory write command to a word cancels the pending correction of that word and any read
-  of it still in flight (SRAM, decode or check stage), so a correction never writes over new
-  contents.
+  of it still in flight (in the SRAM, the codeword register or the check stage), so a
+  correction never writes over new contents.
 * An uncorrectable error found by scrub is counted and flags no frame.
 
 Configuration state

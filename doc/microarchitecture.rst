@@ -54,13 +54,14 @@ Frame pipeline
      - phase 0 of the period; token written
    * - 2
      - gain word decoded (SECDED)
-     - start and period sync copies leave the sequencer
+     - start and period sync copies leave the sequencer; SRAM read of step 0
    * - 3
      - gain multiply, round, saturate
-     - sync copies in the tile input registers; read of step 0 issued
+     - sync copies in the tile input registers (issue cycle of step 0); SRAM data out into
+       the codeword register
    * - 4
      - pair selects from the link register, drive the tile inputs
-     - SRAM data out, SECDED decode
+     - SECDED decode into the decode register
    * - 5
      - word 0 in the edge input registers
      - step 0 executes (``START_LAT`` = 5)
@@ -71,25 +72,56 @@ period once ``s + 4`` reaches II).
 Tile pipeline
 -------------
 
-A step's read is issued two cycles before it executes. In the issue cycle the SRAM takes the
-address, in the next cycle the SRAM data is decoded and the corrected word is registered
-(decode stage), and in the execution cycle ``E`` the registered control fields drive the
-crossbar and the lanes. The control fields of the decode register and the
-uncorrectable-error flag are triplicated, and the weights and requant coefficients are
-single. The multiply stage registers the products at the end of ``E``, the accumulate stage
-updates the lane accumulators or the captures at the end of ``E+1``, and the requantizer
-registers its product at the end of ``E`` and writes its result into the output buffer at
-the end of ``E+1``. The control that travels with the accumulate and requant stages is
-triplicated.
+A step's read is issued two cycles before it executes, and its SRAM access is made one
+cycle earlier still. The macro's clock-to-output is about half the period at the slow
+corner, so the read data goes straight into a codeword register (``code_r``, both memories)
+with no logic in between. The cycle after the SRAM data is out is the issue cycle, in which
+the codeword is decoded and the corrected word is registered (decode stage). In the
+execution cycle ``E`` the registered control fields drive the crossbar and the lanes. The
+control fields of the decode register and the uncorrectable-error flag are triplicated, and
+the weights and requant coefficients are single. The codeword register is single too,
+because a flip in it is a single error that the decoder corrects. The multiply stage
+registers the products at the end of ``E``, the accumulate stage updates the lane
+accumulators or the captures at the end of ``E+1``, and the requantizer registers its
+product at the end of ``E`` and writes its result into the output buffer at the end of
+``E+1``. The control that travels with the accumulate and requant stages is triplicated.
 
-The read address of step ``s`` wraps at II by compare. In the slot of step II-1 the SRAMs
-are free for maintenance and the decode register loads an idle word.
+To read one cycle ahead, ``rp_tile_ctrl`` applies its step rules a second time, to the next
+state of its counter and to the sync copies at the tile input, which its copy registers
+take at the end of the cycle (``o_rd_en``, ``o_rd_step``). The counter, the run bit and
+every output seen outside the tile keep the timing of the copy registers. The read address
+of step ``s`` wraps at II by compare. In the SRAM cycle of step II-1 the port is free for
+maintenance and the decode register loads an idle word.
 
 The maintenance logic does not act on the decoder outputs directly. A check stage registers,
 one cycle after the decode, the location of a single error, its correct value and whether the
 word was read at all. The pending correction, rewrite watch and stuck-bit block are updated
-from it. This keeps the SRAM access and the SECDED decode alone in their cycle, which the
-slow corner needs because the macro's clock-to-output is about half the period there.
+from it. A read therefore passes the SRAM access, the codeword register (decode) and the
+check stage, and a tag in ``rp_tmr_reg`` travels with it to each (``u_stage``, ``u_word``).
+
+We added the codeword register after a layout of the tile (``make pnr-unit``) missed setup
+by 0.21 ns at the slow corner after global route, on the path from the weight SRAM through
+the decoder into the check stage, with paths into the decode register near -0.24 ns during
+repair. The slow-corner figures of ``make synth-tile``, before placement, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Without the register
+     - With the register
+   * - worst path from the SRAM data pins
+     - 3.89 ns of logic to the check stage, slack 1.08 ns
+     - 0.29 ns of read-back gating to ``o_mem_code``, slack 4.73 ns
+   * - worst path into the decode register
+     - from the SRAM, slack 1.61 ns
+     - from ``code_r``, slack 6.49 ns
+   * - worst path into the check stage
+     - from the SRAM, slack 1.08 ns
+     - from ``i_ii`` through the read-ahead, slack 3.29 ns
+   * - worst path of the tile
+     - into the check stage, slack 1.08 ns
+     - into a capture register, slack 3.42 ns
 
 A host command read uses the same port. The raw codeword of the read memory is gated onto
 the read-back output and registered in the tile in the cycle after the access, and
@@ -114,6 +146,7 @@ the same depth as the period syncs, and ``rp_tile_ctrl`` votes them.
      - Meaning
    * - ``slot``
      - the tile memory port is given to maintenance in the cycle the sync reaches the tile
+       input, one cycle before the tile's copy register holds it
    * - ``zero``
      - the slot writes the zero codeword into both memories (``INIT`` only)
    * - ``arm``
@@ -140,31 +173,45 @@ votes them. The cycles below count from the cycle ``X`` in which the sequencer f
    * - ``X+1``
      - copies leave; the pointer moves on unless a tile reports an armed correction or a
        memory command is at the array input
-     -
+     - SRAM access of the slot: rewrite if armed, else scrub read
    * - ``X+2``
      -
-     - slot: rewrite if armed, else scrub read; a pending correction is armed if ``arm``
+     - slot in the copy register: a pending correction is armed if ``arm``
    * - ``X+4``
      - armed report in the sequencer
      - check stage of the scrub read
 
-A running slot is formed at phase II-1, so it reaches the tile at phase 1 of the next
-period, which is the issue cycle of step II-1. The armed report is back four cycles after
+A running slot is formed at phase II-1, so it reaches the tile input at phase 0 of the next
+period, which is the SRAM cycle of step II-1, and the copy register at phase 1, the issue
+cycle of step II-1. The armed report is back four cycles after
 the slot is formed, well before the next slot, because the address travels with the slot
-and not with the period sync, which leaves before the reserved step it follows. A correction recorded after a slot waits for the next slot to be armed, and a
-slot that forms while a tile is armed arms nothing, so every rewrite slot is followed by a
-slot in which every tile scrubs. A memory command that reaches a tile in a slot takes the
-port, and the sequencer sees it at the array input in the cycle the slot leaves, so that
-slot is repeated too.
+and not with the period sync, which leaves before the reserved step it follows. A correction
+recorded after a slot waits for the next slot to be armed, and a slot that forms while a
+tile is armed arms nothing, so every rewrite slot is followed by a slot in which every tile
+scrubs.
+
+Commands keep the timing of the tile's command copy register, so a command at the tile input
+in ``X+1`` takes the port in ``X+2``. The tile then gives up the slot's access in ``X+1``,
+and the sequencer, which sees the command at the array input in that cycle, repeats the
+slot. A command already on the port in ``X+1`` defers the slot's access to ``X+2``. Its
+check stage is then one cycle later than usual, and the slot is not repeated.
+
+A rewrite is followed by two cycles in which no correction is recorded, because a read issued
+just before it can still reach the check stage. The rewrite watch is armed in the second of
+them. A command write cancels a read of the same word in any of the three stages: in the
+SRAM stage through the ``written`` flags of the word tag, in the decode stage and in the check
+stage by comparing the command with the stage's address.
 
 The stopped counter is cleared while the tiles run and during zeroing, so the first stopped
 slot comes 32 cycles after the stop. A slot due in a start cycle is dropped, so no
 maintenance access follows the start sync into the tiles, and a scrub read issued in the
 cycle before step 0 is read is finished by the pipeline like any other read.
 
-Three flops that a single upset could turn into a lost or false alarm are triplicated: the
-uncorrectable-error flag of the decode register (``u_exec_ue``), the array alarm register
-(``u_alarm``) and the rewrite value, which travels in the check stage.
+Flops that a single upset could turn into a lost or false alarm or answer are triplicated:
+the uncorrectable-error flag of the decode register (``u_exec_ue``), the array alarm register
+(``u_alarm``), the rewrite value, which travels in the check stage, the done and refused
+flags of a memory command in the tile and in the array (``u_resp``), and the scrub and
+stuck-bit event flags of the tile (``u_maint.u_event``).
 
 Compute block
 ^^^^^^^^^^^^^
@@ -639,15 +686,24 @@ triplicated register.
    * - ``o_rd_en``, ``o_rd_step``
      - out
      - ``logic``, ``step_t``
-     - execution read issued this cycle and its step (never II-1)
+     - SRAM read of an execution step in this cycle and its step (never II-1), one cycle
+       before the step's issue cycle
    * - ``o_maint``
      - out
      - ``maint_t``
-     - voted maintenance sync, acting in this cycle
+     - voted maintenance sync of the copy register (zeroing and arm)
+   * - ``o_maint_next``
+     - out
+     - ``maint_t``
+     - voted maintenance sync at the tile input (the slot's SRAM access)
    * - ``o_running``
      - out
      - ``logic``
      - the tile runs or a start is pending; memory commands are refused
+   * - ``o_running_next``
+     - out
+     - ``logic``
+     - ``o_running`` of the next cycle
    * - ``o_step``
      - out
      - ``step_t``
@@ -667,7 +723,8 @@ triplicated register.
      - Dir
      - Type
      - Description
-   * - ``i_rd_en``, ``i_rd_step``, ``i_maint``, ``i_running``
+   * - ``i_rd_en``, ``i_rd_step``, ``i_maint``, ``i_maint_next``, ``i_running``,
+       ``i_running_next``
      - in
      -
      - from ``rp_tile_ctrl``
@@ -693,7 +750,8 @@ triplicated register.
      - out
      -
      - registered response to a command addressed to this tile, three cycles after the
-       command is at the tile input; ``o_mem_code`` is the raw codeword of a command read in
+       command is at the tile input, with done and refused in ``u_resp``; ``o_mem_code`` is
+       the raw codeword of a command read in
        its one response cycle and zero otherwise, so ``rp_array`` can OR the tiles onto one
        register and correct it there
    * - ``o_maint_armed``
@@ -705,9 +763,10 @@ triplicated register.
      - ``logic``
      - event pulses
 
-The memory controller measures 0.0586 mm2 in ``make synth-tile`` against a target of
-0.035 mm2, and the maintenance sync copies take 0.0026 mm2 of ``rp_tile_ctrl``. What the
-controller must hold already exceeds the target:
+The memory controller measures 0.0744 mm2 and 656 flops in ``make synth-tile`` against a
+target of 0.035 mm2, and the maintenance sync copies take 0.0026 mm2 of ``rp_tile_ctrl``.
+What the controller must hold already exceeded the target at 0.0586 mm2, before the codeword
+register was added:
 
 .. list-table::
    :header-rows: 1
@@ -733,6 +792,10 @@ controller must hold already exceeds the target:
    * - port selection, read-back gating, record logic and voters
      - 0.0154
      - 3
+
+The codeword register (128 flops), its tag in ``rp_tmr_reg`` and the triplicated response
+and event flags take the controller from 0.0603 mm2 and 482 flops to its present size, and
+the read-ahead takes ``rp_tile_ctrl`` from 0.0058 to 0.0070 mm2 (both ``make synth-tile``).
 
 ``rp_array``
 ^^^^^^^^^^^^
@@ -773,7 +836,8 @@ controller must hold already exceeds the target:
      - out
      -
      - registered OR of the tile responses, four cycles after the command is at the array
-       input; ``o_mem_rdata`` and the error flags are decoded after the register
+       input, with done and refused in ``u_resp``; ``o_mem_rdata`` and the error flags are
+       decoded after the register
    * - ``o_alarm``
      - out
      - ``logic``

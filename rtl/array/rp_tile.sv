@@ -39,6 +39,8 @@ module rp_tile
   logic   rd_en;
   step_t  rd_step;
   maint_t maint;
+  maint_t maint_next;
+  logic   running_next;
   logic   ctrl_mismatch;
 
   rp_tile_ctrl #(
@@ -54,7 +56,9 @@ module rp_tile
       .o_rd_en       (rd_en),
       .o_rd_step     (rd_step),
       .o_maint       (maint),
+      .o_maint_next  (maint_next),
       .o_running     (o_running),
+      .o_running_next(running_next),
       .o_step        (o_step),
       .o_lockstep_err(o_lockstep_err),
       .o_tmr_mismatch(ctrl_mismatch)
@@ -75,7 +79,9 @@ module rp_tile
       .i_rd_en       (rd_en),
       .i_rd_step     (rd_step),
       .i_maint       (maint),
+      .i_maint_next  (maint_next),
       .i_running     (o_running),
+      .i_running_next(running_next),
       .i_mem_cmd     (i_mem_cmd),
       .i_mem_wdata   (i_mem_wdata),
       .o_ctrl        (step_ctrl),

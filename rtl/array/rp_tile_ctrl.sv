@@ -11,10 +11,12 @@ module rp_tile_ctrl
     input  tmr_bit_t       i_sync_period,
     input  maint_t   [2:0] i_sync_maint,
     input  ii_t            i_ii,
-    output logic           o_rd_en,
+    output logic           o_rd_en,         // SRAM read, one cycle ahead of the issue cycle
     output step_t          o_rd_step,
     output maint_t         o_maint,
+    output maint_t         o_maint_next,    // maintenance sync of the next cycle
     output logic           o_running,
+    output logic           o_running_next,
     output step_t          o_step,
     output logic           o_lockstep_err,
     output logic           o_tmr_mismatch
@@ -124,11 +126,14 @@ module rp_tile_ctrl
   assign step_inc  = step_q + step_t'(1);
   assign step_wrap = (ii_t'(step_q) + ii_t'(1)) >= i_ii;
 
+  logic  rd_en;
+  step_t rd_step;
+
   always_comb begin
     run_nxt        = run_q;
     step_nxt       = step_inc;
-    o_rd_en        = 1'b0;
-    o_rd_step      = step_q;
+    rd_en          = 1'b0;
+    rd_step        = step_q;
     o_lockstep_err = 1'b0;
 
     if (run_q) begin
@@ -138,8 +143,8 @@ module rp_tile_ctrl
         if (stop) begin
           run_nxt = 1'b0;
         end else begin
-          o_rd_en   = 1'b1;
-          o_rd_step = '0;
+          rd_en   = 1'b1;
+          rd_step = '0;
         end
       end else begin
         // A wrap without a sync keeps counting and is reported as a lockstep error.
@@ -147,21 +152,81 @@ module rp_tile_ctrl
         if (step_wrap) begin
           step_nxt = '0;
         end else begin
-          o_rd_en = 1'b1;
+          rd_en = 1'b1;
         end
       end
     end else if (start && !stop) begin
-      run_nxt   = 1'b1;
-      o_rd_en   = 1'b1;
-      o_rd_step = '0;
-      step_nxt  = step_t'(1);
+      run_nxt  = 1'b1;
+      rd_en    = 1'b1;
+      rd_step  = '0;
+      step_nxt = step_t'(1);
     end else begin
       step_nxt = '0;
     end
   end
 
+  // READ AHEAD
+  // The tile registers the SRAM codeword before decoding it, so the read of a step leaves one
+  // cycle before its issue cycle. The same rules run on the next counter state and on the
+  // sync copies at the input, which the copy registers take at the end of this cycle. Their
+  // disagreement is reported once, from the copy registers.
+  logic [      2:0][SYNCS-1:0] sync_in_copy;
+  logic [SYNCS-1:0]            sync_next;
+  logic                        start_next;
+  logic                        stop_next;
+  logic                        period_next;
+  logic                        sync_next_any;
+  logic                        wrap_next;
+
+  for (genvar k = 0; k < 3; k++) begin : g_in_copy
+    assign sync_in_copy[k][SYNC_START]  = i_sync_start[k];
+    assign sync_in_copy[k][SYNC_STOP]   = i_sync_stop[k];
+    assign sync_in_copy[k][SYNC_PERIOD] = i_sync_period[k];
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_vote3 #(
+      .WIDTH(SYNCS)
+  ) u_sync_next_vote (
+      .i_copy    (sync_in_copy),
+      .o_q       (sync_next),
+      .o_mismatch()
+  );
+
+  rp_vote3 #(
+      .WIDTH($bits(maint_t))
+  ) u_maint_next_vote (
+      .i_copy    (i_sync_maint),
+      .o_q       (o_maint_next),
+      .o_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign start_next    = sync_next[SYNC_START];
+  assign stop_next     = sync_next[SYNC_STOP];
+  assign period_next   = sync_next[SYNC_PERIOD];
+  assign sync_next_any = start_next || stop_next || period_next;
+  assign wrap_next     = (ii_t'(step_nxt) + ii_t'(1)) >= i_ii;
+
+  always_comb begin
+    o_rd_en   = 1'b0;
+    o_rd_step = step_nxt;
+    if (run_nxt) begin
+      if (sync_next_any) begin
+        o_rd_en   = !stop_next;
+        o_rd_step = '0;
+      end else begin
+        o_rd_en = !wrap_next;
+      end
+    end else if (start_next && !stop_next) begin
+      o_rd_en   = 1'b1;
+      o_rd_step = '0;
+    end
+  end
+
   // OUTPUTS
   assign o_running      = run_q || start;
+  assign o_running_next = run_nxt || start_next;
   assign o_step         = step_q;
   assign o_tmr_mismatch = sync_mismatch || maint_mismatch || run_mismatch || step_mismatch;
 
@@ -173,18 +238,29 @@ module rp_tile_ctrl
 
   a_read_not_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_en |-> (ii_t'(o_rd_step) + ii_t'(1)) < i_ii);
+      rd_en |-> (ii_t'(rd_step) + ii_t'(1)) < i_ii);
 
   a_slot_in_reserved_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_maint.slot && run_q && !(start || stop || period)) |-> step_wrap);
 
   a_read_when_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |-> o_running);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_en |-> o_running);
 
   a_start_reads_step0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (start && !stop) |-> o_rd_en && (o_rd_step == '0));
+      (start && !stop) |-> rd_en && (rd_step == '0));
+
+  a_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |=> rd_en && (rd_step == $past(
+      o_rd_step
+  )));
+
+  a_no_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rd_en |=> !rd_en);
+
+  a_running_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_running_next |=> o_running);
 `endif
 
 endmodule

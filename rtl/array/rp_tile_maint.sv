@@ -4,34 +4,36 @@ module rp_tile_maint
 #(
     parameter int BIT_W = $clog2(MEM_W)
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_slot,         // maintenance slot of the array
-    input  logic                             i_arm,          // the slot may arm a rewrite
-    input  logic [  MEM_ADDR_W:0]            i_scrub_addr,   // memory in the LSB
-    input  logic                             i_grant,        // maintenance owns the port this cycle
-    output logic                             o_fix,          // granted op is a bit rewrite
-    output logic                             o_mem,
-    output logic [MEM_ADDR_W-1:0]            o_addr,
-    output logic [     BIT_W-1:0]            o_bit_idx,
-    output logic                             o_bit_value,
-    output logic [           2:0]            o_armed,        // copies of the armed flag
-    input  logic                             i_exec_chk,     // SRAM stage holds an execution read
-    input  logic                             i_scrub_chk,    // SRAM stage holds a scrub read
-    input  logic                             i_fix_chk,      // a rewrite took the port last cycle
-    input  logic                             i_chk_mem,
-    input  logic [MEM_ADDR_W-1:0]            i_chk_addr,
-    input  logic [           1:0]            i_single,
-    input  logic [           1:0]            i_double,
-    input  logic [           1:0][MEM_W-1:0] i_fix_mask,     // {check, data} layout, zero-extended
-    input  logic [           1:0][MEM_W-1:0] i_code,
-    input  logic                             i_cmd_wr,
-    input  logic                             i_cmd_mem,
-    input  logic [MEM_ADDR_W-1:0]            i_cmd_addr,
-    output logic                             o_scrub_ce,
-    output logic                             o_scrub_ue,
-    output logic                             o_stuck,
-    output logic                             o_tmr_mismatch
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_slot,  // maintenance slot of the array
+    input logic i_arm,  // the slot may arm a rewrite
+    input logic [MEM_ADDR_W:0] i_scrub_addr,  // memory in the LSB
+    input logic i_grant,  // maintenance owns the port this cycle
+    output logic o_fix,  // granted op is a bit rewrite
+    output logic o_mem,
+    output logic [MEM_ADDR_W-1:0] o_addr,
+    output logic [BIT_W-1:0] o_bit_idx,
+    output logic o_bit_value,
+    output logic [2:0] o_armed,  // copies of the armed flag
+    input logic i_exec_chk,  // SRAM stage holds an execution read
+    input logic i_scrub_chk,  // SRAM stage holds a scrub read
+    input logic i_fix_busy,  // a rewrite took the port 1 or 2 cycles ago
+    input logic i_fix_chk,  // the rewrite is in the decode cycle
+    input logic i_chk_mem,
+    input logic [MEM_ADDR_W-1:0] i_chk_addr,
+    input logic [1:0] i_chk_written,  // by a command the cycle before
+    input logic [1:0] i_single,
+    input logic [1:0] i_double,
+    input logic [1:0][MEM_W-1:0] i_fix_mask,  // {check, data} layout, zero-extended
+    input logic [1:0][MEM_W-1:0] i_code,
+    input logic i_cmd_wr,
+    input logic i_cmd_mem,
+    input logic [MEM_ADDR_W-1:0] i_cmd_addr,
+    output logic o_scrub_ce,
+    output logic o_scrub_ue,
+    output logic o_stuck,
+    output logic o_tmr_mismatch
 );
 
   localparam int SCHED = 0;
@@ -172,7 +174,7 @@ module rp_tile_maint
   end
 
   assign chk_nxt.checked = i_exec_chk || i_scrub_chk;
-  assign chk_nxt.found   = chk_nxt.checked && i_single[sel_mem]
+  assign chk_nxt.found   = chk_nxt.checked && i_single[sel_mem] && !i_chk_written[sel_mem]
       && !(i_cmd_wr && (i_cmd_mem == sel_mem) && (i_cmd_addr == i_chk_addr));
   assign chk_nxt.mem = sel_mem;
   assign chk_nxt.addr = i_chk_addr;
@@ -196,8 +198,8 @@ module rp_tile_maint
 
   // PENDING CORRECTION
   // A record is taken only while none is held at the start of the cycle and no rewrite was
-  // granted the cycle before. Up to then the check stage can hold a read of the word issued
-  // ahead of its rewrite, which must not be recorded again.
+  // granted in the two cycles before. Up to then the check stage can hold a read of the word
+  // issued ahead of its rewrite, which must not be recorded again.
   logic cmd_hits_pend;
 
   assign cmd_hits_pend = i_cmd_wr && (i_cmd_mem == pend_q.loc.mem)
@@ -212,7 +214,7 @@ module rp_tile_maint
       pend_nxt.loc.valid = 1'b0;
       pend_nxt.armed     = 1'b0;
     end
-    if (!pend_q.loc.valid && !i_fix_chk && record) begin
+    if (!pend_q.loc.valid && !i_fix_busy && record) begin
       pend_nxt.loc.valid   = 1'b1;
       pend_nxt.loc.mem     = chk_q.mem;
       pend_nxt.loc.addr    = chk_q.addr;
@@ -223,8 +225,9 @@ module rp_tile_maint
   end
 
   // WATCH AND STUCK BIT BLOCK
-  // The watch is armed one cycle after the rewrite, so the read issued just ahead of the
+  // The watch is armed two cycles after the rewrite, so the read issued just ahead of the
   // rewrite, which reaches the check stage then, is not taken for the first read after it.
+  // A command write in the cycle after the rewrite shows in the written flags.
   // The cleared pending record still holds the rewritten location. One record serves both,
   // so a rewrite made while a stuck bit is blocked goes unwatched until the pass ends.
   logic cmd_hits_watch;
@@ -247,7 +250,7 @@ module rp_tile_maint
     if (i_fix_chk && !(watch_nxt.loc.valid && watch_nxt.blocked)) begin
       watch_nxt.blocked   = 1'b0;
       watch_nxt.loc       = pend_q.loc;
-      watch_nxt.loc.valid = !cmd_hits_pend;
+      watch_nxt.loc.valid = !cmd_hits_pend && !i_chk_written[pend_q.loc.mem];
     end
   end
 
@@ -304,7 +307,7 @@ module rp_tile_maint
 
   a_no_record_after_fix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fix_chk |-> (pend_nxt.loc.valid == 1'b0));
+      i_fix_busy |-> (pend_nxt.loc.valid == 1'b0));
 
   a_watch_location_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_grant && fix_due) |=> $stable(

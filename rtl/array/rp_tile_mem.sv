@@ -8,12 +8,14 @@ module rp_tile_mem
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
-    input  logic                    i_rd_en,
+    input  logic                    i_rd_en,         // SRAM read of a step, one cycle ahead
     input  step_t                   i_rd_step,
     input  maint_t                  i_maint,
+    input  maint_t                  i_maint_next,    // maintenance sync of the next cycle
     input  logic                    i_running,
+    input  logic                    i_running_next,
     input  mem_cmd_t    [      2:0] i_mem_cmd,
-    input  logic        [MEM_W-1:0] i_mem_wdata,    // held from a write command until it is done
+    input  logic        [MEM_W-1:0] i_mem_wdata,     // held from a write command until it is done
     output sched_ctrl_t             o_ctrl,
     output rq_coef_t                o_coef,
     output wgt_word_t               o_wgt,
@@ -21,8 +23,8 @@ module rp_tile_mem
     output logic                    o_exec_ce,
     output logic                    o_mem_done,
     output logic                    o_mem_refused,
-    output logic        [MEM_W-1:0] o_mem_code,     // raw codeword of a command read, else zero
-    output logic                    o_mem_wgt,      // the read codeword is a weight word
+    output logic        [MEM_W-1:0] o_mem_code,      // raw codeword of a command read, else zero
+    output logic                    o_mem_wgt,       // the read codeword is a weight word
     output logic                    o_scrub_ce,
     output logic                    o_scrub_ue,
     output logic                    o_stuck,
@@ -38,7 +40,7 @@ module rp_tile_mem
   localparam int SCHED_CODE_W = SCHED_DATA_W + SCHED_ECC_W;
   localparam int WGT_CODE_W = WGT_DATA_W + WGT_ECC_W;
 
-  // What the SRAM read data belongs to in the cycle after the access
+  // What the SRAM read data belongs to in the cycle after the access, on the macro pins
   typedef struct packed {
     logic                  exec;     // both memories read for execution
     logic                  scrub;    // one memory read by the scrub
@@ -49,6 +51,18 @@ module rp_tile_mem
     logic                  refused;
     logic                  cmd_rd;
   } stage_t;
+
+  // What the codeword register holds, in the decode cycle
+  typedef struct packed {
+    logic                  exec;
+    logic                  scrub;
+    logic                  fix;
+    logic                  mem;
+    logic [MEM_ADDR_W-1:0] addr;
+    logic [1:0]            written;  // by a command while the word was on the macro pins
+  } word_tag_t;
+
+  stage_t         stage_q;
 
   // COMMAND INPUT REGISTERS
   mem_cmd_t [2:0] cmd_copy_r;
@@ -71,14 +85,53 @@ module rp_tile_mem
       .o_mismatch(cmd_mismatch)
   );
 
-  // ZEROING AFTER RESET
-  // The sequencer walks the word address once, with a zeroing slot in every cycle.
-  logic zeroing;
+  // COMMAND AT THE TILE INPUT
+  typedef struct packed {
+    logic                 req;
+    logic [TILE_ID_W-1:0] tile;
+  } cmd_dest_t;
 
-  assign zeroing = i_maint.slot && i_maint.zero;
+  cmd_dest_t [2:0] dest_copy;
+  cmd_dest_t       dest_next;
+  logic            cmd_next_hit;
+
+  for (genvar k = 0; k < 3; k++) begin : g_dest_copy
+    assign dest_copy[k].req  = i_mem_cmd[k].req;
+    assign dest_copy[k].tile = i_mem_cmd[k].tile;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_vote3 #(
+      .WIDTH($bits(cmd_dest_t))
+  ) u_dest_next_vote (
+      .i_copy    (dest_copy),
+      .o_q       (dest_next),
+      .o_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign cmd_next_hit = dest_next.req && (dest_next.tile == TILE_ID_W'(TILE_ID));
+
+  // MAINTENANCE SLOTS
+  // A slot makes its SRAM access in the cycle its sync is at the tile input, one cycle before
+  // the copy register holds it, because the step reads are one cycle ahead. A command at the
+  // input in that cycle takes the port in the next one and the sequencer repeats the slot, so
+  // the access is given up. A command on the port in that cycle defers the access by a cycle.
+  // The slot arms a pending correction in its own cycle.
+  logic cmd_hit;
+  logic zeroing;
+  logic zeroing_now;
+  logic slot_early;
+  logic slot_late;
+  logic [MAINT_ADDR_W-1:0] slot_addr;
+
+  assign zeroing = i_maint_next.slot && i_maint_next.zero;
+  assign zeroing_now = i_maint.slot && i_maint.zero;
+  assign slot_early = i_maint_next.slot && !i_maint_next.zero && !cmd_next_hit;
+  assign slot_late = i_maint.slot && !i_maint.zero && stage_q.resp && !stage_q.refused && !cmd_hit;
+  assign slot_addr = slot_late ? i_maint.addr : i_maint_next.addr;
 
   // PORT ARBITRATION
-  logic cmd_hit;
   logic cmd_refuse;
   logic cmd_go;
   logic exec_go;
@@ -90,10 +143,10 @@ module rp_tile_mem
   logic maint_bit_value;
 
   assign cmd_hit    = cmd.req && (cmd.tile == TILE_ID_W'(TILE_ID));
-  assign cmd_refuse = cmd_hit && (zeroing || i_running || i_rd_en);
+  assign cmd_refuse = cmd_hit && (zeroing || zeroing_now || i_running || i_rd_en);
   assign cmd_go     = cmd_hit && !cmd_refuse;
   assign exec_go    = i_rd_en && !zeroing;
-  assign maint_go   = i_maint.slot && !i_maint.zero && !exec_go && !cmd_go;
+  assign maint_go   = (slot_early || slot_late) && !exec_go && !cmd_go;
 
   // SRAM PORTS
   // Write data comes straight from the broadcast bus, which the register file holds from the
@@ -115,7 +168,7 @@ module rp_tile_mem
     if (zeroing) begin
       ram_en    = '1;
       ram_we    = 1'b1;
-      ram_addr  = i_maint.addr[MAINT_ADDR_W-1:1];
+      ram_addr  = i_maint_next.addr[MAINT_ADDR_W-1:1];
       ram_wmask = '1;
     end else if (exec_go) begin
       ram_en   = '1;
@@ -163,7 +216,6 @@ module rp_tile_mem
   );
 
   // SRAM STAGE TAG
-  stage_t stage_q;
   stage_t stage_nxt;
   logic   stage_mismatch;
 
@@ -190,6 +242,47 @@ module rp_tile_mem
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // CODEWORD REGISTER
+  // The macro's clock-to-output takes half the period at the slow corner, so the read data
+  // goes straight into a register and is decoded in the next cycle. A flip of one of these
+  // flops is a single error that the decoder corrects.
+  logic      [1:0][MEM_W-1:0] code_r;
+  word_tag_t                  word_nxt;
+  word_tag_t                  word_q;
+  logic                       word_mismatch;
+  logic                       cmd_wr_hit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_r <= '0;
+    end else begin
+      code_r <= code;
+    end
+  end
+
+  assign cmd_wr_hit       = cmd_go && cmd.we && (cmd.addr == stage_q.addr);
+
+  assign word_nxt.exec    = stage_q.exec;
+  assign word_nxt.scrub   = stage_q.scrub;
+  assign word_nxt.fix     = stage_q.fix;
+  assign word_nxt.mem     = stage_q.mem;
+  assign word_nxt.addr    = stage_q.addr;
+  assign word_nxt.written = {cmd_wr_hit && cmd.mem, cmd_wr_hit && !cmd.mem};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_tmr_reg #(
+      .WIDTH($bits(word_tag_t))
+  ) u_word (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (word_nxt),
+      .o_q       (word_q),
+      .o_copy    (),
+      .o_mismatch(word_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // DECODE
   logic        [SCHED_DATA_W-1:0]            sched_data;
   logic        [  WGT_DATA_W-1:0]            wgt_data;
@@ -204,8 +297,8 @@ module rp_tile_mem
   rp_secded_dec #(
       .DATA_W(SCHED_DATA_W)
   ) u_sched_dec (
-      .i_data    (code[SCHED][SCHED_DATA_W-1:0]),
-      .i_check   (code[SCHED][SCHED_DATA_W+:SCHED_ECC_W]),
+      .i_data    (code_r[SCHED][SCHED_DATA_W-1:0]),
+      .i_check   (code_r[SCHED][SCHED_DATA_W+:SCHED_ECC_W]),
       .o_data    (sched_data),
       .o_single  (single[SCHED]),
       .o_double  (double[SCHED]),
@@ -215,8 +308,8 @@ module rp_tile_mem
   rp_secded_dec #(
       .DATA_W(WGT_DATA_W)
   ) u_wgt_dec (
-      .i_data    (code[WGT][WGT_DATA_W-1:0]),
-      .i_check   (code[WGT][WGT_DATA_W+:WGT_ECC_W]),
+      .i_data    (code_r[WGT][WGT_DATA_W-1:0]),
+      .i_check   (code_r[WGT][WGT_DATA_W+:WGT_ECC_W]),
       .o_data    (wgt_data),
       .o_single  (single[WGT]),
       .o_double  (double[WGT]),
@@ -248,7 +341,7 @@ module rp_tile_mem
     wgt_nxt     = '0;
     exec_ue_nxt = 1'b0;
     exec_ce_nxt = 1'b0;
-    if (stage_q.exec) begin
+    if (word_q.exec) begin
       exec_ce_nxt = |single;
       exec_ue_nxt = |double;
       if (!(|double)) begin
@@ -369,7 +462,7 @@ module rp_tile_mem
       .i_rst_n       (i_rst_n),
       .i_slot        (i_maint.slot && !i_maint.zero),
       .i_arm         (i_maint.arm),
-      .i_scrub_addr  (i_maint.addr),
+      .i_scrub_addr  (slot_addr),
       .i_grant       (maint_go),
       .o_fix         (maint_fix),
       .o_mem         (maint_mem),
@@ -377,15 +470,17 @@ module rp_tile_mem
       .o_bit_idx     (maint_bit_idx),
       .o_bit_value   (maint_bit_value),
       .o_armed       (o_maint_armed),
-      .i_exec_chk    (stage_q.exec),
-      .i_scrub_chk   (stage_q.scrub),
-      .i_fix_chk     (stage_q.fix),
-      .i_chk_mem     (stage_q.mem),
-      .i_chk_addr    (stage_q.addr),
+      .i_exec_chk    (word_q.exec),
+      .i_scrub_chk   (word_q.scrub),
+      .i_fix_busy    (stage_q.fix || word_q.fix),
+      .i_fix_chk     (word_q.fix),
+      .i_chk_mem     (word_q.mem),
+      .i_chk_addr    (word_q.addr),
+      .i_chk_written (word_q.written),
       .i_single      (single),
       .i_double      (double),
       .i_fix_mask    (fix_mask),
-      .i_code        (code),
+      .i_code        (code_r),
       .i_cmd_wr      (cmd_go && cmd.we),
       .i_cmd_mem     (cmd.mem),
       .i_cmd_addr    (cmd.addr),
@@ -396,8 +491,8 @@ module rp_tile_mem
   );
 
   // OUTPUTS
-  assign o_tmr_mismatch = cmd_mismatch || stage_mismatch || ctrl_mismatch || exec_ue_mismatch
-      || resp_mismatch || maint_mismatch;
+  assign o_tmr_mismatch = cmd_mismatch || stage_mismatch || word_mismatch || ctrl_mismatch
+      || exec_ue_mismatch || resp_mismatch || maint_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -423,7 +518,19 @@ module rp_tile_mem
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zeroing |-> !i_rd_en);
 
   a_read_when_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> i_running);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> i_running_next);
+
+  a_maint_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> i_maint == $past(i_maint_next));
+
+  a_running_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slot_early && i_running_next) |-> !exec_go);
+
+  a_slot_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_late |-> $past(
+      slot_early && cmd_go
+  ));
 
   a_slot_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -333,19 +333,20 @@ module tb_maint;
     wait (last_slot_cycle == cyc - 1);
     @(negedge clk);
     // The slot just sent is in the tiles now, so the errors are read in the next period. Its
-    // rewrite slot is two slots later and shows in the SRAM stage one cycle after the tile.
+    // rewrite slot is two slots later. A tile makes the access in the cycle the sync is at its
+    // input, so the rewrite shows in the SRAM stage in the next cycle.
     slot_cycle = last_slot_cycle;
     foreach (tiles[i]) flip(tiles[i], 2 * (3 + i), 5 + i);
     foreach (fix_cycle[t]) fix_cycle[t] = -1;
     held_before = n_held;
     periods(3);
     foreach (tiles[i]) begin
-      if (fix_cycle[tiles[i]] != slot_cycle + 2 + 2 * II)
+      if (fix_cycle[tiles[i]] != slot_cycle + 1 + 2 * II)
         fail($sformatf(
              "tile %0d rewrote in cycle %0d, expected %0d",
              tiles[i],
              fix_cycle[tiles[i]],
-             slot_cycle + 2 + 2 * II
+             slot_cycle + 1 + 2 * II
              ));
     end
     if (n_held - held_before != 1)

@@ -42,6 +42,8 @@ module tb_tile_mem;
   logic                    rd_en;
   step_t                   rd_step;
   maint_t                  maint;
+  maint_t                  maint_next;
+  logic                    running_next;
   logic                    maint_slot;
   tmr_bit_t                maint_armed;
   logic                    running;
@@ -73,7 +75,9 @@ module tb_tile_mem;
       .o_rd_en       (rd_en),
       .o_rd_step     (rd_step),
       .o_maint       (maint),
+      .o_maint_next  (maint_next),
       .o_running     (running),
+      .o_running_next(running_next),
       .o_step        (step),
       .o_lockstep_err(lockstep_err),
       .o_tmr_mismatch(ctrl_mismatch)
@@ -87,7 +91,9 @@ module tb_tile_mem;
       .i_rd_en       (rd_en),
       .i_rd_step     (rd_step),
       .i_maint       (maint),
+      .i_maint_next  (maint_next),
       .i_running     (running),
+      .i_running_next(running_next),
       .i_mem_cmd     (mem_cmd),
       .i_mem_wdata   (mem_wdata),
       .o_ctrl        (ctrl),
@@ -273,6 +279,8 @@ module tb_tile_mem;
   tmr_bit_t prev_stop;
   tmr_bit_t prev_period;
   bit       model_ok;
+  logic     rd_en_ahead;
+  step_t    rd_step_ahead;
   bit       run_m;
   int       count_m;
   exec_t    exec_pipe   [2];
@@ -371,9 +379,10 @@ module tb_tile_mem;
     if (model_ok && rst_n) begin
       if (was_running && int'(step) != step_m)
         fail($sformatf("step counter %0d, expected %0d", step, step_m));
-      if (rd_en !== exp_rd || (exp_rd && int'(rd_step) != exp_step))
+      if (rd_en_ahead !== exp_rd || (exp_rd && int'(rd_step_ahead) != exp_step))
         fail($sformatf(
-             "read issue %0b step %0d, expected %0b step %0d", rd_en, rd_step, exp_rd, exp_step));
+             "read issue %0b step %0d, expected %0b step %0d", rd_en_ahead, rd_step_ahead, exp_rd,
+             exp_step));
       if (lockstep_err !== exp_err)
         fail($sformatf("lockstep error %0b, expected %0b", lockstep_err, exp_err));
       if (running !== exp_running)
@@ -428,9 +437,11 @@ module tb_tile_mem;
       slot_exact   = 0;
     end
 
-    prev_start  = sync_start;
-    prev_stop   = sync_stop;
-    prev_period = sync_period;
+    prev_start    = sync_start;
+    prev_stop     = sync_stop;
+    prev_period   = sync_period;
+    rd_en_ahead   = rd_en;
+    rd_step_ahead = rd_step;
     cyc++;
   end
 
@@ -1101,7 +1112,7 @@ module tb_tile_mem;
     if (offset == -1 && (maint_slot || !u_mem.u_maint.pend_q.loc.valid))
       fail("write not ahead of the rewrite slot");
     if (offset == 0 && !maint_slot) fail("write not in the rewrite slot");
-    if (offset == 1 && !u_mem.stage_q.fix) fail("write not right after the rewrite");
+    if (offset == 1 && !u_mem.word_q.fix) fail("write not right after the rewrite");
     if (offset == 2 && !(u_mem.u_maint.watch_q.loc.valid && u_mem.u_maint.watch_q.loc.addr == 6'(addr)))
       fail("write not during the watch of the rewrite");
     repeat (4) begin
@@ -1117,26 +1128,32 @@ module tb_tile_mem;
     $display("test write with a rewrite pending, offset %0d done", offset);
   endtask
 
-  // A start while a scrub read of a word with a single error is in the SRAM stage (delay 0) or
-  // in the check stage (delay 1). Step 0 must execute from its own word, and the scrub result
-  // must still repair the scrubbed word.
+  // A start while a scrub read of a word with a single error is in the decode stage (delay 0)
+  // or in the check stage (delay 1). Step 0 must execute from its own word, and the scrub
+  // result must still repair the scrubbed word. The slot's access is made in the cycle its
+  // sync is at the tile input, so the word is planted in that cycle, after the sync is driven.
   task automatic test_start_in_scrub(input int delay);
     int ce_before;
     int addr;
     bit mem;
     load_all();
     @(negedge clk);
-    while (!(maint_slot && !u_mem.u_maint.o_fix)) @(negedge clk);
-    addr = int'(u_mem.u_maint.o_addr);
-    mem  = u_mem.u_maint.o_mem;
+    #2;
+    while (!(u_mem.maint_go && !u_mem.maint_fix)) begin
+      @(negedge clk);
+      #2;
+    end
+    addr = int'(u_mem.maint_addr);
+    mem  = u_mem.maint_mem;
     flip(mem, addr, 3 + delay);
     ce_before = n_scrub_ce;
     ii = ii_t'(16);
+    @(negedge clk);
     repeat (delay) @(negedge clk);
     next_sync = cyc + 16;
     pulse_sync(0, 3'b111);
-    if (!rd_en) fail("start did not read step 0");
-    if (delay == 0 && !u_mem.stage_q.scrub) fail("scrub read not in the SRAM stage at the start");
+    if (!u_ctrl.rd_en || u_ctrl.rd_step != '0) fail("start did not issue step 0");
+    if (delay == 0 && !u_mem.word_q.scrub) fail("scrub read not in the decode stage at the start");
     if (delay == 1 && !(u_mem.u_maint.chk_q.checked && u_mem.u_maint.chk_q.found))
       fail("scrub read not in the check stage at the start");
     run_periods(2);
