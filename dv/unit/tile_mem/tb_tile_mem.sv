@@ -1203,6 +1203,7 @@ module tb_tile_mem;
   endtask
 
   `include "tb_tile_mem_resp.svh"
+  `include "tb_tile_mem_defer.svh"
 
   initial begin
     void'($urandom(SEED));
@@ -1253,6 +1254,7 @@ module tb_tile_mem;
     test_start_in_scrub(1);
     test_upset();
     test_resp_upset();
+    test_deferred_scrub();
 
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
