@@ -183,10 +183,9 @@ votes them. The cycles below count from the cycle ``X`` in which the sequencer f
 
 A running slot is formed at phase II-1, so it reaches the tile input at phase 0 of the next
 period, which is the SRAM cycle of step II-1, and the copy register at phase 1, the issue
-cycle of step II-1. The armed report is back four cycles after
-the slot is formed, well before the next slot, because the address travels with the slot
-and not with the period sync, which leaves before the reserved step it follows. A correction
-recorded after a slot waits for the next slot to be armed, and a slot that forms while a
+cycle of step II-1. The armed report is back four cycles after the slot is formed, well
+before the next slot, because the address travels with the slot and not with the period
+sync, which leaves before the reserved step it follows. A correction recorded after a slot waits for the next slot to be armed, and a slot that forms while a
 tile is armed arms nothing, so every rewrite slot is followed by a slot in which every tile
 scrubs.
 
@@ -691,11 +690,13 @@ triplicated register.
    * - ``o_maint``
      - out
      - ``maint_t``
-     - voted maintenance sync of the copy register (zeroing and arm)
+     - voted maintenance sync of the copy register (the arm, and the refusal of a command
+       during zeroing)
    * - ``o_maint_next``
      - out
      - ``maint_t``
-     - voted maintenance sync at the tile input (the slot's SRAM access)
+     - voted maintenance sync at the tile input (the slot's SRAM access and the zeroing
+       writes)
    * - ``o_running``
      - out
      - ``logic``
