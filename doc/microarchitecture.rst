@@ -185,9 +185,9 @@ A running slot is formed at phase II-1, so it reaches the tile input at phase 0 
 period, which is the SRAM cycle of step II-1, and the copy register at phase 1, the issue
 cycle of step II-1. The armed report is back four cycles after the slot is formed, well
 before the next slot, because the address travels with the slot and not with the period
-sync, which leaves before the reserved step it follows. A correction recorded after a slot waits for the next slot to be armed, and a slot that forms while a
-tile is armed arms nothing, so every rewrite slot is followed by a slot in which every tile
-scrubs.
+sync, which leaves before the reserved step it follows. A correction recorded after a slot
+waits for the next slot to be armed, and a slot that forms while a tile is armed arms
+nothing, so every rewrite slot is followed by a slot in which every tile scrubs.
 
 Commands keep the timing of the tile's command copy register, so a command at the tile input
 in ``X+1`` takes the port in ``X+2``. The tile then gives up the slot's access in ``X+1``,
