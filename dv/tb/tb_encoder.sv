@@ -1270,6 +1270,8 @@ module tb_encoder;
     end
   endtask
 
+  `include "rp_control_tests_encoder.svh"
+
   // RUN AND REPORT
   task automatic finish_test();
     int failed = sb.report(test_name);
@@ -1324,6 +1326,7 @@ module tb_encoder;
       "selftest": test_selftest();
       "soft_reset": test_soft_reset();
       "gate_vectors": test_gate_vectors();
+      "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset": run_control_test(test_name);
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();

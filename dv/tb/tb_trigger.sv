@@ -694,6 +694,8 @@ module tb_trigger;
   `include "rp_flop_list_trigger.svh"
   `include "rp_trig_campaign.svh"
 
+  `include "rp_control_tests_trigger.svh"
+
   // RUN AND REPORT
   task automatic finish_test();
     int failed;
@@ -751,6 +753,7 @@ module tb_trigger;
       "selftest": test_selftest();
       "derand_full_ii16": test_derand_full_ii16();
       "upset_full": test_upset_full();
+      "reset_sync_upset": run_control_test(test_name);
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();
