@@ -142,6 +142,32 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        ``scripts/flop_list.py``) and any SRAM bit, double errors included, on the dense
        one-layer case and on the reference network at II 32; an upset of the
        pending-correction address at the moment of its rewrite
+   * - ``top_reset_cut_words``
+     - ``rp_encoder_top``
+     - a hard reset asserted on each of the words 1 to 4 of an uplink packet: the words before the
+       cut as the model gives them and no word after it, reset values in ``INIT``, and a whole
+       first packet after reset without the tag-gap flag although the tag jumped
+   * - ``top_drain_stop``, ``top_refnet_drain_stop``
+     - ``rp_encoder_top``
+     - ``CTRL.RUN`` cleared over I2C in ``DRAIN`` after an off-phase strobe, on the dense case and
+       on the reference network at II 48: every frame in flight leaves once with the invalid flag
+       and the others bit-exact, a strobe in ``STOPPING`` is dropped, the sequencer passes
+       through ``DRAIN``, ``STOPPING`` and ``CONFIG`` only, and ``STATUS``, the datapath
+       registers and the counters read over I2C in ``CONFIG`` are as expected
+   * - ``top_reset_sync_upset``, ``trig_reset_sync_upset``
+     - ``rp_encoder_top``, ``rp_trigger_top``
+     - one upset of every bit of every reset synchronizer flop of the flop list, each in its own
+       frame period while frames run: no frame lost or changed, every copy of the configuration
+       registers as loaded and the registers read back over I2C (the scorer registers too in
+       the trigger variant), and then a hard reset that still resets the block at the second
+       edge after ``i_rst_n`` falls
+   * - ``top_mem_response_upset``
+     - ``rp_encoder_top``
+     - every bit of the done and refused response flops of two tiles and of the array, upset in
+       each cycle from one before to seven after the cycle in which a ``MEM_CMD`` write acts,
+       with schedule reads and weight writes to one of the tiles, and once with no command in
+       flight: ``MEM_STATUS`` reads done only, the read data and the written word are exact, and
+       the last answer stands after the idle upset
    * - ``trig_*``
      - ``rp_trigger_top``
      - scores, decisions, flags and readout packets by tag against the model with random
