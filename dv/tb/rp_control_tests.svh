@@ -25,14 +25,16 @@ function automatic void reset_sync_flops(ref int found[$]);
   for (int i = 0; i < FLOP_REGS; i++) if (name_starts(flop_name[i], "u_rst")) found.push_back(i);
 endfunction
 
-// Done and refused response flops of two tiles and of the array
+// Done and refused response flops of two tiles and of the array, as single flops or as the
+// copies of a response register u_resp
 function automatic void response_flops(ref int found[$]);
   found.delete();
   for (int i = 0; i < FLOP_REGS; i++) begin
     string name = flop_name[i];
     bit in_tile = name_starts(name, tile_mem_prefix(RESPONSE_TILE)) || name_starts(name, tile_mem_prefix(RESPONSE_OTHER_TILE));
     bit in_array = name_starts(name, "u_core.u_array.") && !name_has(name, ".g_row[");
-    if ((in_tile || in_array) && (name_has(name, "done") || name_has(name, "refused"))) found.push_back(i);
+    bit response = name_has(name, "done") || name_has(name, "refused") || name_has(name, ".u_resp.");
+    if ((in_tile || in_array) && response) found.push_back(i);
   end
 endfunction
 
