@@ -6,7 +6,8 @@ localparam int RESPONSE_OFFSET_FIRST = -1;  // upset cycles around S of the MEM_
 localparam int RESPONSE_OFFSET_LAST = 7;
 localparam int RESPONSE_IDLE_GAP = 64;
 localparam int WGT_DATA_BYTES = (WGT_DATA_W + 7) / 8;
-localparam int STAGING_W = 8 * MEM_DATA_BYTES;
+localparam int SCHED_DATA_BYTES = (SCHED_DATA_W + 7) / 8;
+localparam int STAGING_W = 8 * SCHED_DATA_BYTES;  // bytes fetched after a read, to keep the bus time short
 localparam int MEM_STATUS_FIELDS = 5;
 localparam logic [7:0] MEM_STATUS_ANSWER = 8'(1 << MEM_STATUS_DONE);
 
@@ -313,8 +314,8 @@ task automatic response_command(bit write, int addr, int index, int bit_sel, int
   end else begin
     logic [SCHED_DATA_W-1:0] expected = sched_image[RESPONSE_TILE][addr][SCHED_DATA_W-1:0];
     logic [STAGING_W-1:0] seen = '0;
-    host_fetch(ADDR_MEM_DATA_FIRST, MEM_DATA_BYTES, "staging bytes");
-    for (int k = 0; k < MEM_DATA_BYTES; k++) seen[8*k+:8] = u_i2c.data_buf[k];
+    host_fetch(ADDR_MEM_DATA_FIRST, SCHED_DATA_BYTES, "staging bytes");
+    for (int k = 0; k < SCHED_DATA_BYTES; k++) seen[8*k+:8] = u_i2c.data_buf[k];
     sb.check(seen == STAGING_W'(expected), $sformatf("%s: staging bytes %h, schedule word %0d holds %h", what,
                                                                 seen, addr, expected));
   end
