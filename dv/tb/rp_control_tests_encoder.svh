@@ -43,7 +43,6 @@ task automatic cut_on_word(int word);
   logic [31:0] expected[5];
   int words_out = word + 2 < 5 ? word + 2 : 5;
   int cut_before = u_up.cut_packets;
-  int packets_before = sb.packets;
 
   foreach (sb.pending[i])
     if (header < 0 && sb.pending[i].strobe + sb.cap1_offset + ALARM_LAT + 1 > cycle + 2) begin
@@ -67,6 +66,7 @@ task automatic cut_on_word(int word);
   wait_until(header + word + 2);
   uplink_quiet = 1;
   sb.check(up_valid === 1'b0, $sformatf("word %0d: uplink valid two edges after reset", word));
+  @(negedge clk);
   capture_on = 0;
   $display("cycle %0d: reset on word %0d of tag %0d, %0d words out, %0d frames in flight", cycle, word, victim.tag,
            capture_words.size(), sb.pending.size());
@@ -83,9 +83,11 @@ task automatic cut_on_word(int word);
     sb.check(u_up.cut_packets == cut_before + 1 && u_up.cut_words == words_out,
              $sformatf("word %0d: %0d packets cut, the last after %0d words", word, u_up.cut_packets - cut_before,
                        u_up.cut_words));
-  else
-    sb.check(sb.packets == packets_before + 1 && u_up.cut_packets == cut_before,
-             $sformatf("word %0d: packet of tag %0d not received whole", word, victim.tag));
+  else begin
+    bit received = u_up.cut_packets == cut_before;
+    foreach (sb.pending[i]) if (sb.pending[i].seq == victim.seq) received = 0;
+    sb.check(received, $sformatf("word %0d: packet of tag %0d not received whole", word, victim.tag));
+  end
 
   sb.flush();
   u_up.flush();
@@ -175,7 +177,6 @@ task automatic test_drain_stop();
   target = safe_cycle(offphase + 4, avoid);
   last_read = slot(frames - 1) + sb.cap1_offset + ALARM_LAT;
   sb.check(target + SAFE_DISTANCE <= last_read, $sformatf("RUN clear at %0d leaves no frame in flight", target));
-  from = state_trail.size() - 1;
   fork
     begin
       u_fe.run(frames);
@@ -204,6 +205,8 @@ task automatic test_drain_stop();
   sb.check(sb.pending.size() == 0, $sformatf("%0d frames still without packet in CONFIG", sb.pending.size()));
   sb.check(config_at > last_read && config_at <= acted + 2 * cfg_ii,
            $sformatf("CONFIG at cycle %0d, last token read at %0d, RUN cleared at %0d", config_at, last_read, acted));
+  from = state_trail.size() - 1;
+  while (from > 0 && state_trail[from] != SEQ_RUN) from--;
   sb.check(state_trail.size() == from + 4 && state_trail[from] == SEQ_RUN && state_trail[from+1] == SEQ_DRAIN &&
            state_trail[from+2] == SEQ_STOPPING && state_trail[from+3] == SEQ_CONFIG,
            $sformatf("%0d state changes after RUN, expected DRAIN, STOPPING, CONFIG", state_trail.size() - from - 1));
