@@ -415,6 +415,11 @@ which outvotes a copy on purpose.
 Not covered
 -----------
 
+* ``STATUS`` is read over I2C in steady states only. In ``top_drain_stop`` the states
+  ``DRAIN`` and ``STOPPING`` are taken from the sequencer by backdoor, because one I2C read
+  lasts longer than either state.
+* ``top_mem_response_upset`` places its upsets by cycle around the ``MEM_CMD`` write and does
+  not observe which of them met the response itself.
 * An II 16 case with the largest egress offset (``EGRESS_PERIODS`` 6) at the top level. The
   structured mapper keeps no value longer than II, so at II 16 it reaches an egress time of
   25 cycles (``EGRESS_PERIODS`` 1, ``EGRESS_STEP`` 9), and ``trig_ii16_derand_full`` runs
