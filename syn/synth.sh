@@ -13,17 +13,23 @@ case "$top" in
     config=$root/syn/orfs/unit.mk
     sdc=$root/syn/orfs/unit.sdc
     nickname=rp_tile
+    scopes=tile
+    macros=2
     export UNIT=rp_tile
     ;;
   rp_encoder_top)
     config=$root/syn/orfs/encoder.mk
     sdc=$root/syn/orfs/encoder.sdc
     nickname=rp_encoder
+    scopes=tile,core,encoder
+    macros=32
     ;;
   rp_trigger_top)
     config=$root/syn/orfs/trigger.mk
     sdc=$root/syn/orfs/trigger.sdc
     nickname=rp_trigger
+    scopes=tile,core,trigger
+    macros=35
     ;;
   *)
     echo "synth: no flow configuration for $top"
@@ -63,16 +69,18 @@ cp "$work/reports/ihp-sg13g2/$nickname/base/synth_stat.txt" "$out/$top.synth_sta
 # AREA PER UNIT
 yosys -q -l "$out/$top.json.log" -p "$(printf 'read_liberty -lib %s; ' "$lib_typ" $sram_typ) \
   read_verilog $netlist; hierarchy -top $top; write_json $out/$top.json" >/dev/null
-python3 syn/synth_report.py --json "$out/$top.json" --top "$top" --units syn/units.list \
-  "$lib_typ" $sram_typ | tee "$out/$top.area.txt"
+python3 syn/synth_report.py --json "$out/$top.json" --top "$top" --units syn/units.list --scopes $scopes \
+  --macros $macros "$lib_typ" $sram_typ | tee "$out/$top.area.txt"
 
 # TIMING
 # Paths from reset are left out: before placement the reset net is one unbuffered net with a
 # fanout of every flop, so its delay here says nothing about the placed design, where the flow
-# buffers it. In the tile, the reset input stands for the synchronizer outside it.
+# buffers it. In the tile, the reset input stands for the synchronizer outside it. In the
+# tops, the synchronizer flops are found by name at any depth, so that a change in how the
+# synchronizer is built does not leave reset paths in the report.
 case "$top" in
   rp_tile) reset_from='[get_ports i_rst_n]' ;;
-  *) reset_from='[get_cells u_rst_sync/*]' ;;
+  *) reset_from='$reset_regs' ;;
 esac
 
 cat >"$out/$top.sta.tcl" <<TCL
@@ -81,6 +89,15 @@ $(for f in $sram_slow; do echo "read_liberty $f"; done)
 read_verilog $netlist
 link_design $top
 read_sdc $sdc
+set reset_regs {}
+foreach cell [all_registers -cells] {
+  if {[string match "*rst_sync*" [get_full_name \$cell]]} { lappend reset_regs \$cell }
+}
+if {"$top" != "rp_tile" && [llength \$reset_regs] == 0} {
+  puts "Error: no reset synchronizer flop in $top"
+  exit 1
+}
+puts "reset synchronizer flops: [llength \$reset_regs]"
 set_false_path -from $reset_from
 
 set macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]

@@ -46,6 +46,8 @@ def main():
     parser.add_argument("--json", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--units", required=True)
+    parser.add_argument("--scopes", required=True, help="comma-separated scopes of units.list that must be present")
+    parser.add_argument("--macros", type=int, required=True, help="SRAM macros the design must hold")
     parser.add_argument("--macro-prefix", default="RM_IHPSG13_")
     parser.add_argument("libs", nargs="+")
     args = parser.parse_args()
@@ -56,17 +58,21 @@ def main():
 
     units = []
     unit_of = {}
+    required = []
+    scopes = args.scopes.split(",")
     with open(args.units) as table:
         for number, line in enumerate(table, 1):
             line = line.split("#")[0].strip()
             if not line:
                 continue
-            fields = line.split(None, 1)
-            if len(fields) != 2:
-                fail(f"{args.units} line {number} is not 'module unit'")
-            unit_of[fields[0]] = fields[1]
-            if fields[1] not in units:
-                units.append(fields[1])
+            fields = line.split(None, 2)
+            if len(fields) != 3:
+                fail(f"{args.units} line {number} is not 'module scope unit'")
+            unit_of[fields[0]] = fields[2]
+            if fields[1] in scopes:
+                required.append(fields[0])
+            if fields[2] not in units:
+                units.append(fields[2])
 
     with open(args.json) as netlist:
         modules = json.load(netlist)["modules"]
@@ -79,6 +85,12 @@ def main():
     top = args.top
     if top not in by_name:
         fail(f"top module {top} not in the netlist")
+
+    # A unit that synthesis flattened away would silently move its area into other logic.
+    present = {base_name(name) for name in by_name}
+    missing = [module for module in required if module not in present]
+    if missing:
+        fail(f"no module {', '.join(missing)} in the netlist hierarchy")
 
     # HIERARCHICAL TOTALS
     totals = {}
@@ -144,6 +156,8 @@ def main():
     print(f"  {'standard cells':<24} {'':>9} {'':>10} {design['area'] / 1e6:>10.4f} "
           f"{design['flops']:>7}")
     print(f"SRAM macros: {design['macros']}, {design['macro_area'] / 1e6:.4f} mm2")
+    if design["macros"] != args.macros:
+        fail(f"{design['macros']} SRAM macros, expected {args.macros}")
 
     # TMR COPIES
     # Every rp_tmr_reg must keep the same number of flops in each of its three copies.
