@@ -9,7 +9,7 @@ JOBS         ?= $(shell nproc)
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test coverage elab formal mutants mutants-ci schedules synth synth-trigger synth-tile pnr pnr-unit gate ci clean
+.PHONY: all lint test coverage elab formal mutants mutants-ci schedules synth synth-trigger synth-tile pnr pnr-unit gate gate-trigger ci clean
 
 all: lint test elab
 
@@ -91,10 +91,14 @@ pnr-unit:
 	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/orfs/unit_report.tcl RUN_LOG_NAME_STEM=unit_report >/dev/null 2>&1
 
-# GATE LEVEL (outside CI, after make synth)
+# GATE LEVEL (outside CI, after make synth or make synth-trigger)
 gate:
 	@mkdir -p $(BUILD)/gate
-	bash scripts/gate.sh $(BUILD)/gate
+	bash scripts/gate.sh $(BUILD)/gate encoder
+
+gate-trigger:
+	@mkdir -p $(BUILD)/gate_trigger
+	bash scripts/gate.sh $(BUILD)/gate_trigger trigger
 
 ci: lint test coverage elab formal mutants-ci
 

@@ -49,12 +49,17 @@ def main():
     walk(modules, top, [], found)
 
     lines = []
+    others = []
     seen = set()
     for path in found:
         text = ".".join(path)
         tile = TILE.search(text)
+        # Macros outside the array (the raw-frame store) are written before they are read.
+        if not tile:
+            others.append(text)
+            continue
         kind = "sched" if "u_sched_ram" in text else "wgt" if "u_wgt_ram" in text else None
-        if not tile or not kind:
+        if not kind:
             sys.exit(f"macro_paths: cannot place macro {text}")
         index = int(tile.group(1)) * COLS + int(tile.group(2))
         seen.add((index, kind))
@@ -63,6 +68,9 @@ def main():
     if len(seen) != 32 or len(lines) != 32:
         sys.exit(f"macro_paths: found {len(lines)} tile macros, expected 32")
 
+    for text in others:
+        print(f"  // not loaded: {text}")
+    print(f"macro_paths: {len(lines)} tile macros, {len(others)} others not loaded", file=sys.stderr)
     print("  task automatic load_memories();")
     print("    for (int step = 0; step < STEPS; step++) begin")
     print("\n".join(sorted(lines)))

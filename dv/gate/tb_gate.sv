@@ -91,6 +91,10 @@ module tb_gate;
         $display("ERROR: control output unknown at %0t: valid %b first %b sda_oe %b alarm %b", $time, up_valid,
                  up_first, sda_oe, alarm);
     end
+    if (out_of_reset && alarm === 1'b1) begin
+      errors++;
+      if (errors <= 10) $display("ERROR: alarm raised at %0t", $time);
+    end
     if (up_valid === 1'b1) begin
       if (seen_words >= expected_words) begin
         errors++;
