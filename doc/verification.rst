@@ -383,6 +383,64 @@ three copies of a register at once, so the vote is checked only in cycles with o
 The ``rp_tmr_reg`` checks assume a single upset and are left out of the ``tmr`` unit test,
 which outvotes a copy on purpose.
 
+Gate level
+----------
+
+We simulate the synthesized netlist of each variant in Icarus Verilog with the SG13G2 cell
+models and the functional view of the SRAM models, without timing. No flop, latch or memory
+is initialized, so every run starts from X and only the pins are driven. The tile memories
+are written through the macro instances of the netlist in the cycle in which the RTL test
+writes them by backdoor. ``dv/gate/macro_paths.py`` finds these instances in the netlist
+hierarchy and fails unless it places all 32 tile macros. The raw-frame store of the trigger
+variant is left at X, because no slot is read before it is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Stimulus and expected values
+     - Checked
+   * - ``make gate``
+     - ``make synth``
+     - ``top_gate_vectors`` of ``tb_encoder`` configures the block over I2C and runs four
+       frames of ``dense64`` at II 32. The RTL run must pass first, and a second run writes
+       the inputs of every cycle and the packets that the C model expects.
+     - every uplink word and ``o_up_first`` against the model, the number of words, and
+       ``o_up_valid``, ``o_up_first``, ``o_sda_oe`` and ``o_alarm`` known in every cycle
+       after reset
+   * - ``make gate-trigger``
+     - ``make synth-trigger``
+     - ``dv/gate/trigger_vectors.c`` draws eight frames of ``dense64`` at II 32 with a tag
+       gap at the sixth, sets the scorer so that half of them pass, and takes the decisions
+       and the readout packets from the C model. ``dv/gate/tb_gate_trigger.sv`` loads the
+       tile memories, writes the datapath registers, the gain table, the scorer registers
+       and ``CTRL`` over I2C, waits for ``ARMED`` by reading ``STATUS`` and drives the
+       frames. The readout is ready in about three cycles of four. The same bench runs on
+       the RTL in Verilator first and must pass there.
+     - every trigger output (trigger bit, tag, score, flags) against the model, each in
+       cycle ``egress_time + 30`` of its frame, every readout word with its first and last
+       markers against the model, the number of decisions and words, ``o_alarm`` low, and
+       ``o_trig_valid``, ``o_ro_valid``, ``o_ro_first``, ``o_ro_last``, ``o_sda_oe`` and
+       ``o_alarm`` known in every cycle after reset
+
+Both targets fail on a missing netlist, cell or SRAM model, a compile error, an unknown
+control output after reset, a mismatch, a missing or extra output word, and a run longer
+than ``GATE_TIMEOUT`` (5,400 s by default). The netlist path is the one the flow writes for
+the top (``GATE_NETLIST`` overrides it).
+
+What the gate-level runs leave out:
+
+* Timing. The cell models run without their specify blocks, so only the function of the
+  netlist is checked. Timing is covered by ``make synth`` before placement and by
+  ``make pnr``.
+* The trigger run does not use the RTL trigger bench or its monitors. Its vectors come from
+  the C model alone, and the RTL run of the same bench only shows that bench and vectors
+  agree with the RTL.
+* Soft and hard resets in traffic, upsets, memory errors, the self-test, readout overflow and
+  prescale are not run at gate level. Every decision in the trigger run is queued or freed
+  with no slot or derandomizer limit reached.
+
 Not covered
 -----------
 
