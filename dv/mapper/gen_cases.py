@@ -4,6 +4,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import rp_held
 import rp_map
 import rp_net
 import rp_structured
@@ -12,7 +13,8 @@ CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", 
 
 # case, network file, description, generator, seed, II, egress time (None: earliest),
 # scheduler options. The late local64 case holds its latents into the next period, so two
-# frames are in flight. The reference network cases come from the scheduler in rp_sched,
+# frames are in flight. The held case keeps one word per row for six periods in a register
+# chain, the largest egress offset at II 16. The reference network cases come from the scheduler in rp_sched,
 # whose result depends on its worker count, so the count is part of the case.
 SCHED_OPTIONS = {"workers": 3, "seed": 1}
 # The II 32 image comes from the ring template: rings at fixed steps and CP-SAT on the input
@@ -32,6 +34,8 @@ CASE_LIST = (
      rp_structured.generate_local64, 3, 20, 20, {}),
     ("local64_ii16", "local64", "locally connected 64 -> 16",
      rp_structured.generate_local64, 1, 16, 25, {}),
+    ("held_ii16", "held16", "activation pairs held for six periods", rp_held.generate_held16, 1, 16,
+     rp_held.EGRESS_TIME, {}),
     ("dense64", "dense64", "dense 64 -> 16", rp_net.generate_dense64, 1, 32, None, {}),
     ("refnet", "refnet", "reference network", rp_net.generate_refnet, 1, 32, None, TEMPLATE_OPTIONS),
     ("refnet_ii48", "refnet", "reference network", rp_net.generate_refnet, 1, 48, None,

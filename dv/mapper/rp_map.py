@@ -573,9 +573,12 @@ def map_refnet(network, ii, **options):
 
 def map_network(network, ii, egress_time=None, **options):
     """Map a network onto the array, then check every booking."""
+    import rp_held
     import rp_structured
     if rp_structured.is_refnet(network):
         program = map_refnet(network, ii, **options)
+    elif rp_held.is_held16(network):
+        program = rp_held.map_held16(network, ii, egress_time)
     elif rp_structured.is_local64(network):
         if egress_time is None:
             program = rp_structured.map_local64(network, ii)

@@ -9,6 +9,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_cases
 import rp_arraysim
+import rp_held
 import rp_structured
 import rp_map
 import rp_net
@@ -595,6 +596,12 @@ def local64_late_egress():
     check_local64(20, 5, egress_time=20)
 
 
+@case
+def held16_largest_egress():
+    network = rp_held.generate_held16(3)
+    check_mapping(network, rp_map.map_network(network, 16, rp_held.EGRESS_TIME), 24, 303)
+
+
 # COMMITTED CASES
 
 def check_cases(names):
@@ -610,7 +617,7 @@ def check_cases(names):
 
 @case
 def cases_match_generator():
-    check_cases(("local64", "local64_late", "dense64"))
+    check_cases(("local64", "local64_late", "held_ii16", "dense64"))
 
 
 # REFERENCE NETWORK
