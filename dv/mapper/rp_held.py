@@ -55,22 +55,13 @@ def generate_held16(seed):
                 pick = (rng.randint(-20, 31), rng.randint(-20, 31))
             weights[latent * rp_net.CELLS + low] = pick[0]
             weights[latent * rp_net.CELLS + low + 1] = pick[1]
-    layer = rp_net.Layer("dense", (rp_net.CELLS, rp_net.LATENTS), weights,
-                         [1] * rp_net.LATENTS, [0] * rp_net.LATENTS, [1] * rp_net.LATENTS)
-    network = rp_net.Network(gain, mask, [layer])
-    rp_net.fit_scales(network, 0, rng)
-    for row in range(4):
-        for latent in (4 * row, 4 * row + 1):
-            layer.mult[latent], layer.shift[latent] = 1, 0
-    network.validate()
-    return network
+    unscaled = [latent for row in range(4) for latent in (4 * row, 4 * row + 1)]
+    return rp_net.fitted_dense64(gain, mask, weights, rng, unscaled)
 
 
 def is_held16(network):
-    if len(network.layers) != 1 or network.layers[0].kind != "dense":
-        return False
-    layer = network.layers[0]
-    if layer.dims != (rp_net.CELLS, rp_net.LATENTS):
+    layer = rp_net.dense64_layer(network)
+    if layer is None:
         return False
     for row in range(4):
         pair = row_pair(network, row)

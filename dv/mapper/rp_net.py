@@ -82,6 +82,14 @@ class Network:
             raise ValueError(f"last layer has {width} outputs, not {LATENTS}")
 
 
+def dense64_layer(network):
+    """The one dense 64 -> 16 layer of a network, or None."""
+    if len(network.layers) != 1 or network.layers[0].kind != "dense":
+        return None
+    layer = network.layers[0]
+    return layer if layer.dims == (CELLS, LATENTS) else None
+
+
 def conv_out(size):
     return (size - 1) // 2 + 1
 
@@ -289,6 +297,18 @@ def fit_scales(network, layer_index, rng, samples=200):
             peak = max(abs(values[int(0.01 * (len(values) - 1))]), abs(values[int(0.99 * (len(values) - 1))]))
             peak *= 230 / 120
         layer.mult[o], layer.shift[o] = scale_for(peak)
+
+
+def fitted_dense64(gain, mask, weights, rng, unscaled=()):
+    """Network of one dense 64 -> 16 layer with ReLU, scaled by fit_scales but for the
+    outputs in unscaled, which keep their sums."""
+    layer = Layer("dense", (CELLS, LATENTS), weights, [1] * LATENTS, [0] * LATENTS, [1] * LATENTS)
+    network = Network(gain, mask, [layer])
+    fit_scales(network, 0, rng)
+    for output in unscaled:
+        layer.mult[output], layer.shift[output] = 1, 0
+    network.validate()
+    return network
 
 
 def random_dense(inputs, outputs, rng, low=WEIGHT_MIN, high=WEIGHT_MAX, relu=1):

@@ -80,19 +80,12 @@ def generate_local64(seed):
     for latent in range(rp_net.LATENTS):
         field = receptive_field(latent)
         weights.extend(rng.randint(-20, 31) if cell in field else 0 for cell in range(rp_net.CELLS))
-    layer = rp_net.Layer("dense", (rp_net.CELLS, rp_net.LATENTS), weights,
-                         [1] * rp_net.LATENTS, [0] * rp_net.LATENTS, [1] * rp_net.LATENTS)
-    network = rp_net.Network(gain, mask, [layer])
-    rp_net.fit_scales(network, 0, rng)
-    network.validate()
-    return network
+    return rp_net.fitted_dense64(gain, mask, weights, rng)
 
 
 def is_local64(network):
-    if len(network.layers) != 1 or network.layers[0].kind != "dense":
-        return False
-    layer = network.layers[0]
-    if layer.dims != (rp_net.CELLS, rp_net.LATENTS):
+    layer = rp_net.dense64_layer(network)
+    if layer is None:
         return False
     return all(layer.weight(latent, cell) == 0
                for latent in range(rp_net.LATENTS)
