@@ -14,6 +14,7 @@ package rp_scoreboard_pkg;
   localparam int FLAG_TAG_GAP = 2;
   localparam int FLAG_SELFTEST = 3;
   localparam int UPSET_SLACK = 2;  // cycles before a strobe in which a datapath upset may still reach its frame
+  localparam int TRIGGER_LAT = 22;  // frame leaving the core to its trigger output
 
   class rp_frame;
     int unsigned seq;

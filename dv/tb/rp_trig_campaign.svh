@@ -228,7 +228,7 @@ task automatic test_upset_full();
           if (class_sel == FLOP_CLASS_DATAPATH) begin
             sb.add_datapath_upset(cycle);
             $assertoff;
-            assertions_back = cycle + MISSING_AFTER + 2 * cfg_ii;
+            assertions_back = cycle + missing_after + 2 * cfg_ii;
             if (flop_name[index] == "u_raw_pipe.u_readout.data_r") u_ro.data_upset_cycle = cycle;
           end else if (flop_name[index].substr(0, 23) == "u_core.u_sequencer.sync_") begin
             // The sequencer asserts that its three sync copies agree, which this upset breaks until the next edge

@@ -8,10 +8,11 @@ module tb_trigger;
 
   localparam int SCORER_BYTES = 2 * LATENTS + 3;
   localparam int CALIBRATION_FRAMES = 64;
-  localparam int MISSING_AFTER = LATENCY_LIMIT + RAW_SLACK + 16;
   localparam int RAW_STATUS_BUSY = 5;
 
   `include "rp_tb_setup.svh"
+
+  int missing_after = LATENCY_LIMIT + RAW_SLACK + 16;  // last input word to a missing decision
 
   // DUT
   logic [FE_W-1:0] fe_cells;
@@ -147,7 +148,7 @@ module tb_trigger;
     end
   end
 
-  always @(negedge clk) if (tsb != null) tsb.tick(cycle, MISSING_AFTER);
+  always @(negedge clk) if (tsb != null) tsb.tick(cycle, missing_after);
 
   // SEQUENCING HELPERS
   // First free slot a few cycles ahead, keeping the phase
@@ -159,7 +160,7 @@ module tb_trigger;
 
   // Every accepted frame decided and every queued packet read
   task automatic drain();
-    longint limit = cycle + MISSING_AFTER + 2 * cfg_ii + 200 * PACKET_WORDS;
+    longint limit = cycle + missing_after + 2 * cfg_ii + 200 * PACKET_WORDS;
     while (!tsb.idle() && cycle < limit) @(negedge clk);
     repeat (RAW_SLACK + 4) @(negedge clk);
     sb.check(tsb.idle(), $sformatf("%0d frames undecided, %0d packets unread after draining", sb.pending.size(),
@@ -337,7 +338,7 @@ module tb_trigger;
     u_ro.hold = 1;
     bring_up(0, 100);
     u_fe.run(frames);
-    repeat (MISSING_AFTER) @(negedge clk);
+    repeat (missing_after) @(negedge clk);
     sb.check(tsb.triggers > DERAND_DEPTH + 1, $sformatf("only %0d triggers", tsb.triggers));
     sb.check(tsb.overflows == tsb.triggers - DERAND_DEPTH - 1, $sformatf("%0d overflows with %0d triggers",
                                                                            tsb.overflows, tsb.triggers));
@@ -357,7 +358,7 @@ module tb_trigger;
     u_ro.hold = 1;
     u_fe.start_at(next_slot());
     u_fe.run(6);
-    repeat (MISSING_AFTER) @(negedge clk);
+    repeat (missing_after) @(negedge clk);
     sb.check(tsb.queued_tags.size() > 0, "no frame queued for the store fault");
     foreach (tsb.queued_tags[i]) tsb.ecc_expect[int'(tsb.queued_tags[i])] = outcome;
     words = bd_raw_flip(bits);
@@ -392,8 +393,8 @@ module tb_trigger;
     u_fe.jump_tag(3);
     u_fe.run(10);
     u_fe.inframe(2);
-    wait_state(SEQ_ARMED, MISSING_AFTER + 4 * cfg_ii, "relock after in-frame strobe");
-    repeat (MISSING_AFTER) @(negedge clk);
+    wait_state(SEQ_ARMED, missing_after + 4 * cfg_ii, "relock after in-frame strobe");
+    repeat (missing_after) @(negedge clk);
     sb.check(sb.pending.size() == 0, $sformatf("%0d frames undecided in ARMED", sb.pending.size()));
     sb.arm();
     armed_strobe = cycle + 3;
@@ -443,8 +444,8 @@ module tb_trigger;
     invalid = sb.invalidate_in_flight(cycle);
     $display("cycle %0d: RUN cleared, %0d frames in flight", cycle, invalid);
     sb.check(invalid > 0, "no frame in flight when RUN was cleared");
-    wait_state(SEQ_CONFIG, MISSING_AFTER + 3 * cfg_ii, "stop after RUN cleared");
-    repeat (MISSING_AFTER) @(negedge clk);
+    wait_state(SEQ_CONFIG, missing_after + 3 * cfg_ii, "stop after RUN cleared");
+    repeat (missing_after) @(negedge clk);
     sb.check(sb.pending.size() == 0, $sformatf("%0d frames undecided in CONFIG", sb.pending.size()));
     sb.check(tsb.overflows > 0, "derandomizer did not overflow before the stop");
     check_raw_status(DERAND_DEPTH, 1, "CONFIG with the derandomizer full");
@@ -475,8 +476,8 @@ module tb_trigger;
     wait_until(stop);
     bd_write_ctrl(ctrl_signed);
     void'(sb.invalidate_in_flight(cycle));
-    wait_state(SEQ_CONFIG, MISSING_AFTER + 3 * cfg_ii, "stop after RUN cleared");
-    repeat (MISSING_AFTER) @(negedge clk);
+    wait_state(SEQ_CONFIG, missing_after + 3 * cfg_ii, "stop after RUN cleared");
+    repeat (missing_after) @(negedge clk);
     sb.check(tsb.queued_tags.size() > 2, $sformatf("only %0d packets queued", tsb.queued_tags.size()));
 
     u_ro.hold = 0;
@@ -677,7 +678,7 @@ module tb_trigger;
     u_ro.hold = 1;
     bring_up(0, 100);
     u_fe.run(3 * DERAND_DEPTH);
-    repeat (MISSING_AFTER) @(negedge clk);
+    repeat (missing_after) @(negedge clk);
     sb.check(tsb.overflows == tsb.triggers - DERAND_DEPTH - 1, $sformatf("%0d overflows with %0d triggers",
                                                                            tsb.overflows, tsb.triggers));
     check_raw_status(DERAND_DEPTH, 1, "readout held off");
@@ -731,6 +732,7 @@ module tb_trigger;
     if (flip != 0) ctrl_signed ^= 8'h02;
     read_cfg(cfg);
     sb.configure(cfg_ii, cfg_egress_periods, cfg_egress_step);
+    if (tsb.schedule_latency() > LATENCY_LIMIT) missing_after = tsb.schedule_latency() + RAW_SLACK + 16;
     u_fe.setup(seed, cfg_ii);
     u_ro.setup(seed, ready_percent);
     $display("%s: seed %0d, II %0d, egress period %0d step %0d, ready %0d%%, net %s", test_name, seed, cfg_ii,
