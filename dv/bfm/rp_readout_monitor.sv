@@ -10,6 +10,8 @@ module rp_readout_monitor
   output logic        o_ro_ready
 );
 
+  localparam string DATA_REGISTER = "u_raw_pipe.u_readout.data_r";
+
   int unsigned state;
   int ready_percent;
   bit hold;  // ready low whatever the percentage
@@ -25,7 +27,6 @@ module rp_readout_monitor
   logic stalled_last;
   int transfers;
   int stalls;
-  longint data_upset_cycle = -8;  // an upset campaign flipped the readout data register here
 
   initial begin
     state = 1;
@@ -67,7 +68,8 @@ module rp_readout_monitor
       count = 0;
     end else if (stalled && !quiet) begin
       // A held word may change only by an upset of the data register in this or the last cycle
-      rp_scoreboard_pkg::sb.check(i_ro_valid === 1'b1 && (i_ro_data === stalled_data || i_cycle - data_upset_cycle <= 1) &&
+      rp_scoreboard_pkg::sb.check(i_ro_valid === 1'b1 && (i_ro_data === stalled_data ||
+                                                         rp_scoreboard_pkg::sb.upset_near(DATA_REGISTER, i_cycle, 1)) &&
                                   i_ro_first === stalled_first &&
                                   i_ro_last === stalled_last,
                                   $sformatf("readout word %h first %b last %b withdrawn or changed to valid %b %h %b %b at cycle %0d",

@@ -183,10 +183,20 @@ package rp_trigger_pkg;
           index = i;
           break;
         end
+      // An output with a tag of no accepted frame is either the oldest frame's own decision with a
+      // corrupted tag, in that frame's cycle, or an upset of the output register alone
       if (index < 0) begin
         string text = $sformatf("trigger output %s, flags %b, without an accepted frame", where, o.flags);
-        if (!(sb.pending.size() > 0 && sb.tolerate_until(sb.pending[0], o.cycle, text))) sb.check(0, text);
-        rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
+        if (sb.pending.size() > 0 && o.cycle == sb.decision_cycle(sb.pending[0]) &&
+            sb.tolerate_until(sb.pending[0], o.cycle, text)) begin
+          f = sb.pending.pop_front();
+          foreach (latents[n]) latents[n] = int'(f.latent[n]);
+          void'(rp_model_trig_decide(latents, int'(f.flags), score, pass, phase));
+          rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
+        end else if (!sb.tolerate_output(UNIT_DECISION, o.cycle, text)) begin
+          sb.check(0, text);
+          rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
+        end
         return;
       end
       sb.check(index == 0, $sformatf("trigger output %s overtakes %0d older frame(s)", where, index));
@@ -294,7 +304,7 @@ package rp_trigger_pkg;
       int phase;
 
       string text = $sformatf("no trigger output for tag %0d (strobe cycle %0d)", f.tag, f.strobe);
-      if (!sb.tolerate_until(f, cycle, text)) sb.check(0, text);
+      if (!sb.tolerate_until(f, sb.decision_cycle(f) + 1, text)) sb.check(0, text);
       foreach (latents[n]) latents[n] = int'(f.latent[n]);
       void'(rp_model_trig_decide(latents, int'(f.flags), score, pass, phase));
       rp_model_raw_apply(cycle, 0, 0);

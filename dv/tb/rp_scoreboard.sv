@@ -15,6 +15,20 @@ package rp_scoreboard_pkg;
   localparam int FLAG_SELFTEST = 3;
   localparam int UPSET_SLACK = 2;  // cycles before a strobe in which a datapath upset may still reach its frame
   localparam int TRIGGER_LAT = 22;  // frame leaving the core to its trigger output
+  localparam int UPLINK_WORDS = 5;
+  localparam int READ_AHEAD = 2;  // memory read to execution of a step
+
+  // Units that hold frame data, by the flop names of the elaborated tops
+  typedef enum int {
+    UNIT_FRONT_END,
+    UNIT_ARRAY,
+    UNIT_EGRESS,
+    UNIT_UPLINK,
+    UNIT_SCORER,
+    UNIT_DECISION,
+    UNIT_RAW,
+    UNIT_NONE
+  } unit_e;
 
   class rp_frame;
     int unsigned seq;
@@ -59,9 +73,11 @@ package rp_scoreboard_pkg;
     int golden_packets;
     int golden_seq;
 
-    // DATAPATH UPSETS, each allowed to corrupt one frame in flight
+    // DATAPATH UPSETS, each allowed to corrupt one frame whose data it hit
     longint upset_at[$];
-    int upset_frame[$];  // sequence number of the frame it corrupted, -1 for none yet
+    string upset_name[$];
+    unit_e upset_unit[$];
+    int upset_frame[$];  // sequence number of the frame it corrupted, -1 for none yet, -2 for an output alone
     int corrupted;
     int framing_errors;
     bit deferring;  // failed checks are kept in DEFERRED until the caller has tried an upset
@@ -177,12 +193,55 @@ package rp_scoreboard_pkg;
 
     // DATAPATH UPSET TOLERANCE
     function longint lifetime_end(rp_frame f);
-      return f.strobe + cap1_offset + ALARM_LAT + 1 + 4;
+      return f.strobe + cap1_offset + ALARM_LAT + UPLINK_WORDS;
     endfunction
 
-    function void add_datapath_upset(longint cycle);
+    function longint decision_cycle(rp_frame f);
+      return f.strobe + cap1_offset + ALARM_LAT + TRIGGER_LAT;
+    endfunction
+
+    function unit_e unit_of(string name);
+      if (has_prefix(name, "u_core.u_fe_port.")) return UNIT_FRONT_END;
+      if (has_prefix(name, "u_core.u_selftest.check_")) return UNIT_EGRESS;
+      if (has_prefix(name, "u_core.u_selftest.")) return UNIT_FRONT_END;
+      if (has_prefix(name, "u_core.u_array.")) return UNIT_ARRAY;
+      if (has_prefix(name, "u_core.u_egress.")) return UNIT_EGRESS;
+      if (has_prefix(name, "u_uplink_fmt.")) return UNIT_UPLINK;
+      if (has_prefix(name, "u_scorer.")) return UNIT_SCORER;
+      if (has_prefix(name, "u_raw_pipe.o_trig_")) return UNIT_DECISION;
+      if (has_prefix(name, "u_raw_pipe.")) return UNIT_RAW;
+      return UNIT_NONE;
+    endfunction
+
+    function bit has_prefix(string name, string prefix);
+      return name.len() >= prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
+    endfunction
+
+    function void add_datapath_upset(longint cycle, string name);
       upset_at.push_back(cycle);
+      upset_name.push_back(name);
+      upset_unit.push_back(unit_of(name));
       upset_frame.push_back(-1);
+    endfunction
+
+    // Whether a unit holds data of frame F in cycle AT. The readout holds a packet up to LAST,
+    // the cycle of the output being checked.
+    function bit holds_frame(unit_e unit, longint at, rp_frame f, longint last);
+      longint t = at - f.strobe;
+      longint leave = cap1_offset + ALARM_LAT;
+      longint decision = leave + TRIGGER_LAT;
+      longint arrival = START_LAT + FE_WORDS;  // last input word in the edge registers
+      if (at > last) return 0;
+      case (unit)
+        UNIT_FRONT_END: return t >= -UPSET_SLACK && t <= arrival;
+        UNIT_ARRAY: return t >= START_LAT - 1 - READ_AHEAD && t <= leave;
+        UNIT_EGRESS: return t >= cap1_offset - 2 && t <= leave + 1;
+        UNIT_UPLINK: return t >= leave - 1 && t <= leave + UPLINK_WORDS;
+        UNIT_SCORER: return t >= leave - 1 && t <= decision;
+        UNIT_DECISION: return t >= decision - 1 && t <= decision + 1;
+        UNIT_RAW: return (t >= 0 && t <= arrival) || t >= decision - 1;
+        default: return 0;
+      endcase
     endfunction
 
     // Claims the upset that can explain a corrupted frame, or returns 0 when none can
@@ -192,25 +251,45 @@ package rp_scoreboard_pkg;
 
     function bit tolerate_until(rp_frame f, longint last, string what);
       foreach (upset_at[i])
-        if (upset_at[i] >= f.strobe - UPSET_SLACK && upset_at[i] <= last) begin
+        if (holds_frame(upset_unit[i], upset_at[i], f, last)) begin
           if (upset_frame[i] == int'(f.seq)) return 1;
-          if (upset_frame[i] < 0) begin
+          if (upset_frame[i] == -1) begin
             upset_frame[i] = f.seq;
             corrupted++;
-            $display("frame %0d tag %0d (strobe cycle %0d) corrupted by the datapath upset at cycle %0d: %s", f.seq,
-                     f.tag, f.strobe, upset_at[i], what);
+            $display("frame %0d tag %0d (strobe cycle %0d) corrupted by the upset of %s at cycle %0d: %s", f.seq, f.tag,
+                     f.strobe, upset_name[i], upset_at[i], what);
             return 1;
           end
         end
       return 0;
     endfunction
 
-    // Broken uplink framing is allowed only just after a datapath upset
+    // An output that belongs to no frame, made by an upset of an output register of UNIT
+    function bit tolerate_output(unit_e unit, longint cycle, string what);
+      foreach (upset_at[i])
+        if (upset_unit[i] == unit && upset_frame[i] == -1 && cycle >= upset_at[i] && cycle <= upset_at[i] + 1) begin
+          upset_frame[i] = -2;
+          $display("output at cycle %0d made by the upset of %s at cycle %0d: %s", cycle, upset_name[i], upset_at[i],
+                   what);
+          return 1;
+        end
+      return 0;
+    endfunction
+
+    // Whether NAME was upset in cycle AT or up to SPAN cycles before it
+    function bit upset_near(string name, longint at, int span);
+      foreach (upset_at[i]) if (upset_name[i] == name && at >= upset_at[i] && at <= upset_at[i] + span) return 1;
+      return 0;
+    endfunction
+
+    // Broken uplink framing is allowed only after an upset of the uplink formatter or the egress
+    // that holds the words of a packet
     function void framing(string what, longint cycle);
       foreach (upset_at[i])
-        if (cycle >= upset_at[i] && cycle <= upset_at[i] + latency_formula + FE_WORDS + ii) begin
+        if ((upset_unit[i] == UNIT_UPLINK || upset_unit[i] == UNIT_EGRESS) && cycle >= upset_at[i] &&
+            cycle <= upset_at[i] + ALARM_LAT + 2 + UPLINK_WORDS) begin
           framing_errors++;
-          $display("uplink framing after the datapath upset at cycle %0d: %s", upset_at[i], what);
+          $display("uplink framing after the upset of %s at cycle %0d: %s", upset_name[i], upset_at[i], what);
           return;
         end
       check(0, what);

@@ -226,10 +226,9 @@ task automatic test_upset_full();
           if (class_sel == FLOP_CLASS_CONFIG && flop_width[index] > 64) table_hit[index] = cycle;
           @(negedge clk);
           if (class_sel == FLOP_CLASS_DATAPATH) begin
-            sb.add_datapath_upset(cycle);
+            sb.add_datapath_upset(cycle, flop_name[index]);
             $assertoff;
             assertions_back = cycle + missing_after + 2 * cfg_ii;
-            if (flop_name[index] == "u_raw_pipe.u_readout.data_r") u_ro.data_upset_cycle = cycle;
           end else if (flop_name[index].substr(0, 23) == "u_core.u_sequencer.sync_") begin
             // The sequencer asserts that its three sync copies agree, which this upset breaks until the next edge
             $assertoff;

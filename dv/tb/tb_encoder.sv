@@ -1113,7 +1113,7 @@ module tb_encoder;
             if (class_sel == FLOP_CLASS_CONFIG && flop_width[index] > 64) table_hit[index] = cycle;
             @(negedge clk);
             if (class_sel == FLOP_CLASS_DATAPATH) begin
-              sb.add_datapath_upset(cycle);
+              sb.add_datapath_upset(cycle, flop_name[index]);
               $assertoff;
               assertions_back = cycle + sb.timeout + 2 * cfg_ii;
             end else if (flop_name[index].substr(0, 23) == "u_core.u_sequencer.sync_") begin
