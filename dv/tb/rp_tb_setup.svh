@@ -124,6 +124,16 @@
     return armed_strobe + longint'(period) * cfg_ii;
   endfunction
 
+  function automatic longint exec_cycle(int period, int step);
+    return slot(period) + START_LAT + step;
+  endfunction
+
+  function automatic logic [MEM_W-1:0] bit_flips(int count, int width);
+    logic [MEM_W-1:0] flips = '0;
+    while ($countones(flips) < count) flips[$urandom % width] = 1;
+    return flips;
+  endfunction
+
   // First cycle from FROM at least SAFE_DISTANCE away from every AVOID cycle, modulo II
   function automatic longint safe_cycle(longint from, longint avoid[$]);
     for (longint c = from; c < from + cfg_ii; c++) begin
