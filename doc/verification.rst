@@ -185,8 +185,12 @@ Upset attribution
 
 In the full campaigns every corrupted decision, packet or missing output must be tied to
 one datapath upset, and one upset explains at most one frame. The upset counts only when its
-flop belongs to a unit that holds the frame's data in the cycle of the upset. The unit is
-taken from the flop's name in the flop list. The cycles are counted from the frame's strobe,
+flop belongs to a unit that feeds the corrupted output and holds the frame's data in the
+cycle of the upset. The unit is taken from the flop's name in the flop list. An uplink packet
+is fed by the front end, the array, the egress and the uplink formatter, a decision by the
+front end, the array, the egress, the scorer, the decision registers and the raw pipe, and a
+readout packet by the front end, the scorer, the decision registers, the raw pipe and the
+readout. The cycles are counted from the frame's strobe,
 with ``C`` the cycle of the second egress capture (``START_LAT + II * EGRESS_PERIODS +
 EGRESS_STEP + 1``) and ``L = C + ALARM_LAT`` the cycle in which the frame leaves the core.
 
@@ -214,6 +218,9 @@ EGRESS_STEP + 1``) and ``L = C + ALARM_LAT`` the cycle in which the frame leaves
    * - decision
      - ``u_raw_pipe.o_trig_*``
      - ``L + 21`` to ``L + 23``
+   * - readout
+     - ``u_raw_pipe.u_readout``, ``u_raw_pipe.u_store``
+     - the frame's packet, up to the transfer of its trailer (below)
    * - raw pipe
      - the rest of ``u_raw_pipe``
      - 0 to 9, and ``L + 21`` to the transfer of the trailer
@@ -222,7 +229,10 @@ EGRESS_STEP + 1``) and ``L = C + ALARM_LAT`` the cycle in which the frame leaves
      - never
 
 The array window covers every frame in flight, because which register holds which frame
-depends on the schedule. A trigger output that belongs to no frame is accepted only in the
+depends on the schedule. The readout holds a frame's rows from 8 cycles before its header is
+first presented, or, for a header within 8 cycles of the previous trailer, from the
+transfer of the last word of the previous packet's third row, when the store read of the
+next row can begin. A trigger output that belongs to no frame is accepted only in the
 cycle of an upset of the decision registers or the one after. Broken uplink framing is
 accepted only within ``ALARM_LAT + 7`` cycles after an upset of the egress or the uplink
 formatter, and a held readout word may change only in the cycle of an upset of the readout

@@ -25,6 +25,9 @@ module rp_readout_monitor
   logic [15:0] stalled_data;
   logic stalled_first;
   logic stalled_last;
+  longint read_from;
+  longint row_free = -1;  // the last row of the packet on the port left the store read registers
+  longint trailer_taken = -1;
   int transfers;
   int stalls;
 
@@ -77,8 +80,13 @@ module rp_readout_monitor
                                             i_ro_first, i_ro_last, i_cycle));
     end
 
-    // Header and trailer offered for the first time
-    if (!quiet && i_ro_valid === 1'b1 && i_ro_first === 1'b1 && !stalled) tsb.header_seen(i_cycle);
+    // Header and trailer offered for the first time. The first row of a packet can be read from
+    // the store once the row before it is on its way out, which for a packet right behind
+    // another is the last row of that one.
+    if (!quiet && i_ro_valid === 1'b1 && i_ro_first === 1'b1 && !stalled) begin
+      tsb.header_seen(i_cycle);
+      read_from = trailer_taken >= i_cycle - READOUT_LEAD ? row_free : i_cycle - READOUT_LEAD;
+    end
     if (!quiet && i_ro_valid === 1'b1 && i_ro_last === 1'b1 && !stalled) tsb.trailer_seen(i_cycle);
 
     ready = !hold && (draw() % 100) < ready_percent;
@@ -97,6 +105,7 @@ module rp_readout_monitor
         rp_scoreboard_pkg::sb.check(count == 0, $sformatf("header at cycle %0d after %0d words of a packet", i_cycle,
                                                           count));
         packet = new();
+        packet.read_from = read_from;
         count = 0;
       end else if (count == 0) begin
         rp_scoreboard_pkg::sb.check(0, $sformatf("readout word %h at cycle %0d without a header", i_ro_data, i_cycle));
@@ -104,11 +113,13 @@ module rp_readout_monitor
       end
       if (count < PACKET_WORDS) packet.word[count] = i_ro_data;
       count++;
+      if (count == PACKET_WORDS - 1 - ROW_WORDS) row_free = i_cycle;
 
       if (i_ro_last) begin
         rp_scoreboard_pkg::sb.check(count == PACKET_WORDS, $sformatf("trailer at cycle %0d as word %0d of a packet",
                                                                      i_cycle, count));
         packet.cycle = i_cycle;
+        trailer_taken = i_cycle;
         if (count == PACKET_WORDS) tsb.packet_seen(packet);
         count = 0;
       end else if (count >= PACKET_WORDS) begin

@@ -10,6 +10,8 @@ package rp_trigger_pkg;
   localparam int LATENCY_LIMIT = 96;  // last input word to o_trig_valid
   localparam int RAW_SLACK = 8;  // cycles a decision waits for the readout events before it
   localparam int DERAND_DEPTH = 16;
+  localparam int ROW_WORDS = 10;  // readout words of one store row
+  localparam int READOUT_LEAD = 8;  // trigger output to the header at an idle readout, and one more
 
   // Trailer outcomes of a planted store fault
   localparam int ECC_NONE = 0;
@@ -44,6 +46,7 @@ package rp_trigger_pkg;
   endclass
 
   class rp_packet;
+    longint read_from;  // first cycle in which the readout may hold rows of the packet
     longint cycle;  // trailer transfer
     logic [15:0] word[PACKET_WORDS];
   endclass
@@ -188,7 +191,7 @@ package rp_trigger_pkg;
       if (index < 0) begin
         string text = $sformatf("trigger output %s, flags %b, without an accepted frame", where, o.flags);
         if (sb.pending.size() > 0 && o.cycle == sb.decision_cycle(sb.pending[0]) &&
-            sb.tolerate_until(sb.pending[0], o.cycle, text)) begin
+            sb.tolerate_until(sb.pending[0], o.cycle, text, UNITS_DECISION)) begin
           f = sb.pending.pop_front();
           foreach (latents[n]) latents[n] = int'(f.latent[n]);
           void'(rp_model_trig_decide(latents, int'(f.flags), score, pass, phase));
@@ -284,7 +287,7 @@ package rp_trigger_pkg;
         if (seen_latency > latency_max) latency_max = seen_latency;
       end
 
-      settle(f, o.cycle);
+      settle(f, o.cycle, UNITS_DECISION);
 
       if (o.bit_out) triggers++;
       if (o.score > 8'(threshold) && !golden) passed_frames++;
@@ -304,7 +307,7 @@ package rp_trigger_pkg;
       int phase;
 
       string text = $sformatf("no trigger output for tag %0d (strobe cycle %0d)", f.tag, f.strobe);
-      if (!sb.tolerate_until(f, sb.decision_cycle(f) + 1, text)) sb.check(0, text);
+      if (!sb.tolerate_until(f, sb.decision_cycle(f) + 1, text, UNITS_DECISION)) sb.check(0, text);
       foreach (latents[n]) latents[n] = int'(f.latent[n]);
       void'(rp_model_trig_decide(latents, int'(f.flags), score, pass, phase));
       rp_model_raw_apply(cycle, 0, 0);
@@ -356,15 +359,15 @@ package rp_trigger_pkg;
       if (!trailer[1] || (outcome != ECC_DOUBLE_MAYBE && outcome != ECC_DOUBLE))
         sb.check(wrong == 0, $sformatf("%s: %0d raw words differ, seen/expected%s", where, wrong, text));
       else if (wrong > 0) $display("%s: %0d raw words differ after an uncorrectable error", where, wrong);
-      if (f != null) settle(f, p.cycle);
+      if (f != null) settle(f, p.cycle, UNITS_PACKET, p.read_from);
     endfunction
 
-    // Checks that failed while deferred stand unless a datapath upset in the frame's lifetime explains them
-    function void settle(rp_frame f, longint last);
+    // Checks that failed while deferred stand unless an upset of UNITS that held the frame explains them
+    function void settle(rp_frame f, longint last, int units, longint read_from = -1);
       string failures[$] = sb.deferred;
       sb.deferring = 0;
       sb.deferred.delete();
-      if (failures.size() > 0 && !sb.tolerate_until(f, last, failures[0]))
+      if (failures.size() > 0 && !sb.tolerate_until(f, last, failures[0], units, read_from))
         foreach (failures[i]) sb.check(0, failures[i]);
     endfunction
 

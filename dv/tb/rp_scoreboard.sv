@@ -27,8 +27,16 @@ package rp_scoreboard_pkg;
     UNIT_SCORER,
     UNIT_DECISION,
     UNIT_RAW,
+    UNIT_READOUT,
     UNIT_NONE
   } unit_e;
+
+  // Units that feed each checked output
+  localparam int UNITS_UPLINK = 1 << UNIT_FRONT_END | 1 << UNIT_ARRAY | 1 << UNIT_EGRESS | 1 << UNIT_UPLINK;
+  localparam int UNITS_DECISION = 1 << UNIT_FRONT_END | 1 << UNIT_ARRAY | 1 << UNIT_EGRESS | 1 << UNIT_SCORER |
+                                  1 << UNIT_DECISION | 1 << UNIT_RAW;
+  localparam int UNITS_PACKET = 1 << UNIT_FRONT_END | 1 << UNIT_SCORER | 1 << UNIT_DECISION | 1 << UNIT_RAW |
+                                1 << UNIT_READOUT;
 
   class rp_frame;
     int unsigned seq;
@@ -209,6 +217,7 @@ package rp_scoreboard_pkg;
       if (has_prefix(name, "u_uplink_fmt.")) return UNIT_UPLINK;
       if (has_prefix(name, "u_scorer.")) return UNIT_SCORER;
       if (has_prefix(name, "u_raw_pipe.o_trig_")) return UNIT_DECISION;
+      if (has_prefix(name, "u_raw_pipe.u_readout.") || has_prefix(name, "u_raw_pipe.u_store.")) return UNIT_READOUT;
       if (has_prefix(name, "u_raw_pipe.")) return UNIT_RAW;
       return UNIT_NONE;
     endfunction
@@ -224,9 +233,9 @@ package rp_scoreboard_pkg;
       upset_frame.push_back(-1);
     endfunction
 
-    // Whether a unit holds data of frame F in cycle AT. The readout holds a packet up to LAST,
-    // the cycle of the output being checked.
-    function bit holds_frame(unit_e unit, longint at, rp_frame f, longint last);
+    // Whether a unit holds data of frame F in cycle AT. Nothing counts after LAST, the cycle of
+    // the output being checked, and the readout holds the frame only from READ_FROM on.
+    function bit holds_frame(unit_e unit, longint at, rp_frame f, longint last, longint read_from);
       longint t = at - f.strobe;
       longint leave = cap1_offset + ALARM_LAT;
       longint decision = leave + TRIGGER_LAT;
@@ -240,18 +249,20 @@ package rp_scoreboard_pkg;
         UNIT_SCORER: return t >= leave - 1 && t <= decision;
         UNIT_DECISION: return t >= decision - 1 && t <= decision + 1;
         UNIT_RAW: return (t >= 0 && t <= arrival) || t >= decision - 1;
+        UNIT_READOUT: return read_from >= 0 && at >= read_from;
         default: return 0;
       endcase
     endfunction
 
     // Claims the upset that can explain a corrupted frame, or returns 0 when none can
     function bit tolerate(rp_frame f, string what);
-      return tolerate_until(f, lifetime_end(f), what);
+      return tolerate_until(f, lifetime_end(f), what, UNITS_UPLINK);
     endfunction
 
-    function bit tolerate_until(rp_frame f, longint last, string what);
+    // Only upsets of UNITS, the units that feed the corrupted output, are looked at
+    function bit tolerate_until(rp_frame f, longint last, string what, int units, longint read_from = -1);
       foreach (upset_at[i])
-        if (holds_frame(upset_unit[i], upset_at[i], f, last)) begin
+        if (units[upset_unit[i]] && holds_frame(upset_unit[i], upset_at[i], f, last, read_from)) begin
           if (upset_frame[i] == int'(f.seq)) return 1;
           if (upset_frame[i] == -1) begin
             upset_frame[i] = f.seq;
