@@ -7,7 +7,6 @@ localparam int CLASS_SRAM_SINGLE = 3;
 localparam int CLASS_SRAM_DOUBLE = 4;
 localparam int TABLE_REHIT_GAP = 20000;
 localparam int SCRUB_PASS = 256;  // maintenance slots for one pass over both memories
-localparam string SEQUENCER_SYNC = "u_core.u_sequencer.sync_";
 
 string campaign_label[CAMPAIGN_CLASSES] = '{"control", "configuration", "datapath", "SRAM single", "SRAM double"};
 int campaign_count[CAMPAIGN_CLASSES];
@@ -59,9 +58,7 @@ task automatic campaign_flop(int class_sel, ref longint table_hit[int], input lo
   if (class_sel == FLOP_CLASS_DATAPATH) begin
     sb.add_datapath_upset(cycle, flop_name[index]);
     assertions_off_until(cycle + hold);
-  end else if (sb.has_prefix(flop_name[index], SEQUENCER_SYNC))
-    // The sequencer asserts that its three sync copies agree, which this upset breaks until the next edge
-    assertions_off_until(cycle + 2);
+  end
   $display("cycle %0d: upset %s bit %0d (%s)", cycle, flop_name[index], bit_sel, campaign_label[class_sel]);
   flop_force(index, bit_sel);
   #1;
