@@ -20,6 +20,7 @@ declare -A unit_test=(
   [rtl/common/rp_secded_enc.sv]=secded
   [rtl/common/rp_secded_dec.sv]=secded
   [rtl/common/rp_tmr_reg.sv]=tmr
+  [rtl/common/rp_rst_sync.sv]=tmr
   [rtl/core/rp_fe_port.sv]=fe_seq
   [rtl/core/rp_sequencer.sv]=fe_seq
   [rtl/core/rp_cfg_store.sv]=cfg
