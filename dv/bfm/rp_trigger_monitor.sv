@@ -196,6 +196,10 @@ package rp_trigger_pkg;
           foreach (latents[n]) latents[n] = int'(f.latent[n]);
           void'(rp_model_trig_decide(latents, int'(f.flags), score, pass, phase));
           rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
+          // The counters see the output as it left, so the tallies take it too
+          if (o.bit_out) triggers++;
+          if (o.score > 8'(threshold)) passed_frames++;
+          if (o.flags[FLAG_OVERFLOW]) overflows++;
         end else if (!sb.tolerate_output(UNIT_DECISION, o.cycle, text)) begin
           sb.check(0, text);
           rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
