@@ -478,9 +478,13 @@ the corner tiles (0,3), (3,0) and (3,3) only through those registers.
 Area
 ----
 
-``make synth`` gives 3.29 mm2 of standard cells for the encoder, with the 32 SRAM macros
+``make synth`` gives 3.58 mm2 of standard cells for the encoder, with the 32 SRAM macros
 (1.62 mm2) reported apart. The target is 2.0 mm2. The figures below are from ``make synth``
-(typical library areas) on the tree as it stands.
+(typical library areas) on the tree as it stands. The tile's registered command response
+took the encoder from 3.29 to 3.32 mm2. The codeword register in front of the decoders
+(128 flops per tile) and the triplicated response and event flops then took tile memory
+from 0.060 to 0.074 mm2 and the encoder to 3.58 mm2. These were timing and upset fixes, and
+the area was not worked on in this round.
 
 .. list-table::
    :header-rows: 1
@@ -492,14 +496,14 @@ Area
      - Flops
    * - tile compute
      - 16
-     - 0.0930
-     - 1.488
+     - 0.0927
+     - 1.484
      - 7,648
    * - tile memory
      - 16
-     - 0.0577
-     - 0.922
-     - 6,640
+     - 0.0737
+     - 1.179
+     - 10,496
    * - tile switch
      - 16
      - 0.0099
@@ -507,34 +511,34 @@ Area
      - 1,280
    * - tile control
      - 16
-     - 0.0058
-     - 0.093
+     - 0.0070
+     - 0.113
      - 960
    * - front end
      - 1
-     - 0.2435
-     - 0.244
-     - 1,580
+     - 0.2448
+     - 0.245
+     - 1,584
    * - self-test
      - 1
-     - 0.1187
-     - 0.119
-     - 1,214
+     - 0.1237
+     - 0.124
+     - 1,220
    * - register file and I2C
      - 2
      -
-     - 0.087
+     - 0.086
      - 838
    * - upset monitor
      - 1
-     - 0.0545
+     - 0.0552
      - 0.055
      - 580
    * - sequencer
      - 1
-     - 0.0440
-     - 0.044
-     - 418
+     - 0.0507
+     - 0.051
+     - 501
    * - egress and uplink
      - 2
      -
@@ -548,8 +552,8 @@ Area
    * - other logic
      -
      -
-     - 0.029
-     - 90
+     - 0.030
+     - 98
 
 The cuts of this round, each measured with ``make synth`` or ``make synth-tile``:
 
