@@ -25,7 +25,7 @@ reads accepted raw frames out on a 16-bit port.
 
 - 16 tiles of 8 MAC lanes (8-bit unsigned activations, 6-bit signed weights, 24-bit lane
   accumulators), a five-port registered crossbar per tile with 16-bit links, and a
-  64-step schedule per tile, read two cycles ahead.
+  64-step schedule per tile, issued two cycles ahead from a registered SRAM codeword.
 - Group accumulation of each four-lane group into a capture register, a partner-partial
   add, a two-stage requantizer (12-bit multiplier, shift 0 to 31, round half to even, ReLU
   or signed saturation), and a four-word output buffer that the crossbar reads.
@@ -34,10 +34,11 @@ reads accepted raw frames out on a 16-bit port.
   each carrying a configured activation pair of every input word.
 - Frame period II from 16 to 64, one frame token per period in an 8-entry table, and an
   ECC alarm applied to every frame in flight at a fixed latency.
-- Triplicated control: tile step counters with lockstep check, decoded control fields in
-  every stage that uses them, sequencer state, tokens, configuration registers, pending
-  corrections, the memory command path, the array alarm, the uplink packet control and the
-  I2C state.
+- Triplicated control: the reset synchronizer (three chains and a vote), tile step counters
+  with lockstep check, decoded control fields in every stage that uses them, sequencer
+  state, tokens and the registered token read and egress captures, configuration
+  registers, pending corrections, the memory command path and its responses, the array
+  alarm, the uplink packet control and the I2C state.
 - Tile memories zeroed after reset, corrected on every read, with bit-mask write-back in the
   reserved step and a bounded scrub pass. The scrub pointer, maintenance slots and zeroing
   walk are kept once in the sequencer and reach every tile with the syncs. An uncorrectable
@@ -77,13 +78,17 @@ make synth-tile  # one tile, the same way
 make pnr         # every layout unit through the OpenROAD flow, then the report (outside CI, hours)
 make pnr-unit UNIT=rp_tile  # one layout unit
 make gate        # after make synth: a top-level test replayed on the netlist in Icarus
+make gate-trigger  # after make synth-trigger: the trigger netlist from X against the C model
 ```
 
-CI runs `bash .ci/run`, which installs and checks the tools, runs `make lint`, `make elab`,
-`make test`, `make coverage`, `make formal` and `make mutants-ci`, and ends with a line
-`N passed, N failed`. The simulation builds of `make test` carry coverage, so `make coverage`
-only merges and reports their databases. Each mutant builds only the unit testbench named in
-its row, and Verilator's runtime objects are kept by ccache under `build/ccache`.
+CI runs `bash .ci/run`, which installs and checks the tools, runs `make lint` and
+`make elab` side by side, then `make test`, `make coverage`, `make formal` and
+`make mutants-ci`, prints each stage's wall seconds and ends with a line
+`N passed, N failed`. Every stage takes its job count from `nproc`, so the same script runs
+on a two-core machine. The simulation builds of `make test` carry coverage, so
+`make coverage` only merges and reports their databases. Each mutant builds only the unit
+testbench named in its row, at -O0 on one core, and later rows of the same test take the
+unchanged part of the bench from ccache under `build/ccache`.
 
 Test schedules come from the mapper in `dv/mapper/` (test scaffolding). One-layer networks
 (`local64`, `dense64`) are mapped by structured patterns. The reference network is mapped
@@ -117,7 +122,10 @@ SDC).
 `make gate` replays the top-level test `top_gate_vectors` on the synthesized encoder netlist
 in Icarus, from X, with the tile memories loaded as in the RTL test, and compares every
 uplink word with the words the C model expects. It runs four frames of dense64 at II 32,
-because a full test is too slow at gate level.
+because a full test is too slow at gate level. `make gate-trigger` runs the trigger
+netlist the same way from X, configured over I2C, and checks every trigger output and every
+readout word against the C model (eight frames of dense64 at II 32, four packets read out
+with backpressure). Its bench runs on the RTL in Verilator first.
 
 ## Measured results
 
