@@ -1255,6 +1255,12 @@ module tb_tile_mem;
     test_upset();
     test_resp_upset();
     test_deferred_scrub();
+    for (int offset = -1; offset <= 1; offset++) begin
+      test_slot_write(1, 0, offset);
+      test_slot_write(0, 0, offset);
+    end
+    test_slot_write(1, 1, 1);
+    test_slot_write(0, 1, 1);
 
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
