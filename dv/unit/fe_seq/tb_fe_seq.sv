@@ -1109,6 +1109,25 @@ module tb_fe_seq;
       fail($sformatf("%0d link words around the soft reset", n_edge - c1));
     stop_run(200);
 
+    // soft reset in the cycle before the read cycle of frame 121, which must be lost with the
+    // frame after it
+    configure(16, 1, 13);
+    c0 = cyc + 3;
+    plan_frames(c0, 16, '{120, 121, 122});
+    wait_cycle(c0 + 16 + 4);
+    c1 = -1;
+    foreach (frames[i]) if (frames[i].valid && frames[i].tag == tag_t'(121)) c1 = frames[i].rd_cycle;
+    if (c1 < 0) fail("frame 121 not accepted");
+    else begin
+      soft_plan[c1-1] = 1;
+      wait_cycle(c1 + 3 * 16);
+      if (state != SEQ_ARMED) fail("soft reset before a read cycle did not go to ARMED");
+      if (!tok_seen.exists(120)) fail("frame before the soft reset not read");
+      if (tok_seen.exists(121) || tok_seen.exists(122))
+        fail("frame read after a soft reset in the cycle before its read");
+    end
+    stop_run(200);
+
     // LINK SETTINGS
     // every pair on every link at II 16 and II 64
     random_gains();
