@@ -448,6 +448,15 @@ pointer for the whole array, so every tile scrubs the same word in the same slot
 * A memory write command to a word cancels the pending correction of that word and any read
   of it still in flight (in the SRAM, the codeword register or the check stage), so a
   correction never writes over new contents.
+* The write wins against the slots around it. A pending correction of the word is cancelled
+  whether it is armed or not, also when the slot that arms it falls in the cycle of the
+  cancel, and no rewrite of the word follows the write, also when a command has moved the
+  slot's access one cycle later. After the write the word reads back exactly as written, no
+  correction of it is counted and no stuck bit is reported.
+* The raw codeword of an execution or scrub read is held in a register between the SRAM and
+  the decoder. An upset of that register acts as a single error of the word read. It is
+  corrected and counted like one, and it can become the pending correction, whose rewrite
+  then writes the value the SRAM already holds.
 * An uncorrectable error found by scrub is counted and flags no frame.
 
 Configuration state
@@ -829,6 +838,9 @@ At the ports:
 * every frame whose strobe was accepted before ``S`` is lost. No packet of it leaves, and a
   packet in progress is cut: ``o_up_valid`` is low from the cycle after ``S`` until the next
   packet, which is whole;
+* this includes a frame whose flags are read in ``S`` or ``S+1``. The flag read and the
+  egress captures of ``S+1`` are formed from the state after the soft reset, in which no
+  frame is in flight, so nothing is read or captured in ``S+1``;
 * a strobe at the pins in cycle ``S-1`` is classified in ``S``, and is neither accepted nor
   counted;
 * a strobe at the pins in cycle ``S`` or later meets the state after the soft reset. In

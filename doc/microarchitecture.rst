@@ -75,8 +75,9 @@ Tile pipeline
 A step's read is issued two cycles before it executes, and its SRAM access is made one
 cycle earlier still. The macro's clock-to-output is about half the period at the slow
 corner, so the read data goes straight into a codeword register (``code_r``, both memories)
-with no logic in between. The cycle after the SRAM data is out is the issue cycle, in which
-the codeword is decoded and the corrected word is registered (decode stage). In the
+with no logic in between. The SRAM data is out in the issue cycle and ``code_r`` takes it at
+the end of that cycle. The codeword is decoded in the next cycle, at the end of which the
+corrected word is registered (decode stage). In the
 execution cycle ``E`` the registered control fields drive the crossbar and the lanes. The
 control fields of the decode register and the uncorrectable-error flag are triplicated, and
 the weights and requant coefficients are single. The codeword register is single too,
@@ -119,9 +120,15 @@ repair. The slow-corner figures of ``make synth-tile``, before placement, are:
    * - worst path into the check stage
      - from the SRAM, slack 1.08 ns
      - from ``i_ii`` through the read-ahead, slack 3.29 ns
-   * - worst path of the tile
+   * - worst register-to-register path of the tile
      - into the check stage, slack 1.08 ns
      - into a capture register, slack 3.42 ns
+
+The row into the check stage includes paths that start at a tile input, and the unit
+constraints take 30 % of the period from every input as input delay. The path from ``i_ii``
+is one of these. The last row is the worst slack of the synthesis report, which covers only
+paths that start at a flop or at a macro clock pin, so it can be larger than the figure into
+the check stage.
 
 A host command read uses the same port. The raw codeword of the read memory is gated onto
 the read-back output and registered in the tile in the cycle after the access, and
@@ -1065,10 +1072,10 @@ simulator refuse a ``link`` line with a nonzero delay.
      - ``logic``
      - event pulse
 
-The read register ``u_read`` (an ``rp_tmr_reg`` of the read flag, the token index and the
-token) and the capture register ``u_eg_cap`` are loaded one cycle ahead from the next state,
-phase, run flags, period and token table, so no input port reaches ``o_token``, ``o_tok_rd``
-or ``o_eg_cap`` through logic. They replaced a combinational read from ``i_cfg`` that missed
+The read register ``u_read`` (the read flag, the token index and the token) and the capture
+register ``u_eg_cap`` are both triplicated in ``rp_tmr_reg``. They are loaded one cycle
+ahead from the next state, phase, run flags, period and token table, so no input port
+reaches ``o_token``, ``o_tok_rd`` or ``o_eg_cap`` through logic. They replaced a combinational read from ``i_cfg`` that missed
 setup by 0.01 ns and hold by 0.30 ns in the layout of the sequencer (``make pnr-unit
 UNIT=rp_sequencer``). Three things differ from that read:
 
@@ -1076,8 +1083,12 @@ UNIT=rp_sequencer``). Three things differ from that read:
   frame is the one caused by its last egress step;
 * ``o_tok_rd`` and ``o_eg_cap`` are not gated in a soft-reset cycle. The egress gates its
   frame with the soft reset and clears its captures in that cycle, so nothing reaches the
-  uplink;
-* a stop in the read cycle still marks the token invalid, through the next state.
+  uplink. In the cycle after the soft reset both are low, because the registers load the
+  state after it, with a cleared token table and phase;
+* like the alarm, a stop reaches the token only up to the cycle before the read. When
+  ``CTRL.RUN`` is seen low in the cycle before the read, the next state is ``STOPPING`` and
+  the token leaves invalid. When it is first seen low in the read cycle, the token has
+  already been loaded and leaves without the flag.
 
 One path from an input port to an output port is left. ``i_soft_reset`` gates ``o_expect``,
 because the front end reads ``o_expect`` in the soft-reset cycle to count a missing frame,
@@ -1123,7 +1134,8 @@ triplicated registers, from event pulses, and the sticky alarm.
 Both tops reset the core and the variant units from ``rp_rst_sync`` (``u_rst_sync``). It
 holds three two-flop chains (``g_chain[k].meta_r`` and ``g_chain[k].sync_r``), each in its own
 kept process, and ``o_rst_n`` is the majority of the three ``sync_r`` flops. Every chain is
-cleared by ``i_rst_n`` directly and loads a constant 1 once it is released, so a chain hit by
+cleared at a clock edge that samples ``i_rst_n`` low (a synchronous clear, like every other
+register) and loads a constant 1 once it is released, so a chain hit by
 an upset is back in step two cycles later without a refresh from the vote. The vote is
 combinational, which keeps the edges of the Reset section of the interface specification.
 

@@ -46,8 +46,11 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - zeroing, read-ahead timing, wrap at II 16, 32, 64, reserved step, correction on
        read, an uncorrectable error in either word idles the whole step (MAC, route-only and
        send-only steps), lockstep reload, write-back one slot after arming, scrub bound,
-       stuck bit, a write to a word whose rewrite is armed, a start while a scrub read is in
-       flight; the testbench gives the maintenance syncs in place of the sequencer
+       stuck bit, a write to a word whose rewrite is armed, a write to a word with a pending
+       correction at the tile input one cycle before, in and after the slot's access cycle,
+       armed and not, and after a slot access deferred by a command, a start while a scrub
+       read is in flight; the testbench gives the maintenance syncs in place of the
+       sequencer
    * - ``array``
      - 4x4 array
      - one hop per step, lane and group accumulation through the output buffer, egress
@@ -71,7 +74,7 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        links, golden frames on the links, reset in mid-frame, timing and
        addresses of the maintenance syncs, an alarm in the cycle before a read (flags the
        frame) and in the read cycle (does not), the registered read and captures in a
-       soft-reset cycle
+       soft-reset cycle, a soft reset in the cycle before a read cycle (the frame is lost)
    * - ``cfg``, ``i2c``
      - configuration store, monitor, register file, I2C target
      - range refusals, link settings and their upsets, counters, sticky bits, register access over I2C, atomic counter reads
