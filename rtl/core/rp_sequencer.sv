@@ -513,8 +513,8 @@ module rp_sequencer
   // TOKEN READ
   // The read is formed a cycle ahead from the next state and token table and leaves from a
   // register, so no input port reaches o_token or o_tok_rd. The frame is in flight up to the
-  // cycle before its read, so an alarm in the read cycle no longer reaches the token. A stop
-  // in the read cycle still does, through the next state.
+  // cycle before its read, so an alarm or a stop in the read cycle no longer reaches the
+  // token. A stop seen in the cycle before does, through the next state.
   logic       counting_nxt;
   token_idx_t read_idx;
   logic       tok_rd;
