@@ -321,3 +321,84 @@ II 32 mapping and on area.
      - ``tile_compute`` (MACs and requants in the last usable steps at II 16 and II 32, with
        the reserved step after them), ``top_refnet_ii32`` (every tile runs MACs at steps 28
        to 30 of each period)
+
+Review of the release changes
+-----------------------------
+
+One reviewer read the requirements and the changed sections of the specification and the
+microarchitecture note: the tile's codeword register with its earlier reads and slots, the
+triplicated reset synchronizer, and the sequencer's registered token read and captures with
+the triplicated response flops. Each case below was then checked against the RTL. Where
+the RTL already did the right thing, the fix is the sentence now in the specification and
+a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A soft reset in the cycle before a frame's read cycle. If the token read register
+       loads from the token table before the reset clears it, the frame leaves with zero
+       latents and no invalid flag, although the frame is lost.
+     - medium
+     - The read and capture registers load the state after the soft reset (the RTL already
+       did). The Soft reset section says so.
+     - ``fe_seq`` (soft reset one cycle before a read cycle: the frames after it are not
+       read)
+   * - C2
+     - If the egress capture register were single, one upset in the capture cycle would
+       reload two latents from a later step, unflagged.
+     - medium
+     - It is an ``rp_tmr_reg`` (``u_eg_cap``), like ``u_read``, and the specification says
+       so.
+     - full campaigns (control class), ``make formal`` (``seq``, TMR voting)
+   * - C3
+     - The text said a stop in the read cycle still marks the token invalid, which the
+       register timing cannot do. Two checkers would differ on that frame.
+     - medium
+     - A stop seen in the cycle before the read marks the token invalid and one in the read
+       cycle does not, as for the alarm.
+     - ``fe_seq``, ``top_drain_stop``
+   * - C4
+     - A configuration write to a word with an armed correction reaches the tile in the
+       cycle of that word's slot, and the deferred rewrite writes the old bit into the new
+       word. With the arm and the cancel in one cycle, the order was not given.
+     - medium
+     - A command at the tile input gives the slot up, the rewrite decision is taken from the
+       pending record in the cycle of the access, and a cancel wins over an arm. The
+       specification states the rule.
+     - ``tile_mem`` (write at the input one cycle before, in and after the slot cycle, armed
+       and unarmed, and behind a deferred access)
+   * - C5
+     - The codeword register is a single copy ahead of the decoders. An upset there is
+       counted as a corrected error, can arm a rewrite, can declare a stuck bit on the first
+       read after a rewrite, and with a latent single error in the same word makes the step
+       uncorrectable.
+     - medium
+     - The specification states that an upset of the codeword register acts as a single
+       memory error. The cases are listed in the README's known issues.
+     - full campaigns (datapath class); no directed test
+   * - C6
+     - The read-ahead and the early slots act on the sync copies and commands in the cycle
+       they reach the tile, after crossing the array, where they used to enter registers.
+     - medium
+     - The tile's input ports carry the unit SDC's 30 % budget, so the tile layout times
+       these paths inside the tile. The wire across the array is estimated in the layout
+       notes.
+     - ``make pnr-unit UNIT=rp_tile``
+   * - C7
+     - The area table predated the codeword register.
+     - medium
+     - The table is regenerated from ``make synth``.
+     - ``make synth``
+   * - C8
+     - The flags that cancel a read held in the codeword register cannot be set from the
+       register file, which keeps commands at least six cycles apart.
+     - low
+     - Kept for a command pair two cycles apart, which only the unit testbench drives.
+     - ``tile_mem`` (deferred scrub read followed by a write)
