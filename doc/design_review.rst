@@ -5,7 +5,8 @@ The architecture was reviewed before design by reviewers who had no part in it a
 read only the requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second review of the plan, by reading only, added six cases.
 A third review read the revised reference mapping and area sections against the figures of
-the first build, and a fourth read the third-round sections on the II 32 mapping and on area.
+the first build, a fourth read the third-round sections on the II 32 mapping and on area,
+and a fifth read the changes made for the release.
 Every finding below is folded into the design or the specification. The last column names
 the test or run that covers it, or says plainly that nothing covers it yet.
 
