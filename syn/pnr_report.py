@@ -92,7 +92,24 @@ def unit_result(build, unit):
     if not match:
         raise ReportError(f"{path} lacks the unrouted net count")
     result["unrouted"] = int(match.group(1))
+    result["port paths"] = port_paths(found, path)
     return result
+
+
+def port_paths(found, path):
+    lines = [line.strip() for line in found.get("port paths", []) if line.strip()]
+    match = re.match(r"^port paths (\d+)$", lines[0]) if lines else None
+    if not match:
+        raise ReportError(f"{path} lacks the port-to-port path count")
+    pairs = []
+    for line in lines[1:]:
+        pair = re.match(r"^(\S+) -> (\S+) (-?\d+\.\d+)$", line)
+        if not pair:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        pairs.append((pair.group(1), pair.group(2), float(pair.group(3))))
+    if len(pairs) != int(match.group(1)):
+        raise ReportError(f"{path}: {len(pairs)} port-to-port paths listed, {match.group(1)} counted")
+    return pairs
 
 
 def main():
@@ -104,6 +121,7 @@ def main():
     header = ("unit", "area um2", "util %", "setup slow", "setup fast", "hold slow", "hold fast", "DRC", "unrouted")
     print("{:<16} {:>10} {:>7} {:>11} {:>11} {:>10} {:>10} {:>5} {:>9}".format(*header))
     failed = []
+    port_lines = []
     for unit in args.units:
         try:
             r = unit_result(args.build, unit)
@@ -113,9 +131,15 @@ def main():
             continue
         print(f"{unit:<16} {r['area']:>10.0f} {r['utilization']:>7.1f} {r['setup slow']:>11.3f} "
               f"{r['setup fast']:>11.3f} {r['hold slow']:>10.3f} {r['hold fast']:>10.3f} {r['drc']:>5} {r['unrouted']:>9}")
+        for start, end, path_slack in r["port paths"]:
+            port_lines.append(f"{unit:<16} {start} -> {end} {path_slack:.3f}")
         slacks = [r[f"{check} {corner}"] for check in ("setup", "hold") for corner in CORNERS]
         if min(slacks) < 0 or r["drc"] > 0 or r["unrouted"] > 0:
             failed.append(unit)
+
+    if port_lines:
+        print("\nport-to-port paths (worst setup slack in ns)")
+        print("\n".join(port_lines))
 
     if failed:
         print("pnr: FAIL " + " ".join(failed))

@@ -31,3 +31,22 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "SECTION routing"
 puts "unrouted nets $unrouted"
+
+# PORT-TO-PORT PATHS
+# Worst path per pair of port buses, over both corners
+set worst [dict create]
+set paths [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -path_delay max \
+  -group_path_count 100000 -endpoint_path_count 100000 -unique_paths_to_endpoint]
+foreach path $paths {
+  regsub {\[[0-9]+\]$} [get_full_name [get_property $path startpoint]] {} from
+  regsub {\[[0-9]+\]$} [get_full_name [get_property $path endpoint]] {} to
+  set slack [get_property $path slack]
+  if { ![dict exists $worst "$from $to"] || $slack < [dict get $worst "$from $to"] } {
+    dict set worst "$from $to" $slack
+  }
+}
+puts "SECTION port paths"
+puts "port paths [dict size $worst]"
+dict for {pair slack} $worst {
+  puts [format "%s -> %s %.3f" {*}$pair $slack]
+}
