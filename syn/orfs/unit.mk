@@ -10,7 +10,7 @@ ORFS_CONFIG := $(REPO_ROOT)/syn/orfs
 
 export PDK_ROOT  ?= /opt/pdk
 export WORK_HOME ?= $(REPO_ROOT)/build/pnr/$(UNIT)
-export NUM_CORES ?= 3
+export NUM_CORES ?= $(shell nproc)
 export TMPDIR     = /tmp
 
 # SOURCES
@@ -26,8 +26,8 @@ export SDC_FILE        = $(ORFS_CONFIG)/unit.sdc
 
 # FLOORPLAN PER UNIT
 # Units with SRAMs get a fixed die around their macros, and the others are sized from their
-# area. The two smallest get a fixed core of 140 um, because the IHP power ring needs a
-# core of 100 um or more and 45 % would leave them close to that.
+# area. The smallest unit at 45 % still gives a core well over the 100 um that the IHP power
+# ring needs.
 ifeq ($(UNIT),rp_tile)
   export DIE_AREA  = 0 0 900 660
   export CORE_AREA = 20 20 880 640
@@ -39,9 +39,6 @@ else ifeq ($(UNIT),rp_raw_pipe)
   export DIE_AREA  = 0 0 1480 640
   export CORE_AREA = 20 20 1460 620
   export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
-else ifneq ($(filter rp_i2c_target rp_cfg_store,$(UNIT)),)
-  export DIE_AREA  = 0 0 180 180
-  export CORE_AREA = 20 20 160 160
 else
   export CORE_UTILIZATION ?= 45
   export CORE_MARGIN       = 20
@@ -57,8 +54,10 @@ endif
 export PDN_TCL = $(ORFS_CONFIG)/unit_pdn.tcl
 
 # PLACEMENT AND TIMING
-export PRE_FLOORPLAN_TCL  = $(ORFS_CONFIG)/unit_reset_off.tcl
-export POST_FLOORPLAN_TCL = $(ORFS_CONFIG)/unit_reset_on.tcl
+export PRE_FLOORPLAN_TCL    = $(ORFS_CONFIG)/unit_reset_off.tcl
+export POST_FLOORPLAN_TCL   = $(ORFS_CONFIG)/unit_reset_on.tcl
+export PRE_CTS_TCL          = $(ORFS_CONFIG)/unit_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ORFS_CONFIG)/unit_hold.tcl
 export PLACE_DENSITY     ?= 0.60
 export CORNERS            = slow fast
 export HOLD_SLACK_MARGIN  = 0.2
