@@ -32,8 +32,8 @@ def sections(lines, path):
     return found
 
 
-def placed_area(logs):
-    path = logs / "3_5_place_dp.log"
+def routed_area(logs):
+    path = logs / "5_2_route.log"
     found = None
     for line in read(path):
         if line.startswith("Design area"):
@@ -42,7 +42,7 @@ def placed_area(logs):
                 raise ReportError(f"{path}: cannot parse '{line.strip()}'")
             found = float(match.group(1)), float(match.group(2))
     if found is None:
-        raise ReportError(f"{path} lacks the design area after detailed placement")
+        raise ReportError(f"{path} lacks the design area after detailed route")
     return found
 
 
@@ -79,7 +79,7 @@ def unit_result(build, unit):
     base = Path("ihp-sg13g2") / unit / "base"
     logs = build / unit / "logs" / base
     result = {"unit": unit}
-    result["area"], result["utilization"] = placed_area(logs)
+    result["area"], result["utilization"] = routed_area(logs)
     result["drc"] = route_violations(logs)
 
     path = logs / "unit_report.log"
