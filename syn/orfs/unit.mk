@@ -60,8 +60,5 @@ export PRE_CTS_TCL          = $(ORFS_CONFIG)/unit_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ORFS_CONFIG)/unit_hold.tcl
 export PLACE_DENSITY     ?= 0.60
 export CORNERS            = slow fast
-# Repair hold to 0.4 ns, twice the usual margin. Outputs hold against a fixed required time,
-# and from the global-route estimate to the extracted routes they lose up to 0.33 ns
-# (rp_scorer, o_reg_rdata and o_tmr_mismatch at -0.06 ns with 0.2).
-export HOLD_SLACK_MARGIN  = 0.4
+export HOLD_SLACK_MARGIN  = 0.2
 export TNS_END_PERCENT    = 100
