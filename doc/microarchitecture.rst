@@ -580,6 +580,198 @@ near 0.12 mm2. Sixteen such tiles and the control periphery of about 0.26 mm2 co
 between tiles, a codeword register in place of the decode register, fewer triplicated
 fields) each break a requirement or save too little, so the miss is listed in the README.
 
+Layout
+------
+
+We lay out both variants unit by unit, because the encoder is too large for one flow run.
+``make pnr`` runs the OpenROAD flow on every unit from one config (``syn/orfs/unit.mk``, with
+the module given as ``UNIT``) and one SDC (``syn/orfs/unit.sdc``), one unit at a time on every
+core of the machine. ``syn/pnr_report.py`` then prints a row per unit (routed area, slack at
+both corners, DRC count, unrouted nets) and the port-to-port paths of every unit. The glue in
+``rp_array``, ``rp_core`` and the tops is not laid out, and ``make synth`` times it at full
+size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Floorplan
+     - Macros
+   * - ``rp_tile``
+     - die 900 x 660 um, pins on the left and right edges only
+     - two 64x64 SRAMs, the schedule RAM at the bottom and the weight RAM at the top
+   * - ``rp_raw_pipe``
+     - die 1480 x 640 um, pins on the left and right edges only
+     - banks 0 and 2 (256x64 and 256x48) at the bottom, bank 1 (256x64) at the top
+   * - every other unit
+     - square core for 45 % utilization, 20 um margin
+     - none
+
+Timing
+^^^^^^
+
+Every unit is timed at 10.4 ns with propagated clocks at the slow (1.08 V, 125 C) and the
+fast (1.32 V, -40 C) corner. An input arrives 30 % of the period (3.12 ns) after the edge,
+and an output must be valid 30 % before the next edge. That share is left for the wire and
+the register in the neighbouring unit. The minimum delays are a tenth of the period
+(1.04 ns), for the clock insertion delay of the neighbouring register. The memory write data
+and the ``LINK_CFG`` settings have two cycles, with their reasons in the SDC.
+
+Hold at the outputs
+^^^^^^^^^^^^^^^^^^^
+
+An output must hold for 1.04 ns after the edge, but the clock tree of a unit is only about
+0.25 ns deep at the fast corner. Hold repair therefore puts two to four delay cells
+(``sg13g2_dlygate4sd3_1``, 0.26 ns at the fast corner and about 0.6 ns at the slow corner)
+on almost every output that a register drives. Two settings in ``syn/orfs/unit_hold.tcl``
+follow from this:
+
+* Hold repair may insert as many buffers as the unit has instances. The resizer's default of
+  20 % stopped the configuration store and the egress in CTS.
+* Outputs are repaired to 0.4 ns and register endpoints to 0.2 ns. Output hold is checked
+  against a fixed required time, and it fell by up to 0.33 ns from the global-route estimate
+  to the extracted routes. With 0.2 ns for every endpoint, ``rp_scorer`` ended at -0.06 ns
+  on ``o_reg_rdata`` and ``o_tmr_mismatch``.
+
+The delay cells cost area and delay. The egress grows from 15,900 to 25,900 um2 and the
+register file from 83,100 to 118,900 um2. At the slow corner, an output driven by a register
+arrives about 4 ns after the edge (``o_bus_addr`` of ``rp_i2c_target`` at 4.34 ns), more
+than the 30 % that the input budget of the neighbour assumes. A neighbour with little logic
+in front of its register absorbs this, but one that uses its whole input budget, or passes
+the input on to another unit, does not. The port-to-port paths below are of the second kind.
+
+Port-to-port paths
+^^^^^^^^^^^^^^^^^^
+
+A path from an input straight to an output is timed in its unit against the 40 % of the
+period (4.16 ns) left between the two port budgets. On the chip this holds only if the units
+on both sides launch from and capture into a register within their 30 % share, which the
+delay cells above already break at the launching side. ``make pnr`` lists every such path
+with its worst slack. The paths of the units that have not finished a layout yet are taken
+from the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - From
+     - To
+     - Status
+   * - ``rp_regfile``
+     - ``i_bus_wr``, ``i_bus_rd``, ``i_bus_addr``, ``i_bus_wdata``, ``i_init_done``, ``i_state``
+     - ``o_reg_wr``, ``o_reg_rd``, ``o_reg_addr``, ``o_reg_wdata``, ``o_ready`` and the four status clears
+     - RTL fix (register bus)
+   * - ``rp_cfg_store``, ``rp_upset_mon``
+     - ``i_addr``
+     - ``o_rdata``, ``o_rhit``
+     - RTL fix (register bus)
+   * - ``rp_scorer``
+     - ``i_reg_addr``
+     - ``o_reg_rdata``, ``o_reg_rhit``
+     - RTL fix (register bus)
+   * - ``rp_egress``
+     - ``i_token``, ``i_tok_rd``, ``i_soft_reset``
+     - ``o_frame``, ``o_frame_valid``
+     - RTL fix (egress frame)
+   * - ``rp_sequencer``
+     - ``i_soft_reset``
+     - ``o_expect``
+     - RTL fix (expected frame)
+   * - ``rp_fe_port``
+     - ``i_expect``
+     - ``o_missing``, ``o_offphase``
+     - RTL fix (expected frame)
+   * - ``rp_fe_port``
+     - ``i_link_cfg``
+     - ``o_edge_data``
+     - two cycles (SDC, link configuration)
+   * - ``rp_selftest``, ``rp_raw_pipe``
+     - ``i_addr``, ``i_reg_addr``
+     - ``o_rdata``, ``o_rhit``, ``o_reg_rdata``, ``o_reg_rhit``
+     - RTL fix (register bus), from the RTL
+
+
+Register bus
+   A register read runs in one cycle from the address register of the I2C target through the
+   register file (``o_reg_addr``), the decoder and read multiplexer of the unit that owns the
+   register, and back into the read register of the register file. At the slow corner the
+   layouts give 4.34 ns to the I2C target's pin, 1.63 ns through the register file, 3.90 ns
+   through the upset monitor and 1.80 ns to the read register, 11.7 ns before any wire
+   between the units. Register writes and the status clears take the same route into the
+   register file. The fix is a register at both ends of the owner: the register file
+   registers the request of the I2C target and ``o_ready`` before it decodes or passes them
+   on, and every owner registers ``o_rdata`` and ``o_rhit``. A read then answers two cycles
+   later, which the I2C target can absorb, because it has many cycles per bit.
+
+Egress frame
+   The token now comes from the read register of the sequencer, but the egress still
+   masks the latents with it and the uplink formatter registers the frame in the same cycle.
+   In the layouts the egress takes 3.47 ns from ``i_token`` to ``o_frame`` and the uplink
+   formatter 2.47 ns from ``i_frame`` to its register, and a register-driven output of the
+   sequencer arrives about 4 ns after the edge like any other, which leaves about 0.5 ns for
+   two wires. The fix is to register ``o_frame`` and ``o_frame_valid`` in the egress. That
+   adds one cycle of latency, 56 cycles for the reference network at II 32 against the limit
+   of 80, and 73 cycles to the trigger decision against 96.
+
+Expected frame
+   The sequencer drops ``o_expect`` in a soft-reset cycle, and the front end forms
+   ``o_missing`` and ``o_offphase`` from ``i_expect`` with no register. The state of the
+   sequencer thus reaches its own token table through the front end in one cycle, after the
+   delay cells at both outputs. The fix is the one given with the registered token: the front
+   end gates its missing count with the soft reset itself, and the sequencer forms
+   ``o_expect`` a cycle ahead in a register.
+
+Edge links across the array
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Links 8 to 15 (the E inputs of column 3 and the S inputs of row 3) leave the front end and
+cross the array with no register on the way. No layout unit times them, so we estimated them
+from the floorplans. The array is 3,600 x 2,640 um (tiles of 900 x 660 um), and the front end
+is 771 um square at 45 % utilization. With the front end off the north-west corner of the
+array, the worst E link (tile (3,3)) runs 4,371 um east, the array width and one side of the
+front end, and 2,310 um south to the middle of row 3, 6.68 mm in all. The worst S link (tile
+(3,3)) runs 3,411 um south and 3,150 um east, 6.56 mm.
+
+We timed a buffered wire of that length with OpenSTA at the slow corner. The wire was split
+into RC segments from the platform's layer data (Metal5 east-west, 0.684 ohm/um and
+0.086 fF/um; Metal4 north-south, 0.631 ohm/um and 0.166 fF/um), and driven by a chain of
+``sg13g2_buf_16`` repeaters from a 0.2 ns input slew. The delay runs from the driver input
+to the last receiving pin. This is a hand estimate, not a make target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Length
+     - Repeaters
+     - Metal4 and Metal5
+     - Average signal RC
+   * - E input of tile (3,3)
+     - 6.68 mm
+     - driver and 2 (layer data), driver and 7 (average)
+     - 1.18 ns
+     - 2.62 ns
+   * - S input of tile (3,3)
+     - 6.56 mm
+     - driver and 2 (layer data), driver and 7 (average)
+     - 1.25 ns
+     - 2.57 ns
+
+The average signal RC (2.07 ohm/um, 0.173 fF/um) is the flow's figure for a route spread over
+every layer, and we give it as a bound. The front end's output budget leaves 3.12 ns for the
+wire and the tile's path from its pin to the link register ``in_r``. That path is an input
+buffer, the reset gate and the setup time, about 0.5 ns at the slow corner from the library,
+because the tile has not finished a layout with the current RTL.
+
+On the layer data the links fit, with about 1.4 ns to spare on the worst one (1.25 ns and
+0.5 ns of 3.12 ns). On the average RC they would take 3.1 ns and leave nothing for skew
+between the clock of the front end and that of the far corner of the array. The top level
+must therefore route links 8 to 15 on Metal4 and Metal5, with repeaters about 2.2 mm apart.
+If it cannot, every one of these eight links needs a register at the array corner (north-east
+for the E links, south-west for the S links). The front end then drives them from its
+activation word a cycle earlier (``act`` in place of ``edge_act_r``), so the words still
+reach the tiles in their steps.
+
 Unit ports
 ----------
 
