@@ -680,11 +680,11 @@ from the RTL.
    * - ``rp_fe_port``
      - ``i_expect``
      - ``o_missing``, ``o_offphase``
-     - RTL fix (expected frame)
+     - RTL fix (expected frame), from the RTL
    * - ``rp_fe_port``
      - ``i_link_cfg``
      - ``o_edge_data``
-     - two cycles (SDC, link configuration)
+     - two cycles (SDC, link configuration), from the RTL
    * - ``rp_selftest``, ``rp_raw_pipe``
      - ``i_addr``, ``i_reg_addr``
      - ``o_rdata``, ``o_rhit``, ``o_reg_rdata``, ``o_reg_rhit``
@@ -706,18 +706,17 @@ Register bus
 Egress frame
    The token now comes from the read register of the sequencer, but the egress still
    masks the latents with it and the uplink formatter registers the frame in the same cycle.
-   In the layouts the egress takes 3.47 ns from ``i_token`` to ``o_frame`` and the uplink
-   formatter 2.47 ns from ``i_frame`` to its register, and a register-driven output of the
-   sequencer arrives about 4 ns after the edge like any other, which leaves about 0.5 ns for
-   two wires. The fix is to register ``o_frame`` and ``o_frame_valid`` in the egress. That
+   At the slow corner the layouts give 4.67 ns to the sequencer's ``o_token`` pin, 3.47 ns
+   from ``i_token`` to ``o_frame`` in the egress and 2.47 ns from ``i_frame`` to the register
+   of the uplink formatter, 10.6 ns before the two wires. The fix is to register ``o_frame`` and ``o_frame_valid`` in the egress. That
    adds one cycle of latency, 56 cycles for the reference network at II 32 against the limit
    of 80, and 73 cycles to the trigger decision against 96.
 
 Expected frame
    The sequencer drops ``o_expect`` in a soft-reset cycle, and the front end forms
    ``o_missing`` and ``o_offphase`` from ``i_expect`` with no register. The state of the
-   sequencer thus reaches its own token table through the front end in one cycle, after the
-   delay cells at both outputs. The fix is the one given with the registered token: the front
+   sequencer thus reaches its own token table through the front end in one cycle, and
+   ``o_expect`` alone arrives 6.67 ns after the edge at the slow corner. The fix is the one given with the registered token: the front
    end gates its missing count with the soft reset itself, and the sequencer forms
    ``o_expect`` a cycle ahead in a register.
 
