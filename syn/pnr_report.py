@@ -32,8 +32,8 @@ def sections(lines, path):
     return found
 
 
-def placed_area(logs):
-    path = logs / "3_5_place_dp.log"
+def routed_area(logs):
+    path = logs / "5_2_route.log"
     found = None
     for line in read(path):
         if line.startswith("Design area"):
@@ -42,7 +42,7 @@ def placed_area(logs):
                 raise ReportError(f"{path}: cannot parse '{line.strip()}'")
             found = float(match.group(1)), float(match.group(2))
     if found is None:
-        raise ReportError(f"{path} lacks the design area after detailed placement")
+        raise ReportError(f"{path} lacks the design area after detailed route")
     return found
 
 
@@ -79,7 +79,7 @@ def unit_result(build, unit):
     base = Path("ihp-sg13g2") / unit / "base"
     logs = build / unit / "logs" / base
     result = {"unit": unit}
-    result["area"], result["utilization"] = placed_area(logs)
+    result["area"], result["utilization"] = routed_area(logs)
     result["drc"] = route_violations(logs)
 
     path = logs / "unit_report.log"
@@ -92,7 +92,24 @@ def unit_result(build, unit):
     if not match:
         raise ReportError(f"{path} lacks the unrouted net count")
     result["unrouted"] = int(match.group(1))
+    result["port paths"] = port_paths(found, path)
     return result
+
+
+def port_paths(found, path):
+    lines = [line.strip() for line in found.get("port paths", []) if line.strip()]
+    match = re.match(r"^port paths (\d+)$", lines[0]) if lines else None
+    if not match:
+        raise ReportError(f"{path} lacks the port-to-port path count")
+    pairs = []
+    for line in lines[1:]:
+        pair = re.match(r"^(\S+) -> (\S+) (-?\d+\.\d+)$", line)
+        if not pair:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        pairs.append((pair.group(1), pair.group(2), float(pair.group(3))))
+    if len(pairs) != int(match.group(1)):
+        raise ReportError(f"{path}: {len(pairs)} port-to-port paths listed, {match.group(1)} counted")
+    return pairs
 
 
 def main():
@@ -104,6 +121,7 @@ def main():
     header = ("unit", "area um2", "util %", "setup slow", "setup fast", "hold slow", "hold fast", "DRC", "unrouted")
     print("{:<16} {:>10} {:>7} {:>11} {:>11} {:>10} {:>10} {:>5} {:>9}".format(*header))
     failed = []
+    port_lines = []
     for unit in args.units:
         try:
             r = unit_result(args.build, unit)
@@ -113,9 +131,15 @@ def main():
             continue
         print(f"{unit:<16} {r['area']:>10.0f} {r['utilization']:>7.1f} {r['setup slow']:>11.3f} "
               f"{r['setup fast']:>11.3f} {r['hold slow']:>10.3f} {r['hold fast']:>10.3f} {r['drc']:>5} {r['unrouted']:>9}")
+        for start, end, path_slack in r["port paths"]:
+            port_lines.append(f"{unit:<16} {start} -> {end} {path_slack:.3f}")
         slacks = [r[f"{check} {corner}"] for check in ("setup", "hold") for corner in CORNERS]
         if min(slacks) < 0 or r["drc"] > 0 or r["unrouted"] > 0:
             failed.append(unit)
+
+    if port_lines:
+        print("\nport-to-port paths (worst setup slack in ns)")
+        print("\n".join(port_lines))
 
     if failed:
         print("pnr: FAIL " + " ".join(failed))
