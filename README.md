@@ -105,9 +105,9 @@ reference model in `dv/model/`.
 ### Layout
 
 The encoder is too large for one flow run, so `make pnr` lays it out unit by unit from one
-config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`), two
-units at a time, and `syn/pnr_report.py` prints the table and fails on a missed figure or a
-missing report. The units are the tile (`rp_tile`, with its two 64x64 SRAMs) and
+config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`), one
+unit at a time on every core of the machine, and `syn/pnr_report.py` prints the table and
+the port-to-port paths and fails on a missed figure or a missing report. The units are the tile (`rp_tile`, with its two 64x64 SRAMs) and
 `rp_fe_port`, `rp_selftest`, `rp_sequencer`, `rp_upset_mon`, `rp_regfile`,
 `rp_i2c_target`, `rp_cfg_store`, `rp_egress` and `rp_uplink_fmt`. The trigger variant adds
 `rp_scorer` and `rp_raw_pipe` with its three SRAMs. Together they hold every cell of both
@@ -117,7 +117,10 @@ out. Units are timed at 10.4 ns with propagated clocks at the slow and fast corn
 port has a maximum delay of 30% of the period and a minimum of a tenth of the period for
 the neighbouring register's clock insertion. The memory write data and the LINK_CFG
 settings, which change only while the array is stopped, have two cycles (reasons in the
-SDC).
+SDC). Hold is repaired to 0.2 ns at register endpoints and to 0.4 ns at outputs, which
+`syn/orfs/unit_hold.tcl` does by tightening the minimum output delay during repair only.
+The layout notes in `doc/microarchitecture.rst` give the cross-unit paths and an estimate
+of the input links that cross the array.
 
 `make gate` replays the top-level test `top_gate_vectors` on the synthesized encoder netlist
 in Icarus, from X, with the tile memories loaded as in the RTL test, and compares every
@@ -139,101 +142,118 @@ with backpressure). Its bench runs on the RTL in Verilator first.
 | Latency, dense 64 -> 16 at II 32 | | 33 cycles on every frame | `make test` (`top_dense_random`) |
 | Trigger latency, reference network at II 32 | at most 96 cycles | 72 cycles on every frame | `make test` (`trig_refnet_ii32`) |
 | Trigger latency, dense 64 -> 16 at II 32 | at most 96 cycles | 50 cycles on every frame | `make test` (`trig_random`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.30 mm2 with the registered table reads, before the tile response register was added (3.29 mm2 before them, 3.44 mm2 at the start of this round); 32 SRAM macros, 1.62 mm2 | `make synth` |
-| Encoder area by unit | | tiles 16 x 0.166 = 2.66 mm2 (compute 0.093, memory 0.058, switch 0.010, control 0.006), front end 0.243, self-test 0.119, register file and I2C 0.087, upset monitor 0.055, sequencer 0.044, egress and uplink 0.030, configuration store 0.023, other 0.029 | `make synth` |
-| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.166 mm2: compute 0.092, memory 0.059, switch 0.010, control 0.006; worst path +1.158 ns before placement | `make synth-tile` |
-| Worst register-to-register path, slow corner, before placement | 10.4 ns | +0.723 ns (self-test latent register to an upset counter) | `make synth` |
-| TMR copies kept through synthesis | three per register | 227 registers, 2,561 flops in each copy | `make synth` |
-| Layout, second attempt, after global route (detailed route not finished in any unit) | every net routed, no DRC, no negative slack at either corner | tile: setup -0.21 ns slow (TNS -2.94 ns), hold +0.20 ns fast, 0.290 mm2 placed; front end: setup +0.25 ns slow and +2.52 ns fast, hold +0.26 ns slow and +0.20 ns fast, 0.252 mm2; sequencer: setup -0.01 ns slow, hold -0.30 ns fast, 0.047 mm2; raw-frame pipe: setup +0.06 ns slow, hold +0.20 ns fast, 0.454 mm2 with its SRAMs; the other eight units not run | `make pnr-unit` |
-| Gate level, synthesized encoder from X in Icarus | one top-level test passes, control outputs known after reset | 4 frames of dense 64 -> 16 at II 32: 20 of 20 uplink words as the model expects (20,800 cycles, 606 s); `o_up_valid`, `o_up_first`, `o_sda_oe` and `o_alarm` known after reset | `make gate` |
-| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (81 control, 74 configuration, 79 datapath, 85 single and 77 double SRAM) in 200,000 cycles; 6,250 frames, 4 corrupted by datapath upsets, at most one per upset; 48 double errors in executed words flagged 48 frames, 29 found by scrub, none missed | `make test` (`top_upset_full`) |
-| Upset campaign, reference network at II 32 | as above | 396 upsets (94 control, 77 configuration, 86 datapath, 67 single and 72 double SRAM) in 200,000 cycles; 6,250 frames, 20 corrupted by datapath upsets, at most one per upset; 46 double errors in executed words flagged 79 frames, 26 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
-| Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (71 control, 81 configuration, 73 datapath, 86 single SRAM with 17 in the raw store, 86 double SRAM with 28 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted by datapath upsets, at most one per upset; 34 double errors in executed tile words flagged 55 decisions, 24 found by scrub, none missed; 7 packets read from a row with a planted double error, 8 packets flagged uncorrectable | `make test` (`trig_upset_full`) |
+| Derandomizer full at II 16, largest egress offset (held case, `EGRESS_PERIODS` 6, `EGRESS_STEP` 13) | every overflow flag as the model | 248 decisions, 192 overflows and 56 packets as the model; trigger latency 136 cycles on every frame, as the specification gives for that offset | `make test` (`trig_ii16_late_derand_full`) |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.58 mm2 (3.32 mm2 before the tile's codeword register and triplicated response flops of this round); 32 SRAM macros, 1.62 mm2 | `make synth` |
+| Encoder area by unit | | tiles 16 x 0.183 = 2.93 mm2 (compute 0.093, memory 0.074, switch 0.010, control 0.007), front end 0.245, self-test 0.124, register file and I2C 0.086, upset monitor 0.055, sequencer 0.051, egress and uplink 0.030, configuration store 0.023, other 0.030 | `make synth` |
+| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.184 mm2: compute 0.093, memory 0.074, switch 0.010, control 0.007; worst register-to-register path +3.42 ns, and the SRAM data pins reach the codeword register with +4.73 ns of slack (+1.08 ns before it) | `make synth-tile` |
+| Trigger variant, standard cells | | 3.84 mm2; 35 SRAM macros, 1.87 mm2; scorer 0.118, raw-frame pipeline 0.178; 355 TMR registers, 3,495 flops in each copy; worst register-to-register path +2.763 ns before placement | `make synth-trigger` |
+| Worst register-to-register path, slow corner, before placement | 10.4 ns | +2.869 ns (configuration register II to a tile's rewrite-watch register) | `make synth` |
+| TMR copies kept through synthesis | three per register | 278 registers, 2,854 flops in each copy | `make synth` |
+| Layout, this round, each unit to the end of detailed route | every net routed, no DRC, no negative slack at either corner | 8 of 12 units pass: `rp_upset_mon`, `rp_cfg_store`, `rp_i2c_target`, `rp_egress`, `rp_uplink_fmt`, `rp_scorer`, `rp_regfile` and `rp_sequencer` with 0 DRC, 0 unrouted nets and worst setup slack +0.26 ns slow (`rp_upset_mon`) and worst hold slack +0.014 ns fast (`rp_upset_mon`); the sequencer, with its registered token, +0.465 ns setup and +0.335 ns hold at the fast corner. `rp_fe_port`, `rp_tile`, `rp_selftest` and `rp_raw_pipe` did not finish | `make pnr-unit` |
+| Gate level, synthesized encoder from X in Icarus | one top-level test passes, control outputs known after reset | 4 frames of dense 64 -> 16 at II 32: 20 of 20 uplink words as the model expects (20,800 cycles, 630 s); `o_up_valid`, `o_up_first`, `o_sda_oe` and `o_alarm` known after reset | `make gate` |
+| Gate level, synthesized trigger variant from X in Icarus | one top-level test passes, control outputs known after reset | 8 frames of dense 64 -> 16 at II 32, configured over I2C: 8 of 8 decisions (bit, tag, score, flags) and 168 of 168 readout words (4 packets, one with the tag-gap flag, under backpressure) as the model expects (28,083 cycles, 656 s); the six control outputs known after reset | `make gate-trigger` |
+| Reset synchronizer upsets in traffic | no frame lost, no configuration changed | each of the six chain flops upset once in traffic on either variant: 28 of 28 frames exact, configuration unchanged, and `i_rst_n` still resets the block | `make test` (`top_reset_sync_upset`, `trig_reset_sync_upset`, `tmr`) |
+| Memory-command response upsets | the host sees exactly the specified answer | every copy bit of the response registers of two tiles and the array upset around a `MEM_CMD` write and with no command in flight (180 commands): `MEM_STATUS` reads done only, data exact | `make test` (`top_mem_response_upset`) |
+| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (79 control, 75 configuration, 81 datapath, 84 single and 77 double SRAM) in 200,000 cycles; 6,250 frames, 7 corrupted, each tied to a datapath upset of a unit that held that frame's data; 49 double errors in executed words flagged 47 frames, 28 found by scrub, none missed | `make test` (`top_upset_full`) |
+| Upset campaign, reference network at II 32 | as above | 396 upsets (94 control, 77 configuration, 86 datapath, 67 single and 72 double SRAM) in 200,000 cycles; 6,250 frames, 14 corrupted, each tied to a datapath upset; 46 double errors in executed words flagged 79 frames, 26 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
+| Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (72 control, 77 configuration, 73 datapath, 89 single SRAM with 19 in the raw store, 86 double SRAM with 27 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted, each tied to a datapath upset; 35 double errors in executed tile words flagged 54 decisions, 24 found by scrub, none missed; 7 packets read from a row with a planted double error, 7 packets flagged uncorrectable | `make test` (`trig_upset_full`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
-| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | encoder: 97.1% of lines (908 of 935), 94.0% of branches, 8 of 9 cover points (`cp_reset_cuts_packet` missed); trigger: 99.2% of lines, 93.9% of branches, 14 of 14 cover points, measured before the registered table reads and the tile's response register | `make coverage` |
-| Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset: all unbounded (abc pdr, or k-induction of length 8); two covers reached at depths 130 and 24 | `make formal` |
-| Mutants (deliberate one-line faults) | 30, at most two waived | 44 rows, 22 in control logic, all run in CI. 42 killed and M25 and M57 waived on the RTL before the registered table reads and the tile's response register; on the RTL with them the mutants have not completed a run | `make mutants` |
+| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | encoder: 97.3% of lines (917 of 942), 93.7% of branches, 9 of 9 cover points; trigger: 97.6% of lines (1,116 of 1,144), 93.4% of branches, 14 of 14 cover points | `make coverage` |
+| Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset (the sequencer's voted sync copies included): all unbounded (abc pdr, or k-induction of length 8); two covers reached at steps 10 and 73 | `make formal` |
+| Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows, 24 in control logic, all run in CI: 44 killed, M25 and M57 waived | `make mutants-ci` |
+| CI time, `.ci/run` from a clean clone with an empty HOME | 120 minutes on a 2-core machine; half an hour aimed at | 8 cores: 21 min 41 s at 14e8caf (lint 26 s, elab 23 s, test 1,072 s, coverage 6 s, formal 54 s, mutants 141 s; 133 passed, 0 failed). 2 cores (`taskset -c 0,1`, nproc 2): @2C@ | `bash .ci/run` |
 
-`make synth` and `make synth-tile` run the OpenROAD flow's own synthesis script
-(`syn/orfs/synth.mk`: slang front end, area-oriented ABC with its buffering and sizing
-steps, radix-4 Booth multipliers), so their timing report is a figure before placement only.
+`make synth`, `make synth-trigger` and `make synth-tile` run the OpenROAD flow's own
+synthesis script (`syn/orfs/synth.mk`: slang front end, area-oriented ABC with its buffering
+and sizing steps, radix-4 Booth multipliers), so their timing report is a figure before
+placement only.
 
 ## Known issues
 
-- Area: 3.29 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), after
-  two measured attempts in this round (3.28 mm2 before the maintenance state moved to the
-  sequencer, 3.29 mm2 after). One tile is 0.166 mm2 against a share of about 0.105 mm2 and
-  the periphery 0.63 mm2 against 0.30 mm2. A floor from the library's cells puts a lean tile
-  near 0.12 mm2, so 16 tiles and the control periphery alone come to about 2.18 mm2; the
+- Area: 3.58 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
+  after three rounds and not worked on in this one. The tile's codeword register and the
+  triplicated response and event flops of this round added 0.26 mm2 (3.32 mm2 before them).
+  One tile is 0.183 mm2 against a share of about 0.105 mm2, and its memory controller 0.074
+  mm2 against the 0.035 mm2 of the plan. A floor from the library's cells puts a lean tile
+  near 0.12 mm2, so 16 tiles and the control periphery alone come to about 2.18 mm2, and the
   target cannot be met with this architecture (`doc/microarchitecture.rst`, area section).
-- The tile memory controller is 0.059 mm2 against the 0.035 mm2 of the plan. Moving the scrub
-  pointer, slot timing and zeroing walk into the sequencer saved 0.003 mm2 of memory and cost
-  0.003 mm2 of tile control for the maintenance syncs, so the tile did not shrink. What the
-  controller must keep (two SECDED decoders, the triplicated decode register, the pending,
-  stuck-bit and check records) is already about 0.040 mm2.
-- Layout, after two attempts: no unit has finished detailed route, so no DRC or unrouted
-  count exists. The first attempt's misses were fixed in the RTL: the tile registers its
-  read-back codeword (a command read now answers four cycles after it reaches the array),
-  and the gain and golden tables register the host read request and write every read word
-  back through the corrector, so their clock-gate enables no longer wait for the syndrome.
-  In the second attempt, after global route, the tile still misses setup by 0.21 ns at the
-  slow corner on the path from the weight SRAM through the SECDED decoder into the
-  maintenance check register, with paths into the decode register near -0.24 ns during
-  repair. The SRAM's clock-to-output is about 5.2 ns there. The check-stage select was
-  then moved after the index and value are formed (proved equivalent by Yosys), which has not
-  been laid out. The sequencer misses setup by 0.01 ns on the combinational path from
-  `i_cfg` to `o_token`, which the SDC gives only the 40% of the period left by the two port
-  budgets, and hold by 0.30 ns at `o_token` against the minimum output delay. The front end
-  and the raw-frame pipe meet timing after global route. The front end's detailed route had
-  3,975 open violations at 40% of its first iteration and the sequencer's 1,280 at 80% when
-  the runs were stopped for machine time. `rp_selftest`, `rp_upset_mon`, `rp_regfile`,
-  `rp_i2c_target`, `rp_cfg_store`, `rp_egress`, `rp_uplink_fmt` and `rp_scorer` were not
-  laid out, so `make pnr` has not run end to end.
-- `make synth` gave 3.30 mm2 with the registered table reads, before the tile's response
-  register was added (64 codeword flops and three response flops per tile), which has not
-  been synthesized. The per-unit table in `doc/microarchitecture.rst` predates both.
-- The tile's new done and refused response flops are single copies, like the array's
-  response flops. An upset gives a false done, which is ignored with no command in flight,
-  or a lost one, which the register file reports as refused after its timeout. No directed
-  test covers this.
-- The input links into column 3 and row 3 cross the array from the front end without a
-  register; their slow-corner timing is covered only by `make synth` before placement.
+- Layout, in this round: 8 of the 12 units pass detailed route with no DRC, no unrouted
+  net and no negative slack at either corner (`make pnr-unit`). The front end reached the
+  second detailed-route iteration with 8,437 violations after four starts, and the tile
+  (with its codeword register), the self-test and the raw-frame pipe have not finished, so
+  `make pnr` has not run end to end. Five of the passing units and the scorer were laid out
+  with earlier hold margins and have not been run again with the final one.
+- Three paths cross several layout units in one cycle and exceed 10.4 ns when the unit
+  figures are summed at the slow corner: the register read bus (I2C target, register file,
+  register owner, about 11.7 ns), the egress frame (sequencer token, egress, uplink
+  formatter, about 10.6 ns) and the expected frame (sequencer `o_expect` through the front
+  end's missing count and back, which also leaves the sequencer's one port-to-port path,
+  `i_soft_reset` to `o_expect`). The registers that would cut them are proposed in the
+  layout notes and not built. The egress register would add one cycle of latency.
+- The hold margin at outputs puts two to four delay cells on most register-driven outputs,
+  so they arrive at 4 to 4.7 ns at the slow corner, beyond the 30% that the neighbouring
+  unit's input budget assumes, and small units grow (egress from 15,900 to 25,900 um2).
+- The input links into the E and S edges cross the array without a register. A hand
+  estimate with OpenSTA at the slow corner (not a make target) gives 1.18 to 1.25 ns for the
+  longest, 6.7 mm, on Metal4 and Metal5 with repeaters, which fits the port budget, and
+  2.62 ns with the flow's average wire RC, which leaves no margin. The array-crossing syncs
+  that the tile now uses in their arrival cycle are timed only inside the tile layout.
 - The 75% utilization target is met by the requirement's count of network MACs, which
   includes the padding taps of the convolution. The II 32 schedule does not execute those
   taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
 - A multi-worker CP-SAT run does not repeat bit for bit, so `make schedules` checks that a
   fresh II 48 or II 64 solve reaches the committed egress time and reproduces the reference,
   not that it equals the committed image. The II 32 template solve repeats exactly.
-- The upset campaigns with every flop (`top_upset_full`, `top_refnet32_upset_full`,
-  `trig_upset_full`) switch assertions off for a short window after each datapath upset,
-  because a link-register upset trips the switch's hold assertion.
-- In `trig_upset_full` a raw store upset is tied to a frame by matching the row's data
-  against the input words of the frames still waiting for a decision or a readout. A double
-  error in a row of no such frame is not checked, because the specification never reads
-  such a row before it is written again. A corrupted decision or packet is accepted when a
-  datapath upset fell between the frame's strobe and that output, which for a packet read
-  out late is a long window.
-- The reset synchronizer is a single flop chain, as the specification states (an upset
-  resets the block). It was not hit by a directed test.
+- The full upset campaigns switch assertions off for a short window after each datapath
+  upset, because a link-register upset trips the switch's hold assertion, and
+  `top_reset_sync_upset` does so for two cycles after each chain upset.
+- In the full campaigns a corrupted frame is accepted only for a datapath upset of a unit
+  that feeds that output and holds the frame's data in that cycle, but the array's window
+  spans every frame in flight, because which register holds which frame depends on the
+  schedule. A single upset of the raw store's read register or the readout data register
+  can change one packet word with an ECC trailer of 00 (a datapath upset of the frame being
+  read, which the requirement allows). In `trig_upset_full` a double error in a raw-store
+  row of no live frame is not checked, because no such row is read before it is written
+  again.
+- `scripts/flop_list.py` classes a flop by its unit, so a few control flops inside
+  datapath units are drawn as datapath and a corrupted frame after their upset is accepted
+  (for example the front end's `word_valid_r` and `word_idx_r`, the table modules' scrub
+  and host-read control, and the self-test's `check_valid_r`).
+- Single flops that stay single are listed with their reasons in `doc/verification.rst`
+  (I2C input synchronizer and filter history, the register file's write codeword and read
+  byte, the upset monitor's delayed mismatch). The campaigns upset them only between host
+  transfers, and no test upsets them during one. The read-back memory select of a command
+  read (`resp_wgt_r` in the tile, `wgt_r` in the array) is a single datapath flop, so an
+  upset there decodes one read-back with the wrong decoder.
+- Tile codeword register: it is a single copy ahead of the decoders. An upset there is
+  counted as a corrected error and can arm a rewrite of the value the SRAM already holds.
+  One during the first read after a rewrite can declare a stuck bit, and one that meets a
+  latent single error in the same word makes that step uncorrectable, so the frames in
+  flight are flagged.
 - Maintenance: a tile arms a correction one cycle before the period's sync, so a correction
   found in the last cycles before a reserved step waits one more period. The sequencer
   repeats a slot for any command at the array input, even one a tile would refuse. A tile
-  that loses a slot to an execution read, which happens only when its step counter is out
-  of lockstep, does not report it and can miss one address for that pass.
-- An uncorrectable error in the step right after a frame's last egress step may set that
-  frame's ECC flag; the specification allows either value for that one step.
+  gives up a slot when a command reaches its input in the slot's SRAM cycle, and a command
+  already on the port defers the slot by one cycle, which is then not repeated. A tile that
+  loses a slot to an execution read (only when its step counter is out of lockstep, or when
+  a start reaches it in the cycle of a deferred slot) does not report it and can miss one
+  address for that pass.
+- The specification says an uncorrectable error in the step right after a frame's last
+  egress step never sets that frame's ECC flag, but the scoreboard still accepts either
+  value for that one step.
 - Tile memory: while a stuck bit is blocked, a rewrite of a second stuck bit is not
   watched, so the second one is rewritten each time it is found until the pass ends. When
   both words of a step have a single error, only the schedule error is recorded from that
   read; the weight error is found by a later read.
 - Soft reset stops the tiles in mid-period and masks the one lockstep report this causes;
   a real lockstep error in that same cycle is not counted.
-- Trigger variant: the II 16 top-level case (`trig_ii16_derand_full`) egresses at 25
-  cycles (`EGRESS_PERIODS` 1, `EGRESS_STEP` 9), the latest the structured mapper reaches at
-  II 16 because it keeps no value longer than II, so DR4 is not tested at the largest
-  egress offset at the top level (it is in `raw_pipe`). The scorer relies on frames at
-  least 16 cycles apart, checked by an assertion only. The core and the trigger variant
-  snapshot the high byte of a 16-bit counter by slightly different rules, both specified.
+- Trigger variant: the largest egress offset at II 16 runs on a held case of eight
+  activations per frame (`trig_ii16_late_derand_full`), because no full network is mapped
+  at that offset; its trigger latency of 136 cycles is what the specification gives for that
+  offset and is above the 96 cycles of the requirement, which the reference network meets.
+  The scorer relies on frames at least 16 cycles apart, checked by an assertion only. The
+  core and the trigger variant snapshot the high byte of a 16-bit counter by slightly
+  different rules, both specified.
 - The gain and golden table words are latches. Their simulation model takes the word when
   the gate closes, so the transparent phase is not simulated, and latch hold is not part of
   `make synth`. The golden slot with an error in both tables is tested at unit level
@@ -241,24 +261,15 @@ steps, radix-4 Booth multipliers), so their timing report is a figure before pla
 - Formal: the proofs run at II 8 only, with the tile SRAMs free, the zeroing walk held off
   in the array harness, and upsets in triplicated registers and sync copies only
   (`doc/verification.rst` lists what is left out).
-- CI time: the half-hour aim is not shown. On this 8-core machine, with a second full run
-  beside it, `.ci/run` of the tree before the layout fixes spent 36 minutes up to the end of
-  `make test`, and its mutants ran for more than 16 minutes after that. The longest single
-  item is the `i2c` unit testbench, whose build takes about 26 minutes at -Os since it
-  compares the golden words at full width, and each of its six mutants builds it again.
-  The cost table `dv/tests/costs.tsv`, which orders the builds and runs, was drawn from
-  partial runs and has not been regenerated from a complete one.
-- On the RTL with the registered table reads and the tile's response register, lint, elab,
-  every test and `make formal` have run (`trig_upset_full` first failed on the readout
-  monitor's hold check after a campaign upset of the readout data register, which the
-  monitor now accepts in that cycle, and was run again alone), but the mutants have not
-  completed a run.
-- Coverage holes without a test: the encoder's cover point `cp_reset_cuts_packet` is
-  missed, because `top_reset_cut` asserts reset while the cover still samples the header
-  word, and no test asserts reset on a later word of a packet. The sequencer's path from
-  DRAIN to STOPPING (run cleared after an off-phase strobe, before relock) is not reached
-  by any test. `coverage_encoder` is listed in `dv/tests/known_failures.list` for the
-  missed cover point.
-- The array model in the `i2c` unit testbench answers a table read one cycle after the
-  command, where the RTL now takes three, so that unit test does not check the latency.
+- `top_drain_stop` reads the DRAIN and STOPPING states by backdoor, because one I2C read
+  lasts longer than either state. `top_mem_response_upset` does not observe which of its
+  upset cycles hit a response in flight.
+- Gate level covers one clean traffic test per variant. Resets, upsets, store errors,
+  overflow and self-test are simulated on the RTL only, and there is no timing simulation.
+  Icarus 13 writes an output argument of a task to the wrong element of an array indexed by
+  an automatic variable after a delay, so the gate benches do not use the I2C master's
+  `read_regs`.
 - Mutants M25 and M57 are waived, with their reasons in `dv/mutants/mutants.tsv`.
+- The flags that cancel a read held in the tile's codeword register are set only when two
+  commands reach a tile two cycles apart. The register file keeps commands at least six
+  cycles apart, so only the `tile_mem` testbench sets them.
