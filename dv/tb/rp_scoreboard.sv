@@ -175,9 +175,6 @@ package rp_scoreboard_pkg;
         longint e = ecc_exec[i];
         if (e == f.strobe) result = result == 1 ? 1 : -1;
         else if (e > f.strobe && e <= f.strobe + cap1_offset) result = 1;
-        // The step after the last egress step is read for execution before the frame's flags
-        // are read, and the specification does not settle whether it flags the frame.
-        else if (e == f.strobe + cap1_offset + 1) result = result == 1 ? 1 : -1;
       end
       return result;
     endfunction
