@@ -238,9 +238,6 @@ placement only.
   loses a slot to an execution read (only when its step counter is out of lockstep, or when
   a start reaches it in the cycle of a deferred slot) does not report it and can miss one
   address for that pass.
-- The specification says an uncorrectable error in the step right after a frame's last
-  egress step never sets that frame's ECC flag, but the scoreboard still accepts either
-  value for that one step.
 - Tile memory: while a stuck bit is blocked, a rewrite of a second stuck bit is not
   watched, so the second one is rewritten each time it is found until the pass ends. When
   both words of a step have a single error, only the schedule error is recorded from that
