@@ -161,7 +161,7 @@ with backpressure). Its bench runs on the RTL in Verilator first.
 | Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | encoder: 97.3% of lines (917 of 942), 93.7% of branches, 9 of 9 cover points; trigger: 97.6% of lines (1,116 of 1,144), 93.4% of branches, 14 of 14 cover points | `make coverage` |
 | Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset (the sequencer's voted sync copies included): all unbounded (abc pdr, or k-induction of length 8); two covers reached at steps 10 and 73 | `make formal` |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows, 24 in control logic, all run in CI: 44 killed, M25 and M57 waived | `make mutants-ci` |
-| CI time, `.ci/run` from a clean clone with an empty HOME | 120 minutes on a 2-core machine; half an hour aimed at | 8 cores: 21 min 41 s at 14e8caf (lint 26 s, elab 23 s, test 1,072 s, coverage 6 s, formal 54 s, mutants 141 s; 133 passed, 0 failed). 2 cores (`taskset -c 0,1`, nproc 2): @2C@ | `bash .ci/run` |
+| CI time, `.ci/run` from a clean clone with an empty HOME | 120 minutes on a 2-core machine; half an hour aimed at | 8 cores: 21 min 41 s at 14e8caf (lint 26 s, elab 23 s, test 1,072 s, coverage 6 s, formal 54 s, mutants 141 s; 133 passed, 0 failed). 2 cores (`taskset -c 0,1`, nproc 2): 28 min 24 s at 3333fa9, before the RTL changes and new tests of this round were merged (lint 27 s, elab 24 s, test 1,288 s, coverage 4 s, formal 45 s, mutants 338 s; 124 passed, 0 failed). The final tree has not been timed on two cores: its cost table (`dv/tests/costs.tsv`) sums to 4,134 CPU seconds for `make test`, about 35 minutes on two cores before the other stages | `bash .ci/run` |
 
 `make synth`, `make synth-trigger` and `make synth-tile` run the OpenROAD flow's own
 synthesis script (`syn/orfs/synth.mk`: slang front end, area-oriented ABC with its buffering
