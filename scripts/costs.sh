@@ -9,3 +9,11 @@ read_costs() {
     into[$key]=$seconds
   done <"$2"
 }
+
+# timed FILE COMMAND... runs COMMAND and writes its wall, user and system seconds to FILE.
+timed() {
+  local file=$1
+  shift
+  local TIMEFORMAT='%R %U %S'
+  { time "$@" 2>&3; } 3>&2 2>"$file"
+}

@@ -201,10 +201,7 @@ run() {
   mkdir -p "$out/time"
   while IFS=$'\t' read -r _ _ id file line op old test; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-    (
-      TIMEFORMAT='%R %U %S'
-      { time one "$out" "$id" "$file" "$line" "$op" "$old" "$test" 2>&3; } 3>&2 2>"$out/time/$id"
-    ) &
+    timed "$out/time/$id" one "$out" "$id" "$file" "$line" "$op" "$old" "$test" &
   done <"$out/order.tsv"
   wait
   local killed=0 survived=0 unbuilt=0 waived=0

@@ -186,13 +186,12 @@ while [ "$left" -gt 0 ]; do
     weight=${task_weight[$t]}
     [ $((busy + weight)) -le "$jobs" ] || [ "$busy" -eq 0 ] || continue
     (
-      TIMEFORMAT='%R %U %S'
       set -- ${task_step[$t]}
       if [ "$1" = build ]; then
-        { time build "$2" "${build_flist[$2]}" "${build_top[$2]}" "${build_extra[$2]}" 2>&3; } 3>&2 \
-          2>"$out/time/${task_key[$t]}"
+        timed "$out/time/${task_key[$t]}" build "$2" "${build_flist[$2]}" "${build_top[$2]}" \
+          "${build_extra[$2]}"
       else
-        { time run "$2" 2>&3; } 3>&2 2>"$out/time/${task_key[$t]}"
+        timed "$out/time/${task_key[$t]}" run "$2"
       fi
     ) &
     task_of_pid[$!]=$t
