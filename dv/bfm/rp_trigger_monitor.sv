@@ -197,9 +197,7 @@ package rp_trigger_pkg;
           void'(rp_model_trig_decide(latents, int'(f.flags), score, pass, phase));
           rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
           // The counters see the output as it left, so the tallies take it too
-          if (o.bit_out) triggers++;
-          if (o.score > 8'(threshold)) passed_frames++;
-          if (o.flags[FLAG_OVERFLOW]) overflows++;
+          tally(o, 0);
         end else if (!sb.tolerate_output(UNIT_DECISION, o.cycle, text)) begin
           sb.check(0, text);
           rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
@@ -293,10 +291,15 @@ package rp_trigger_pkg;
 
       settle(f, o.cycle, UNITS_DECISION);
 
+      tally(o, golden);
+      foreach (flag_count[b]) if (o.flags[b]) flag_count[b]++;
+    endfunction
+
+    // Counter tallies of one output, as the block's counters count it
+    function void tally(rp_trig_out o, bit golden);
       if (o.bit_out) triggers++;
       if (o.score > 8'(threshold) && !golden) passed_frames++;
       if (o.flags[FLAG_OVERFLOW]) overflows++;
-      foreach (flag_count[b]) if (o.flags[b]) flag_count[b]++;
     endfunction
 
     function int schedule_latency();
