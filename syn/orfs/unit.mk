@@ -23,6 +23,7 @@ export VERILOG_FILES   = $(REPO_ROOT)/rtl/pkg/rp_pkg.sv \
                          $(addprefix $(REPO_ROOT)/,$(UNIT_FILES))
 export VERILOG_DEFINES = -D RP_SRAM_MACRO -D RP_CELL_LIB
 export SDC_FILE        = $(ORFS_CONFIG)/unit.sdc
+export UNIT_BUDGET_TCL = $(ORFS_CONFIG)/unit_budget.tcl
 
 # FLOORPLAN PER UNIT
 # Units with SRAMs get a fixed die around their macros, and the others are sized from their

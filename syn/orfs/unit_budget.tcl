@@ -1,0 +1,130 @@
+# PORT BUDGETS
+# Port delays are given relative to the clock at a reference register of the unit, because
+# the top-level tree balances the registers of all units, not their clock pins. Before CTS
+# every register sees the ideal edge, so any register serves. After CTS the register with the
+# median insertion delay is taken, so a deep tree inside a unit (the tile's, built around its
+# SRAM clock pins) is neither charged to its outputs nor credited to its inputs.
+#
+# Registers of two units see the edge within 0.1 ns of each other. An output may change
+# 0.1 ns before its reference register sees the edge, which covers the unit's own earliest
+# registers, and an input may therefore change 0.2 ns before the receiving reference. Hold
+# delay, where needed, sits on the receiving side.
+set skew_bound    0.1
+set output_early  0.1
+set input_early   [expr {$skew_bound + $output_early}]
+
+# A connection fits the period when the launching unit's output arrival, the wire and the
+# skew bound add up to no more than the arrival that the receiving unit's inputs assume, all
+# at the slow corner. The wire allowances are for repeated wires on the flow's average signal
+# RC, 0.39 ns/mm (2.62 ns for 6.68 mm in the edge-link estimate of the layout notes).
+#
+#   class       wire    length  connections
+#   neighbour   1.0 ns  2.5 mm  adjacent units, tile to tile, column 3 to the egress
+#   array       2.4 ns  6.2 mm  every tile to the array's registers, configuration to every
+#                               tile (half the array's perimeter)
+#   broadcast   2.4 ns  6.2 mm  syncs and memory commands to every tile, which the tile uses
+#                               in their arrival cycle, so they leave straight from a register
+#   far leg     1.7 ns  4.4 mm  front end to the corner register of links 8 to 15
+#   corner leg  1.3 ns  3.3 mm  corner register to the tiles of column 3 or row 3
+set input_arrival           5.2
+set input_arrival_broadcast 3.7
+set input_arrival_corner    8.4
+
+set wire_neighbour  1.0
+set wire_broadcast  2.4
+set wire_array      2.4
+set wire_far_leg    1.7
+set wire_corner_leg 1.3
+
+set output_neighbour  [expr {$input_arrival - $wire_neighbour - $skew_bound}]
+set output_broadcast  [expr {$input_arrival_broadcast - $wire_broadcast - $skew_bound}]
+set output_array      [expr {$input_arrival - $wire_array - $skew_bound}]
+set output_far_leg    [expr {$input_arrival_corner - $wire_far_leg - $skew_bound}]
+set output_corner_leg [expr {$input_arrival - $wire_corner_leg - $skew_bound}]
+
+# PORT CLASSES
+# Ports not named here are neighbour class.
+proc unit_port_classes { design } {
+  switch -- $design {
+    rp_tile {
+      return [dict create \
+        broadcast_in {i_sync_* i_mem_cmd*} \
+        array_out  {o_mem_* o_exec_* o_scrub_* o_stuck o_maint_armed* o_lockstep_err o_tmr_mismatch o_running o_step*}]
+    }
+    rp_sequencer {
+      return [dict create broadcast_out {o_sync_*}]
+    }
+    rp_regfile {
+      return [dict create broadcast_out {o_mem_cmd*}]
+    }
+    rp_cfg_store {
+      return [dict create array_out {o_cfg*}]
+    }
+    rp_fe_port {
+      return [dict create far_out {o_far_*}]
+    }
+    rp_edge_reg {
+      return [dict create corner_in {i_*} corner_out {o_*}]
+    }
+    default {
+      return [dict create]
+    }
+  }
+}
+
+proc unit_class_ports { classes name } {
+  if { ![dict exists $classes $name] } {
+    return {}
+  }
+  set ports [get_ports -quiet [dict get $classes $name]]
+  return [lsearch -all -inline -not -exact $ports [get_ports -quiet i_clk]]
+}
+
+proc unit_port_budgets { design period ref_pin } {
+  foreach var {input_arrival input_arrival_broadcast input_arrival_corner output_neighbour \
+               output_broadcast output_array output_far_leg output_corner_leg \
+               output_early input_early} {
+    upvar #0 $var $var
+  }
+  set classes [unit_port_classes $design]
+  set ref     [list -clock clk -reference_pin $ref_pin]
+  set inputs  [all_inputs -no_clocks]
+  set outputs [all_outputs]
+
+  set_input_delay -max $input_arrival {*}$ref $inputs
+  set_input_delay -min [expr {-$input_early}] {*}$ref $inputs
+  set broadcast_in [unit_class_ports $classes broadcast_in]
+  if { [llength $broadcast_in] > 0 } {
+    set_input_delay -max $input_arrival_broadcast {*}$ref $broadcast_in
+  }
+  set corner_in [unit_class_ports $classes corner_in]
+  if { [llength $corner_in] > 0 } {
+    set_input_delay -max $input_arrival_corner {*}$ref $corner_in
+  }
+
+  set_output_delay -max [expr {$period - $output_neighbour}] {*}$ref $outputs
+  set_output_delay -min $output_early {*}$ref $outputs
+  foreach {class limit} [list broadcast_out $output_broadcast array_out $output_array \
+                             far_out $output_far_leg corner_out $output_corner_leg] {
+    set ports [unit_class_ports $classes $class]
+    if { [llength $ports] > 0 } {
+      set_output_delay -max [expr {$period - $limit}] {*}$ref $ports
+    }
+  }
+}
+
+# Register clock pin with the median propagated arrival at the slow corner
+proc unit_reference_pin { } {
+  set arrivals {}
+  foreach pin [get_pins -of_objects [all_registers -edge_triggered] -filter "direction == input && is_clock"] {
+    set arrival [get_property $pin arrival_max_rise]
+    if { [string is double -strict $arrival] } {
+      lappend arrivals [list $arrival [get_full_name $pin]]
+    }
+  }
+  if { [llength $arrivals] == 0 } {
+    error "no register clock pin with an arrival time"
+  }
+  set arrivals [lsort -real -index 0 $arrivals]
+  return [lindex [lindex $arrivals [expr {[llength $arrivals] / 2}]] 1]
+}
