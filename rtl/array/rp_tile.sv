@@ -137,7 +137,19 @@ module rp_tile
       .o_tmr_mismatch(compute_mismatch)
   );
 
-  assign o_tmr_mismatch = ctrl_mismatch | mem_mismatch | compute_mismatch;
+  // MISMATCH EVENT
+  // The mismatch flags of the whole tile are ORed here, too deep to leave the tile unregistered.
+  logic tmr_mismatch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tmr_mismatch_r <= 1'b0;
+    end else begin
+      tmr_mismatch_r <= ctrl_mismatch | mem_mismatch | compute_mismatch;
+    end
+  end
+
+  assign o_tmr_mismatch = tmr_mismatch_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

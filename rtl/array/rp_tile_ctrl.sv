@@ -84,6 +84,26 @@ module rp_tile_ctrl
   assign stop   = sync_vote[SYNC_STOP];
   assign period = sync_vote[SYNC_PERIOD];
 
+  // II REGISTER
+  // The voted II crosses the array from the configuration store, so it is registered as it
+  // arrives. It changes only while the array is stopped.
+  ii_t  ii_q;
+  logic ii_mismatch;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  rp_tmr_reg #(
+      .WIDTH(II_W)
+  ) u_ii (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (i_ii),
+      .o_q       (ii_q),
+      .o_copy    (),
+      .o_mismatch(ii_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // RUN BIT AND STEP COUNTER
   logic  run_q;
   logic  run_nxt;
@@ -124,7 +144,7 @@ module rp_tile_ctrl
   step_t step_inc;
 
   assign step_inc  = step_q + step_t'(1);
-  assign step_wrap = (ii_t'(step_q) + ii_t'(1)) >= i_ii;
+  assign step_wrap = (ii_t'(step_q) + ii_t'(1)) >= ii_q;
 
   logic  rd_en;
   step_t rd_step;
@@ -206,7 +226,7 @@ module rp_tile_ctrl
   assign stop_next     = sync_next[SYNC_STOP];
   assign period_next   = sync_next[SYNC_PERIOD];
   assign sync_next_any = start_next || stop_next || period_next;
-  assign wrap_next     = (ii_t'(step_nxt) + ii_t'(1)) >= i_ii;
+  assign wrap_next     = (ii_t'(step_nxt) + ii_t'(1)) >= ii_q;
 
   always_comb begin
     o_rd_en   = 1'b0;
@@ -228,17 +248,18 @@ module rp_tile_ctrl
   assign o_running      = run_q || start;
   assign o_running_next = run_nxt || start_next;
   assign o_step         = step_q;
-  assign o_tmr_mismatch = sync_mismatch || maint_mismatch || run_mismatch || step_mismatch;
+  assign o_tmr_mismatch = sync_mismatch || maint_mismatch || ii_mismatch || run_mismatch ||
+      step_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_ii_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      run_q |-> (i_ii >= ii_t'(II_MIN)) && (i_ii <= ii_t'(II_MAX)));
+      run_q |-> (ii_q >= ii_t'(II_MIN)) && (ii_q <= ii_t'(II_MAX)));
 
   a_read_not_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_en |-> (ii_t'(rd_step) + ii_t'(1)) < i_ii);
+      rd_en |-> (ii_t'(rd_step) + ii_t'(1)) < ii_q);
 
   a_slot_in_reserved_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
