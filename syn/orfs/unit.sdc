@@ -5,8 +5,9 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 
 # PORTS
 source $::env(UNIT_BUDGET_TCL)
-set first_register [lindex [lsort [get_full_name [get_pins -of_objects \
-  [all_registers -edge_triggered] -filter "direction == input && is_clock"]]] 0]
+set register_clocks [get_pins -of_objects [all_registers -edge_triggered] \
+  -filter "direction == input && is_clock"]
+set first_register [lindex [lsort [lmap pin $register_clocks {get_full_name $pin}]] 0]
 unit_port_budgets $::env(DESIGN_NAME) $clock_period [get_pins $first_register]
 
 # MEMORY WRITE DATA
