@@ -9,9 +9,9 @@
 # 0.1 ns before its reference register sees the edge, which covers the unit's own earliest
 # registers, and an input may therefore change 0.2 ns before the receiving reference. Hold
 # delay, where needed, sits on the receiving side.
-set skew_bound    0.1
-set output_early  0.1
-set input_early   [expr {$skew_bound + $output_early}]
+set ::skew_bound    0.1
+set ::output_early  0.1
+set ::input_early   [expr {$::skew_bound + $::output_early}]
 
 # A connection fits the period when the launching unit's output arrival, the wire and the
 # skew bound add up to no more than the arrival that the receiving unit's inputs assume, all
@@ -26,21 +26,21 @@ set input_early   [expr {$skew_bound + $output_early}]
 #                               in their arrival cycle, so they leave straight from a register
 #   far leg     1.7 ns  4.4 mm  front end to the corner register of links 8 to 15
 #   corner leg  1.3 ns  3.3 mm  corner register to the tiles of column 3 or row 3
-set input_arrival           5.2
-set input_arrival_broadcast 3.7
-set input_arrival_corner    8.4
+set ::input_arrival           5.2
+set ::input_arrival_broadcast 3.7
+set ::input_arrival_corner    8.4
 
-set wire_neighbour  1.0
-set wire_broadcast  2.4
-set wire_array      2.4
-set wire_far_leg    1.7
-set wire_corner_leg 1.3
+set ::wire_neighbour  1.0
+set ::wire_broadcast  2.4
+set ::wire_array      2.4
+set ::wire_far_leg    1.7
+set ::wire_corner_leg 1.3
 
-set output_neighbour  [expr {$input_arrival - $wire_neighbour - $skew_bound}]
-set output_broadcast  [expr {$input_arrival_broadcast - $wire_broadcast - $skew_bound}]
-set output_array      [expr {$input_arrival - $wire_array - $skew_bound}]
-set output_far_leg    [expr {$input_arrival_corner - $wire_far_leg - $skew_bound}]
-set output_corner_leg [expr {$input_arrival - $wire_corner_leg - $skew_bound}]
+set ::output_neighbour  [expr {$::input_arrival - $::wire_neighbour - $::skew_bound}]
+set ::output_broadcast  [expr {$::input_arrival_broadcast - $::wire_broadcast - $::skew_bound}]
+set ::output_array      [expr {$::input_arrival - $::wire_array - $::skew_bound}]
+set ::output_far_leg    [expr {$::input_arrival_corner - $::wire_far_leg - $::skew_bound}]
+set ::output_corner_leg [expr {$::input_arrival - $::wire_corner_leg - $::skew_bound}]
 
 # PORT CLASSES
 # Ports not named here are neighbour class.
@@ -81,31 +81,26 @@ proc unit_class_ports { classes name } {
 }
 
 proc unit_port_budgets { design period ref_pin } {
-  foreach var {input_arrival input_arrival_broadcast input_arrival_corner output_neighbour \
-               output_broadcast output_array output_far_leg output_corner_leg \
-               output_early input_early} {
-    upvar #0 $var $var
-  }
   set classes [unit_port_classes $design]
   set ref     [list -clock clk -reference_pin $ref_pin]
   set inputs  [all_inputs -no_clocks]
   set outputs [all_outputs]
 
-  set_input_delay -max $input_arrival {*}$ref $inputs
-  set_input_delay -min [expr {-$input_early}] {*}$ref $inputs
+  set_input_delay -max $::input_arrival {*}$ref $inputs
+  set_input_delay -min [expr {-$::input_early}] {*}$ref $inputs
   set broadcast_in [unit_class_ports $classes broadcast_in]
   if { [llength $broadcast_in] > 0 } {
-    set_input_delay -max $input_arrival_broadcast {*}$ref $broadcast_in
+    set_input_delay -max $::input_arrival_broadcast {*}$ref $broadcast_in
   }
   set corner_in [unit_class_ports $classes corner_in]
   if { [llength $corner_in] > 0 } {
-    set_input_delay -max $input_arrival_corner {*}$ref $corner_in
+    set_input_delay -max $::input_arrival_corner {*}$ref $corner_in
   }
 
-  set_output_delay -max [expr {$period - $output_neighbour}] {*}$ref $outputs
-  set_output_delay -min $output_early {*}$ref $outputs
-  foreach {class limit} [list broadcast_out $output_broadcast array_out $output_array \
-                             far_out $output_far_leg corner_out $output_corner_leg] {
+  set_output_delay -max [expr {$period - $::output_neighbour}] {*}$ref $outputs
+  set_output_delay -min $::output_early {*}$ref $outputs
+  foreach {class limit} [list broadcast_out $::output_broadcast array_out $::output_array \
+                             far_out $::output_far_leg corner_out $::output_corner_leg] {
     set ports [unit_class_ports $classes $class]
     if { [llength $ports] > 0 } {
       set_output_delay -max [expr {$period - $limit}] {*}$ref $ports
