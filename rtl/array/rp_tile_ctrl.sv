@@ -119,64 +119,73 @@ module rp_tile_ctrl
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // STEP SEQUENCE
-  logic  step_wrap;
-  step_t step_inc;
+  // STEP RULES
+  typedef struct packed {
+    logic  run;
+    step_t step;
+    logic  rd_en;
+    step_t rd_step;
+    logic  lockstep_err;
+  } step_rule_t;
 
-  assign step_inc  = step_q + step_t'(1);
-  assign step_wrap = (ii_t'(step_q) + ii_t'(1)) >= i_ii;
+  function automatic logic last_step(input step_t step, input ii_t ii);
+    return (ii_t'(step) + ii_t'(1)) >= ii;
+  endfunction
 
-  logic  rd_en;
-  step_t rd_step;
+  function automatic step_rule_t step_rule(input logic run, input step_t step,
+                                           input logic [SYNCS-1:0] sync, input ii_t ii);
+    step_rule_t rule;
+    rule.run          = run;
+    rule.step         = step + step_t'(1);
+    rule.rd_en        = 1'b0;
+    rule.rd_step      = step;
+    rule.lockstep_err = 1'b0;
 
-  always_comb begin
-    run_nxt        = run_q;
-    step_nxt       = step_inc;
-    rd_en          = 1'b0;
-    rd_step        = step_q;
-    o_lockstep_err = 1'b0;
-
-    if (run_q) begin
-      if (start || stop || period) begin
-        o_lockstep_err = (step_q != '0);
-        step_nxt       = step_t'(1);
-        if (stop) begin
-          run_nxt = 1'b0;
-        end else begin
-          rd_en   = 1'b1;
-          rd_step = '0;
-        end
+    if (run) begin
+      if (sync != '0) begin
+        rule.lockstep_err = (step != '0);
+        rule.step         = step_t'(1);
+        rule.run          = !sync[SYNC_STOP];
+        rule.rd_en        = !sync[SYNC_STOP];
+        rule.rd_step      = '0;
       end else begin
         // A wrap without a sync keeps counting and is reported as a lockstep error.
-        o_lockstep_err = (step_q == '0);
-        if (step_wrap) begin
-          step_nxt = '0;
+        rule.lockstep_err = (step == '0);
+        if (last_step(step, ii)) begin
+          rule.step = '0;
         end else begin
-          rd_en = 1'b1;
+          rule.rd_en = 1'b1;
         end
       end
-    end else if (start && !stop) begin
-      run_nxt  = 1'b1;
-      rd_en    = 1'b1;
-      rd_step  = '0;
-      step_nxt = step_t'(1);
+    end else if (sync[SYNC_START] && !sync[SYNC_STOP]) begin
+      rule.run     = 1'b1;
+      rule.step    = step_t'(1);
+      rule.rd_en   = 1'b1;
+      rule.rd_step = '0;
     end else begin
-      step_nxt = '0;
+      rule.step = '0;
     end
-  end
+    return rule;
+  endfunction
+
+  // STEP SEQUENCE
+  step_rule_t issue;  // read fields are the step issued now, for the assertions
+
+  assign issue          = step_rule(run_q, step_q, sync_vote, i_ii);
+  assign run_nxt        = issue.run;
+  assign step_nxt       = issue.step;
+  assign o_lockstep_err = issue.lockstep_err;
 
   // READ AHEAD
   // The tile registers the SRAM codeword before decoding it, so the read of a step leaves one
-  // cycle before its issue cycle. The same rules run on the next counter state and on the
+  // cycle before its issue cycle. The step rules run again on the next counter state and on the
   // sync copies at the input, which the copy registers take at the end of this cycle. Their
   // disagreement is reported once, from the copy registers.
-  logic [      2:0][SYNCS-1:0] sync_in_copy;
-  logic [SYNCS-1:0]            sync_next;
-  logic                        start_next;
-  logic                        stop_next;
-  logic                        period_next;
-  logic                        sync_next_any;
-  logic                        wrap_next;
+  logic       [      2:0][SYNCS-1:0] sync_in_copy;
+  logic       [SYNCS-1:0]            sync_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  step_rule_t                        ahead;  // only the read is taken
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar k = 0; k < 3; k++) begin : g_in_copy
     assign sync_in_copy[k][SYNC_START]  = i_sync_start[k];
@@ -202,31 +211,13 @@ module rp_tile_ctrl
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign start_next    = sync_next[SYNC_START];
-  assign stop_next     = sync_next[SYNC_STOP];
-  assign period_next   = sync_next[SYNC_PERIOD];
-  assign sync_next_any = start_next || stop_next || period_next;
-  assign wrap_next     = (ii_t'(step_nxt) + ii_t'(1)) >= i_ii;
-
-  always_comb begin
-    o_rd_en   = 1'b0;
-    o_rd_step = step_nxt;
-    if (run_nxt) begin
-      if (sync_next_any) begin
-        o_rd_en   = !stop_next;
-        o_rd_step = '0;
-      end else begin
-        o_rd_en = !wrap_next;
-      end
-    end else if (start_next && !stop_next) begin
-      o_rd_en   = 1'b1;
-      o_rd_step = '0;
-    end
-  end
+  assign ahead          = step_rule(run_nxt, step_nxt, sync_next, i_ii);
+  assign o_rd_en        = ahead.rd_en;
+  assign o_rd_step      = ahead.rd_step;
 
   // OUTPUTS
   assign o_running      = run_q || start;
-  assign o_running_next = run_nxt || start_next;
+  assign o_running_next = run_nxt || sync_next[SYNC_START];
   assign o_step         = step_q;
   assign o_tmr_mismatch = sync_mismatch || maint_mismatch || run_mismatch || step_mismatch;
 
@@ -238,26 +229,41 @@ module rp_tile_ctrl
 
   a_read_not_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_en |-> (ii_t'(rd_step) + ii_t'(1)) < i_ii);
+      issue.rd_en |-> (ii_t'(issue.rd_step) + ii_t'(1)) < i_ii);
 
   a_slot_in_reserved_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_maint.slot && run_q && !(start || stop || period)) |-> step_wrap);
+      (o_maint.slot && run_q && !(start || stop || period)) |-> last_step(
+      step_q, i_ii
+  ));
 
   a_read_when_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_en |-> o_running);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue.rd_en |-> o_running);
 
   a_start_reads_step0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (start && !stop) |-> rd_en && (rd_step == '0));
+      (start && !stop) |-> issue.rd_en && (issue.rd_step == '0));
 
   a_read_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |=> rd_en && (rd_step == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_en |=> issue.rd_en && issue.rd_step == $past(
       o_rd_step
-  )));
+  ));
 
   a_no_read_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rd_en |=> !rd_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rd_en |=> !issue.rd_en);
+
+  // An issued step leaves the running counter one past it, and any other cycle leaves it at 0
+  // or stopped, which ties the read fields of the rules to the counter fields.
+  a_issue_advances :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue.rd_en |=> run_q && (step_q == $past(
+      issue.rd_step
+  ) + step_t'(1)));
+
+  a_no_issue_rests :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !issue.rd_en |=> !run_q || (step_q == '0));
 
   a_running_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_running_next |=> o_running);

@@ -1152,7 +1152,7 @@ module tb_tile_mem;
     repeat (delay) @(negedge clk);
     next_sync = cyc + 16;
     pulse_sync(0, 3'b111);
-    if (!u_ctrl.rd_en || u_ctrl.rd_step != '0) fail("start did not issue step 0");
+    if (!rd_en_ahead || rd_step_ahead != '0) fail("start did not issue step 0");
     if (delay == 0 && !u_mem.word_q.scrub) fail("scrub read not in the decode stage at the start");
     if (delay == 1 && !(u_mem.u_maint.chk_q.checked && u_mem.u_maint.chk_q.found))
       fail("scrub read not in the check stage at the start");
