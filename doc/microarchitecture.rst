@@ -87,12 +87,15 @@ accumulators or the captures at the end of ``E+1``, and the requantizer register
 product at the end of ``E`` and writes its result into the output buffer at the end of
 ``E+1``. The control that travels with the accumulate and requant stages is triplicated.
 
-To read one cycle ahead, ``rp_tile_ctrl`` applies its step rules a second time, to the next
-state of its counter and to the sync copies at the tile input, which its copy registers
-take at the end of the cycle (``o_rd_en``, ``o_rd_step``). The counter, the run bit and
-every output seen outside the tile keep the timing of the copy registers. The read address
-of step ``s`` wraps at II by compare. In the SRAM cycle of step II-1 the port is free for
-maintenance and the decode register loads an idle word.
+The step rules of ``rp_tile_ctrl`` are written once, as a function of the run bit, the step,
+the voted syncs and II. Applied to the counter state, they give the next counter state and the
+lockstep error. To read one cycle ahead, they are applied again to the next state of the
+counter and to the sync copies at the tile input, which the copy registers take at the end of
+the cycle (``o_rd_en``, ``o_rd_step``). The read of the first application is the step issued
+in the cycle, and the assertions check that it equals the read-ahead of the cycle before. The
+counter, the run bit and every output seen outside the tile keep the timing of the copy
+registers. The read address of step ``s`` wraps at II by compare. In the SRAM cycle of step
+II-1 the port is free for maintenance and the decode register loads an idle word.
 
 The maintenance logic does not act on the decoder outputs directly. A check stage registers,
 one cycle after the decode, the location of a single error, its correct value and whether the

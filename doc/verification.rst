@@ -501,6 +501,19 @@ three copies of a register at once, so the vote is checked only in cycles with o
 The ``rp_tmr_reg`` checks assume a single upset and are left out of the ``tmr`` unit test,
 which outvotes a copy on purpose.
 
+Equivalence to a laid-out unit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A unit that is rewritten while its layout runs from an earlier revision must stay logically
+equivalent to that revision. ``scripts/unit_eqy.sh`` proves this with eqy. It reads the unit's
+file at a git revision and in the working tree, both with slang and ``SYNTHESIS`` defined as
+the flow reads them, so the assertions are left out. Flops are paired by name, and the script
+fails unless every partition is proved. It takes about 20 s and is not part of CI:
+
+.. code-block:: sh
+
+   bash scripts/unit_eqy.sh rp_tile_ctrl rtl/array/rp_tile_ctrl.sv REVISION build/eqy
+
 Single control flops
 --------------------
 
