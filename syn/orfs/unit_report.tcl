@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] unit_paths.tcl]
 load_design 6_final.odb 6_final.sdc
 
 # The flow extracts the routed parasitics in its final step, and timing without them would
@@ -32,21 +33,20 @@ foreach net [[ord::get_db_block] getNets] {
 puts "SECTION routing"
 puts "unrouted nets $unrouted"
 
-# PORT-TO-PORT PATHS
-# Worst path per pair of port buses, over both corners
-set worst [dict create]
-set paths [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -path_delay max \
-  -group_path_count 100000 -endpoint_path_count 100000 -unique_paths_to_endpoint]
-foreach path $paths {
-  regsub {\[[0-9]+\]$} [get_full_name [get_property $path startpoint]] {} from
-  regsub {\[[0-9]+\]$} [get_full_name [get_property $path endpoint]] {} to
-  set slack [get_property $path slack]
-  if { ![dict exists $worst "$from $to"] || $slack < [dict get $worst "$from $to"] } {
-    dict set worst "$from $to" $slack
-  }
+# OUTPUT ARRIVAL
+# The required arrival comes from the path, so it is the limit that the SDC sets for the
+# port, a cycle later for the memory write data.
+set arrivals [output_arrivals slow]
+puts "SECTION output arrival"
+puts "outputs [dict size $arrivals]"
+dict for {bus times} $arrivals {
+  puts [format "%s arrival %.3f required %.3f" $bus {*}$times]
 }
+
+# PORT-TO-PORT PATHS
+set paths [port_paths slow]
 puts "SECTION port paths"
-puts "port paths [dict size $worst]"
-dict for {pair slack} $worst {
-  puts [format "%s -> %s %.3f" {*}$pair $slack]
+puts "port paths [dict size $paths]"
+dict for {pair path} $paths {
+  puts [format "%s -> %s delay %.3f slack %.3f cycles %d" {*}$pair {*}$path]
 }
