@@ -92,24 +92,40 @@ def unit_result(build, unit):
     if not match:
         raise ReportError(f"{path} lacks the unrouted net count")
     result["unrouted"] = int(match.group(1))
+    result["outputs"] = output_arrivals(found, path)
     result["port paths"] = port_paths(found, path)
     return result
 
 
-def port_paths(found, path):
-    lines = [line.strip() for line in found.get("port paths", []) if line.strip()]
-    match = re.match(r"^port paths (\d+)$", lines[0]) if lines else None
+def counted(found, name, count_label, pattern, path):
+    if name not in found:
+        raise ReportError(f"{path} lacks section '{name}'")
+    lines = [line.strip() for line in found[name] if line.strip()]
+    match = re.match(rf"^{count_label} (\d+)$", lines[0]) if lines else None
     if not match:
-        raise ReportError(f"{path} lacks the port-to-port path count")
-    pairs = []
+        raise ReportError(f"{path}: section '{name}' lacks its count")
+    rows = []
     for line in lines[1:]:
-        pair = re.match(r"^(\S+) -> (\S+) (-?\d+\.\d+)$", line)
-        if not pair:
+        row = re.match(pattern, line)
+        if not row:
             raise ReportError(f"{path}: cannot parse '{line}'")
-        pairs.append((pair.group(1), pair.group(2), float(pair.group(3))))
-    if len(pairs) != int(match.group(1)):
-        raise ReportError(f"{path}: {len(pairs)} port-to-port paths listed, {match.group(1)} counted")
-    return pairs
+        rows.append(row.groups())
+    if len(rows) != int(match.group(1)):
+        raise ReportError(f"{path}: section '{name}' lists {len(rows)} rows, {match.group(1)} counted")
+    return rows
+
+
+def output_arrivals(found, path):
+    rows = counted(found, "output arrival", "outputs", r"^(\S+) arrival (-?\d+\.\d+) required (-?\d+\.\d+)$", path)
+    if not rows:
+        raise ReportError(f"{path} lists no output arrival")
+    return [(bus, float(arrival), float(required)) for bus, arrival, required in rows]
+
+
+def port_paths(found, path):
+    rows = counted(found, "port paths", "port paths",
+                   r"^(\S+) -> (\S+) delay (-?\d+\.\d+) slack (-?\d+\.\d+) cycles (\d+)$", path)
+    return [(start, end, float(delay), float(slack), int(cycles)) for start, end, delay, slack, cycles in rows]
 
 
 def main():
@@ -118,10 +134,11 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = ("unit", "area um2", "util %", "setup slow", "setup fast", "hold slow", "hold fast", "DRC", "unrouted")
-    print("{:<16} {:>10} {:>7} {:>11} {:>11} {:>10} {:>10} {:>5} {:>9}".format(*header))
+    header = ("unit", "area um2", "util %", "setup slow", "setup fast", "hold slow", "hold fast", "DRC", "unrouted",
+              "output", "limit", "output bus")
+    print("{:<16} {:>10} {:>7} {:>11} {:>11} {:>10} {:>10} {:>5} {:>9} {:>7} {:>6}  {}".format(*header))
     failed = []
-    port_lines = []
+    notes = []
     for unit in args.units:
         try:
             r = unit_result(args.build, unit)
@@ -129,22 +146,27 @@ def main():
             print(f"{unit:<16} no result: {error}")
             failed.append(unit)
             continue
+        bus, arrival, limit = min(r["outputs"], key=lambda output: output[2] - output[1])
         print(f"{unit:<16} {r['area']:>10.0f} {r['utilization']:>7.1f} {r['setup slow']:>11.3f} "
-              f"{r['setup fast']:>11.3f} {r['hold slow']:>10.3f} {r['hold fast']:>10.3f} {r['drc']:>5} {r['unrouted']:>9}")
-        for start, end, path_slack in r["port paths"]:
-            port_lines.append(f"{unit:<16} {start} -> {end} {path_slack:.3f}")
+              f"{r['setup fast']:>11.3f} {r['hold slow']:>10.3f} {r['hold fast']:>10.3f} {r['drc']:>5} "
+              f"{r['unrouted']:>9} {arrival:>7.3f} {limit:>6.3f}  {bus}")
+        late = [f"{unit}: {bus} arrives at {arrival:.3f} ns, limit {limit:.3f} ns"
+                for bus, arrival, limit in r["outputs"] if arrival > limit]
+        single = any(cycles == 1 for *_, cycles in r["port paths"])
+        notes += late
+        for start, end, delay, path_slack, cycles in r["port paths"]:
+            kind = "one cycle" if cycles == 1 else f"{cycles} cycles in the SDC"
+            notes.append(f"{unit}: {start} -> {end} {delay:.3f} ns, slack {path_slack:.3f} ns, {kind}")
         slacks = [r[f"{check} {corner}"] for check in ("setup", "hold") for corner in CORNERS]
-        if min(slacks) < 0 or r["drc"] > 0 or r["unrouted"] > 0:
+        if min(slacks) < 0 or r["drc"] > 0 or r["unrouted"] > 0 or late or single:
             failed.append(unit)
 
-    if port_lines:
-        print("\nport-to-port paths (worst setup slack in ns)")
-        print("\n".join(port_lines))
-
+    if notes:
+        print("\n" + "\n".join(notes))
     if failed:
         print("pnr: FAIL " + " ".join(failed))
         return 1
-    print("pnr: every unit routed and met timing")
+    print("pnr: every unit routed and met timing, with no late output and no port-to-port path in one cycle")
     return 0
 
 
