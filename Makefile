@@ -9,7 +9,7 @@ JOBS         ?= $(shell nproc)
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test coverage elab formal mutants mutants-ci schedules synth synth-trigger synth-tile pnr pnr-unit gate gate-trigger ci clean
+.PHONY: all lint test coverage elab formal mutants mutants-ci schedules synth synth-trigger synth-tile ports ports-unit pnr pnr-unit gate gate-trigger ci clean
 
 all: lint test elab
 
@@ -90,6 +90,26 @@ pnr-unit:
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
 	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/orfs/unit_report.tcl RUN_LOG_NAME_STEM=unit_report >/dev/null 2>&1
+
+# PORT-TO-PORT PATHS (outside CI, minutes per unit)
+# Every layout unit goes through the flow's synthesis step only, and an OpenSTA script lists
+# its paths from an input to an output. A path that the SDC does not give two cycles fails.
+ports:
+	@mkdir -p $(BUILD)/ports
+	rc=0; printf '%s\n' $(PNR_UNITS) | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory ports-unit UNIT={} || rc=1; \
+	for unit in $(PNR_UNITS); do \
+	  grep -s '^ports ' $(BUILD)/ports/$$unit/logs/ihp-sg13g2/$$unit/base/unit_ports.log || { echo "ports $$unit: no result"; rc=1; }; \
+	done; \
+	if [ $$rc = 0 ]; then echo "ports: no port-to-port path in one cycle"; else echo "ports: FAIL"; fi; exit $$rc
+
+ports-unit:
+	@mkdir -p $(BUILD)/ports
+	rm -f $(BUILD)/ports/$(UNIT)/logs/ihp-sg13g2/$(UNIT)/base/unit_ports.log
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
+	  NUM_CORES=1 WORK_HOME=$(CURDIR)/$(BUILD)/ports/$(UNIT) synth >$(BUILD)/ports/$(UNIT).log 2>&1
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
+	  NUM_CORES=1 WORK_HOME=$(CURDIR)/$(BUILD)/ports/$(UNIT) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/orfs/unit_ports.tcl RUN_LOG_NAME_STEM=unit_ports >/dev/null 2>&1
 
 # GATE LEVEL (outside CI, after make synth or make synth-trigger)
 gate:
