@@ -621,44 +621,118 @@ Timing
 ^^^^^^
 
 Every unit is timed at 10.4 ns with propagated clocks at the slow (1.08 V, 125 C) and the
-fast (1.32 V, -40 C) corner. An input arrives 30 % of the period (3.12 ns) after the edge,
-and an output must be valid 30 % before the next edge. That share is left for the wire and
-the register in the neighbouring unit. The minimum delays are a tenth of the period
-(1.04 ns), for the clock insertion delay of the neighbouring register. The memory write data
-and the ``LINK_CFG`` settings have two cycles, with their reasons in the SDC.
+fast (1.32 V, -40 C) corner. The port budgets of two connected units add up to the period,
+so a path from a register in one unit to a register in the next fits in one cycle once the
+units are placed side by side.
 
-Hold at the outputs
-^^^^^^^^^^^^^^^^^^^
+The budgets rest on a bound on the clock skew between units. The top-level clock tree must
+reach the clock pin of every unit within 0.1 ns of every other. The top level is not laid
+out, so this is a requirement on its tree and not a result. We chose the bound below the
+clock-to-output time of the smallest flop (0.106 ns for ``sg13g2_dfrbpq_1`` at the fast
+corner, with the sharpest clock slew and no load), because that lets the outputs go without
+hold delay (see Hold).
 
-An output must hold for 1.04 ns after the edge, but the clock tree of a unit is only about
-0.25 ns deep at the fast corner. Hold repair therefore puts two to four delay cells
-(``sg13g2_dlygate4sd3_1``, 0.26 ns at the fast corner and about 0.6 ns at the slow corner)
-on almost every output that a register drives. Two settings in ``syn/orfs/unit_hold.tcl``
-follow from this:
+A connection fits the period when the output arrival of the launching unit, the wire and the
+skew bound add up to no more than the input arrival that the receiving unit assumes. The
+wire allowances are for repeated wires at the flow's average signal RC, 0.39 ns/mm at the
+slow corner, and the SDC derives each output limit from the input arrival, the wire and the
+skew bound.
 
-* Hold repair may insert as many buffers as the unit has instances. The resizer's default of
-  20 % stopped the configuration store and the egress in CTS.
-* Outputs are repaired to 0.4 ns and register endpoints to 0.2 ns. Output hold is checked
-  against a fixed required time, and it fell by up to 0.33 ns from the global-route estimate
-  to the extracted routes. With 0.2 ns for every endpoint, ``rp_scorer`` ended at -0.06 ns
-  on ``o_reg_rdata`` and ``o_tmr_mismatch``.
+.. list-table::
+   :header-rows: 1
 
-The delay cells cost area and delay. The egress grows from 15,900 to 25,900 um2 and the
-register file from 83,100 to 118,900 um2. At the slow corner, an output driven by a register
-arrives about 4 ns after the edge (``o_bus_addr`` of ``rp_i2c_target`` at 4.34 ns), more
-than the 30 % that the input budget of the neighbour assumes. A neighbour with little logic
-in front of its register absorbs this, but one that uses its whole input budget, or passes
-the input on to another unit, does not. The port-to-port paths below are of the second kind.
+   * - Class
+     - Connections
+     - Wire length bound
+     - Wire allowance
+     - Output arrival limit
+     - Input arrival
+   * - neighbour
+     - adjacent units, tile to tile, column 3 to the egress, and every output not named
+       below
+     - 2.5 mm
+     - 1.0 ns
+     - 4.1 ns
+     - 5.2 ns
+   * - array
+     - one unit to all 16 tiles or every tile into the array glue: ``o_mem_*``,
+       ``o_exec_*``, ``o_scrub_*``, ``o_stuck``, ``o_maint_armed``, ``o_lockstep_err``,
+       ``o_tmr_mismatch``, ``o_running`` and ``o_step`` of the tile, ``o_sync_*`` of the
+       sequencer, ``o_mem_cmd`` and ``o_mem_wdata`` of the register file, ``o_cfg*`` of the
+       configuration store
+     - 6.2 mm, half the array's perimeter
+     - 2.4 ns
+     - 2.7 ns
+     - 5.2 ns
+   * - far leg
+     - ``o_far_*`` of the front end to the corner register ``rp_edge_reg`` (links 8 to 15)
+     - 4.4 mm
+     - 1.7 ns
+     - 6.6 ns
+     - 8.4 ns
+
+The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which registers them
+at the corner of the array before they go on to the tiles. The corner register has nothing
+but an input buffer and its setup time behind its inputs, so they assume a late arrival, and
+the front end can launch the far legs from its gain stage. The outputs of ``rp_edge_reg``
+take the neighbour class.
+
+Two connections have two cycles for setup, and they are the only timing exceptions of the
+SDC:
+
+* Memory write data, from ``o_mem_wdata`` of the register file to ``i_mem_wdata`` of the
+  tile. The register file loads the data with the command and holds it until the tile has
+  answered, and commands run only while the array is stopped.
+* ``LINK_CFG``, from ``i_link_cfg`` of the front end through the pair multiplexers to the
+  links. It is written only in CONFIG while the links are idle, and a frame can enter the
+  front end no earlier than the next I2C command.
+
+The limit of ``o_mem_wdata`` is therefore a cycle later, at 13.1 ns.
+
+``make pnr`` reports every unit from its routed database with the extracted parasitics
+(``syn/orfs/unit_report.tcl``). ``syn/pnr_report.py`` prints one row per unit with the routed
+area and utilization, the worst setup and hold slack at each corner, the DRC count, the
+unrouted nets and the output bus with the least margin at the slow corner, with its arrival
+and its limit. The limit is read from the required time of the timed path, so it is the one
+the SDC set. A unit fails on any of the following:
+
+* negative setup or hold slack at either corner, a DRC violation or an unrouted net
+* an output bus that arrives at the slow corner later than its limit
+* a port-to-port path that the SDC times in one cycle
+* a missing report or section, or a line that the script cannot parse
+
+``make ports`` checks the port-to-port paths before layout, in minutes per unit. It takes
+every unit of ``PNR_UNITS`` through the flow's synthesis step alone, lists each path from an
+input bus to an output bus with its cell delay at the slow corner
+(``syn/orfs/unit_ports.tcl``), and fails on a path in one cycle.
+
+Hold
+^^^^
+
+The minimum input and output delays are zero. Every output is launched by a register, so it
+changes no earlier than the unit's own clock tree and a clock-to-output time after its clock
+pin sees the edge. That is later than the skew bound, so an output never changes before the
+edge has reached the receiving unit, and outputs need no delay cells.
+
+Each input is then timed for hold as if it changed at the edge on its own unit's clock pin.
+Hold repair pads every input that reaches a register by the unit's own clock tree and the
+register's hold time, on the receiving side, where the input budget has room for it.
+Register endpoints are repaired to the flow's margin of 0.2 ns. The egress and the
+configuration store have more inputs than a fifth of their instances, where the resizer
+stops by default, so ``syn/orfs/unit_hold.tcl`` lets repair insert as many buffers as the
+unit has instances.
 
 Port-to-port paths
 ^^^^^^^^^^^^^^^^^^
 
-A path from an input straight to an output is timed in its unit against the 40 % of the
-period (4.16 ns) left between the two port budgets. On the chip this holds only if the units
-on both sides launch from and capture into a register within their 30 % share, which the
-delay cells above already break at the launching side. ``make pnr`` lists every such path
-with its worst slack. The paths of the units that have not finished a layout yet are taken
-from the RTL.
+A path from an input straight to an output would have to share one period with the output
+budget of the unit in front and the input budget of the unit behind, and the budgets above
+leave nothing for it. We therefore cut such paths with a register, and only the
+``LINK_CFG`` exception may keep one. The memory write data exception has no port-to-port
+path, because the data leaves a register of the register file and enters the SRAM of the
+tile. The table lists every path that ``make ports`` found on the RTL before the cuts. The
+two rows marked open were found by it and have no register yet, so ``make ports`` and
+``make pnr`` fail on them.
 
 .. list-table::
    :header-rows: 1
@@ -666,69 +740,73 @@ from the RTL.
    * - Unit
      - From
      - To
-     - Status
+     - Cut by
    * - ``rp_regfile``
      - ``i_bus_wr``, ``i_bus_rd``, ``i_bus_addr``, ``i_bus_wdata``, ``i_init_done``, ``i_state``
      - ``o_reg_wr``, ``o_reg_rd``, ``o_reg_addr``, ``o_reg_wdata``, ``o_ready`` and the four status clears
-     - RTL fix (register bus)
-   * - ``rp_cfg_store``, ``rp_upset_mon``
+     - request register of the register file (register bus)
+   * - ``rp_cfg_store``, ``rp_upset_mon``, ``rp_selftest``
      - ``i_addr``
      - ``o_rdata``, ``o_rhit``
-     - RTL fix (register bus)
-   * - ``rp_scorer``
+     - read register of the owner (register bus)
+   * - ``rp_scorer``, ``rp_raw_pipe``
      - ``i_reg_addr``
      - ``o_reg_rdata``, ``o_reg_rhit``
-     - RTL fix (register bus)
+     - read register of the owner (register bus)
    * - ``rp_egress``
      - ``i_token``, ``i_tok_rd``, ``i_soft_reset``
      - ``o_frame``, ``o_frame_valid``
-     - RTL fix (egress frame)
+     - frame register of the egress (egress frame)
    * - ``rp_sequencer``
      - ``i_soft_reset``
      - ``o_expect``
-     - RTL fix (expected frame)
+     - expected-frame register of the sequencer (expected frame)
    * - ``rp_fe_port``
      - ``i_expect``
      - ``o_missing``, ``o_offphase``
-     - RTL fix (expected frame), from the RTL
+     - missing and off-phase registers of the front end (expected frame)
+   * - ``rp_fe_port``
+     - ``i_expect``, ``i_golden_take``, ``i_soft_reset``, ``i_state``
+     - ``o_accept``, ``o_tag``, ``o_tag_gap``, ``o_inframe``, ``o_dropped``,
+       ``o_golden_slot``, ``o_golden_rd``, ``o_displaced``, ``o_raw_valid``
+     - open
+   * - ``rp_selftest``
+     - ``i_start``, ``i_state``, ``i_soft_reset``, ``i_signature``
+     - ``o_refused``, ``o_pass``, ``o_fail``
+     - open
    * - ``rp_fe_port``
      - ``i_link_cfg``
-     - ``o_edge_data``
-     - two cycles (SDC, link configuration), from the RTL
-   * - ``rp_selftest``, ``rp_raw_pipe``
-     - ``i_addr``, ``i_reg_addr``
-     - ``o_rdata``, ``o_rhit``, ``o_reg_rdata``, ``o_reg_rhit``
-     - RTL fix (register bus), from the RTL
-
+     - ``o_edge_data``, ``o_far_*``
+     - not cut, two cycles (``LINK_CFG``)
 
 Register bus
-   A register read runs in one cycle from the address register of the I2C target through the
+   A register read ran in one cycle from the address register of the I2C target through the
    register file (``o_reg_addr``), the decoder and read multiplexer of the unit that owns the
    register, and back into the read register of the register file. At the slow corner the
-   layouts give 4.34 ns to the I2C target's pin, 1.63 ns through the register file, 3.90 ns
-   through the upset monitor and 1.80 ns to the read register, 11.7 ns before any wire
-   between the units. Register writes and the status clears take the same route into the
-   register file. The fix is a register at both ends of the owner: the register file
+   layouts under the earlier budgets (``make pnr-unit``) gave 4.34 ns to the I2C target's
+   pin, 1.63 ns through the register file, 3.90 ns through the upset monitor and 1.80 ns to
+   the read register, 11.7 ns before any wire between the units. Register writes and the
+   status clears took the same route into the register file. The register file now
    registers the request of the I2C target and ``o_ready`` before it decodes or passes them
-   on, and every owner registers ``o_rdata`` and ``o_rhit``. A read then answers two cycles
-   later, which the I2C target can absorb, because it has many cycles per bit.
+   on, and every owner registers ``o_rdata`` and ``o_rhit``. A read answers two cycles
+   later, which the I2C target absorbs, because it has many cycles per bit.
 
 Egress frame
-   The token now comes from the read register of the sequencer, but the egress still
-   masks the latents with it and the uplink formatter registers the frame in the same cycle.
-   At the slow corner the layouts give 4.67 ns to the sequencer's ``o_token`` pin, 3.47 ns
-   from ``i_token`` to ``o_frame`` in the egress and 2.47 ns from ``i_frame`` to the register
-   of the uplink formatter, 10.6 ns before the two wires. The fix is to register ``o_frame`` and ``o_frame_valid`` in the egress. That
-   adds one cycle of latency, 56 cycles for the reference network at II 32 against the limit
-   of 80, and 73 cycles to the trigger decision against 96.
+   The egress masked the latents with the sequencer's token, and the uplink formatter
+   registered the frame in the same cycle. The layouts under the earlier budgets gave
+   4.67 ns to the sequencer's ``o_token`` pin, 3.47 ns from ``i_token`` to ``o_frame`` in
+   the egress and 2.47 ns from ``i_frame`` to the register of the uplink formatter, 10.6 ns
+   before the two wires. The egress now registers ``o_frame`` and ``o_frame_valid``. That
+   adds one cycle of latency, 56 cycles for the reference network at II 32 against the
+   limit of 80, and 73 cycles to the trigger decision against 96.
 
 Expected frame
-   The sequencer drops ``o_expect`` in a soft-reset cycle, and the front end forms
-   ``o_missing`` and ``o_offphase`` from ``i_expect`` with no register. The state of the
-   sequencer thus reaches its own token table through the front end in one cycle, and
-   ``o_expect`` alone arrives 6.67 ns after the edge at the slow corner. The fix is the one given with the registered token: the front
-   end gates its missing count with the soft reset itself, and the sequencer forms
-   ``o_expect`` a cycle ahead in a register.
+   The sequencer dropped ``o_expect`` in a soft-reset cycle, and the front end formed
+   ``o_missing`` and ``o_offphase`` from ``i_expect`` with no register, so the state of the
+   sequencer reached its own token table through the front end in one cycle. The
+   sequencer now forms ``o_expect`` a cycle ahead in a register, the front end gates its
+   missing count with the soft reset itself, and it registers ``o_missing`` and
+   ``o_offphase``.
 
 Edge links across the array
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

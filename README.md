@@ -75,6 +75,7 @@ make schedules   # solve the reference-network cases again (outside CI, minutes 
 make synth       # the encoder in SG13G2 standard cells with the flow's synthesis script
 make synth-trigger  # the trigger variant, the same way
 make synth-tile  # one tile, the same way
+make ports       # every layout unit through synthesis, failing on a port-to-port path (outside CI, minutes)
 make pnr         # every layout unit through the OpenROAD flow, then the report (outside CI, hours)
 make pnr-unit UNIT=rp_tile  # one layout unit
 make gate        # after make synth: a top-level test replayed on the netlist in Icarus
@@ -106,21 +107,25 @@ reference model in `dv/model/`.
 
 The encoder is too large for one flow run, so `make pnr` lays it out unit by unit from one
 config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`), one
-unit at a time on every core of the machine, and `syn/pnr_report.py` prints the table and
-the port-to-port paths and fails on a missed figure or a missing report. The units are the tile (`rp_tile`, with its two 64x64 SRAMs) and
-`rp_fe_port`, `rp_selftest`, `rp_sequencer`, `rp_upset_mon`, `rp_regfile`,
-`rp_i2c_target`, `rp_cfg_store`, `rp_egress` and `rp_uplink_fmt`. The trigger variant adds
+unit at a time on every core of the machine. The units are the tile (`rp_tile`, with its
+two 64x64 SRAMs) and `rp_fe_port`, `rp_selftest`, `rp_sequencer`, `rp_upset_mon`,
+`rp_regfile`, `rp_i2c_target`, `rp_cfg_store`, `rp_egress` and `rp_uplink_fmt`. The trigger variant adds
 `rp_scorer` and `rp_raw_pipe` with its three SRAMs. Together they hold every cell of both
 variants except the glue in `rp_array` (read-back register and its decoders), `rp_core` and
 the tops (reset synchronizer), which `make synth` times at full size and which is not laid
-out. Units are timed at 10.4 ns with propagated clocks at the slow and fast corners. Every
-port has a maximum delay of 30% of the period and a minimum of a tenth of the period for
-the neighbouring register's clock insertion. The memory write data and the LINK_CFG
-settings, which change only while the array is stopped, have two cycles (reasons in the
-SDC). Hold is repaired to 0.2 ns at register endpoints and to 0.4 ns at outputs, which
-`syn/orfs/unit_hold.tcl` does by tightening the minimum output delay during repair only.
-The layout notes in `doc/microarchitecture.rst` give the cross-unit paths and an estimate
-of the input links that cross the array.
+out. Units are timed at 10.4 ns with propagated clocks at the slow and fast corners. The
+port budgets of connected units add up to the period, given that the top-level clock tree
+reaches every unit within 0.1 ns of every other. Inputs arrive 5.2 ns after the edge.
+Outputs must arrive by 4.1 ns for a neighbouring unit, by 2.7 ns when they reach all 16
+tiles or every tile drives them into the array glue, and by 6.6 ns on the far legs from the
+front end to the corner register `rp_edge_reg`, whose inputs arrive at 8.4 ns. The memory
+write data and the LINK_CFG settings have two cycles (reasons in the SDC) and are the only
+timing exceptions. Outputs need no hold delay, and each unit pads its own inputs for hold.
+`syn/pnr_report.py` prints a row per unit, with the output bus of least margin against its
+limit, and fails on a missed figure, a late output, a port-to-port path in one cycle, a
+missing report or an unparsed line. `make ports` runs the same port-to-port check after
+synthesis alone, in minutes. The Layout section of the microarchitecture notes gives the
+budgets, the port-to-port paths and an estimate of the input links that cross the array.
 
 `make gate` replays the top-level test `top_gate_vectors` on the synthesized encoder netlist
 in Icarus, from X, with the tile memories loaded as in the RTL test, and compares every
