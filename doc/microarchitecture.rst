@@ -622,12 +622,12 @@ Timing
 
 Every unit is timed at 10.4 ns with propagated clocks at the slow (1.08 V, 125 C) and the
 fast (1.32 V, -40 C) corner. The port budgets of two connected units add up to the period,
-so a path from a register in one unit to a register in the next fits in one cycle once the
-units are placed side by side.
+so a path from a register in one unit to a register in the next fits in one cycle when the
+wire between them is within the length bound of its class.
 
 The budgets rest on a bound on the clock skew between units. The top-level clock tree must
 reach the clock pin of every unit within 0.1 ns of every other. The top level is not laid
-out, so this is a requirement on its tree and not a result. We chose the bound below the
+out, so this is a requirement on its tree and not a result. The bound is below the
 clock-to-output time of the smallest flop (0.106 ns for ``sg13g2_dfrbpq_1`` at the fast
 corner, with the sharpest clock slew and no load), because that lets the outputs go without
 hold delay (see Hold).
@@ -648,8 +648,7 @@ skew bound.
      - Output arrival limit
      - Input arrival
    * - neighbour
-     - adjacent units, tile to tile, column 3 to the egress, and every output not named
-       below
+     - adjacent units, tile to tile, column 3 to the egress, and every other output
      - 2.5 mm
      - 1.0 ns
      - 4.1 ns
@@ -673,9 +672,9 @@ skew bound.
 
 The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which registers them
 at the corner of the array before they go on to the tiles. The corner register has nothing
-but an input buffer and its setup time behind its inputs, so they assume a late arrival, and
-the front end can launch the far legs from its gain stage. The outputs of ``rp_edge_reg``
-take the neighbour class.
+but an input buffer and its setup time behind its inputs, so they may arrive as late as
+8.4 ns, and the front end may launch the far legs late. The outputs of ``rp_edge_reg`` take
+the neighbour class.
 
 Two connections have two cycles for setup, and they are the only timing exceptions of the
 SDC:
