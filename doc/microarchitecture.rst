@@ -625,18 +625,20 @@ fast (1.32 V, -40 C) corner. The port budgets of two connected units add up to t
 so a path from a register in one unit to a register in the next fits in one cycle when the
 wire between them is within the length bound of its class.
 
-The budgets rest on a bound on the clock skew between units. The top-level clock tree must
-reach the clock pin of every unit within 0.1 ns of every other. The top level is not laid
-out, so this is a requirement on its tree and not a result. The bound is below the
-clock-to-output time of the smallest flop (0.106 ns for ``sg13g2_dfrbpq_1`` at the fast
-corner, with the sharpest clock slew and no load), because that lets the outputs go without
-hold delay (see Hold).
+Port delays are given relative to the clock at a reference register of each unit, because
+the top-level tree balances the registers of all units, not their clock pins. The top level
+must bring the edge to the registers of any two units within 0.1 ns of each other. It is not
+laid out, so this bound is a requirement on its tree and not a result. Before CTS every
+register sees the ideal edge, and the first register clock pin by name serves as the
+reference. After CTS the reference is the register with the median insertion delay, so a
+deep tree inside a unit (the tile's, built around its SRAM clock pins) is neither charged to
+its outputs nor credited to its inputs.
 
 A connection fits the period when the output arrival of the launching unit, the wire and the
-skew bound add up to no more than the input arrival that the receiving unit assumes. The
-wire allowances are for repeated wires at the flow's average signal RC, 0.39 ns/mm at the
-slow corner, and the SDC derives each output limit from the input arrival, the wire and the
-skew bound.
+skew bound add up to no more than the input arrival that the receiving unit assumes, all at
+the slow corner. The wire allowances are for repeated wires at the flow's average signal RC,
+0.39 ns/mm. Each output limit in the SDC is derived from the input arrival, the wire
+allowance and the skew bound.
 
 .. list-table::
    :header-rows: 1
@@ -648,33 +650,47 @@ skew bound.
      - Output arrival limit
      - Input arrival
    * - neighbour
-     - adjacent units, tile to tile, column 3 to the egress, and every other output
+     - adjacent units, tile to tile, column 3 to the egress, and every port not named below
      - 2.5 mm
      - 1.0 ns
      - 4.1 ns
      - 5.2 ns
    * - array
-     - one unit to all 16 tiles or every tile into the array glue: ``o_mem_*``,
-       ``o_exec_*``, ``o_scrub_*``, ``o_stuck``, ``o_maint_armed``, ``o_lockstep_err``,
-       ``o_tmr_mismatch``, ``o_running`` and ``o_step`` of the tile, ``o_sync_*`` of the
-       sequencer, ``o_mem_cmd`` and ``o_mem_wdata`` of the register file, ``o_cfg*`` of the
-       configuration store
+     - every tile to the array's registers (``o_mem_*``, ``o_exec_*``, ``o_scrub_*``,
+       ``o_stuck``, ``o_maint_armed``, ``o_lockstep_err``, ``o_tmr_mismatch``,
+       ``o_running`` and ``o_step`` of the tile), configuration to every tile (``o_cfg*``
+       of the configuration store)
      - 6.2 mm, half the array's perimeter
      - 2.4 ns
      - 2.7 ns
      - 5.2 ns
+   * - broadcast
+     - syncs and memory commands to every tile (``o_sync_*`` of the sequencer, ``o_mem_cmd``
+       of the register file, ``i_sync_*`` and ``i_mem_cmd`` of the tile)
+     - 6.2 mm
+     - 2.4 ns
+     - 1.2 ns
+     - 3.7 ns
    * - far leg
-     - ``o_far_*`` of the front end to the corner register ``rp_edge_reg`` (links 8 to 15)
+     - front end to the corner register of links 8 to 15 (``o_far_*`` of ``rp_fe_port``, the
+       inputs of ``rp_edge_reg``)
      - 4.4 mm
      - 1.7 ns
      - 6.6 ns
      - 8.4 ns
+   * - corner leg
+     - corner register to the tiles of column 3 or row 3 (the outputs of ``rp_edge_reg``)
+     - 3.3 mm
+     - 1.3 ns
+     - 3.8 ns
+     - 5.2 ns
 
-The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which registers them
-at the corner of the array before they go on to the tiles. The corner register has nothing
-but an input buffer and its setup time behind its inputs, so they may arrive as late as
-8.4 ns, and the front end may launch the far legs late. The outputs of ``rp_edge_reg`` take
-the neighbour class.
+The tile uses the syncs and memory commands in the cycle they arrive, so its inputs assume
+an early arrival, and the sequencer and the register file must drive them straight from a
+register. The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``,
+which registers them at the corner of the array. The corner register has nothing but an
+input buffer and its setup time behind its inputs, so they may arrive as late as 8.4 ns, and
+the front end may launch the far legs late.
 
 Two connections have two cycles for setup, and they are the only timing exceptions of the
 SDC:
@@ -686,14 +702,15 @@ SDC:
   links. It is written only in CONFIG while the links are idle, and a frame can enter the
   front end no earlier than the next I2C command.
 
-The limit of ``o_mem_wdata`` is therefore a cycle later, at 13.1 ns.
+The limit of ``o_mem_wdata``, a neighbour-class output, is therefore a cycle later, at
+14.5 ns.
 
 ``make pnr`` reports every unit from its routed database with the extracted parasitics
 (``syn/orfs/unit_report.tcl``). ``syn/pnr_report.py`` prints one row per unit with the routed
 area and utilization, the worst setup and hold slack at each corner, the DRC count, the
 unrouted nets and the output bus with the least margin at the slow corner, with its arrival
-and its limit. The limit is read from the required time of the timed path, so it is the one
-the SDC set. A unit fails on any of the following:
+and its limit after the edge at the reference register. The limit is read from the required
+time of the timed path, so it is the one the SDC set. A unit fails on any of the following:
 
 * negative setup or hold slack at either corner, a DRC violation or an unrouted net
 * an output bus that arrives at the slow corner later than its limit
@@ -708,18 +725,22 @@ input bus to an output bus with its cell delay at the slow corner
 Hold
 ^^^^
 
-The minimum input and output delays are zero. Every output is launched by a register, so it
-changes no earlier than the unit's own clock tree and a clock-to-output time after its clock
-pin sees the edge. That is later than the skew bound, so an output never changes before the
-edge has reached the receiving unit, and outputs need no delay cells.
+An output may change 0.1 ns before its reference register sees the edge. The receiving
+register can see the edge up to 0.1 ns before that, so an input may change 0.2 ns before its
+own reference. These are the minimum output and input delays of the SDC.
 
-Each input is then timed for hold as if it changed at the edge on its own unit's clock pin.
-Hold repair pads every input that reaches a register by the unit's own clock tree and the
-register's hold time, on the receiving side, where the input budget has room for it.
-Register endpoints are repaired to the flow's margin of 0.2 ns. The egress and the
-configuration store have more inputs than a fifth of their instances, where the resizer
-stops by default, so ``syn/orfs/unit_hold.tcl`` lets repair insert as many buffers as the
-unit has instances.
+Outputs need no delay cells. The smallest flop has a clock-to-output time of 0.106 ns at
+the fast corner (``sg13g2_dfrbpq_1``, with the sharpest clock slew and no load), so an
+output changes late enough unless its register sees the edge more than 0.2 ns before the
+reference. Hold repair checks the outputs and would pad such a case.
+
+The delay that hold needs therefore sits on the receiving side. Hold repair pads every input
+that reaches a register by the part of the unit's own tree beyond the reference, the 0.2 ns
+and the register's hold time, where the input budget has room for it. Endpoints are repaired
+to a margin of 0.2 ns (``HOLD_SLACK_MARGIN``). ``syn/orfs/unit_hold.tcl`` moves the port delays to the
+median register before each repair. The egress and the configuration store have more inputs
+than a fifth of their instances, where the resizer stops by default, so repair may insert as
+many buffers as the unit has instances.
 
 Port-to-port paths
 ^^^^^^^^^^^^^^^^^^

@@ -107,22 +107,26 @@ reference model in `dv/model/`.
 
 The encoder is too large for one flow run, so `make pnr` lays it out unit by unit from one
 config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`), one
-unit at a time on every core of the machine. The units are the tile (`rp_tile`, with its
-two 64x64 SRAMs) and `rp_fe_port`, `rp_selftest`, `rp_sequencer`, `rp_upset_mon`,
-`rp_regfile`, `rp_i2c_target`, `rp_cfg_store`, `rp_egress` and `rp_uplink_fmt`. The trigger variant adds
+unit at a time on every core of the machine. The units are the tile (`rp_tile`, with its two
+64x64 SRAMs) and `rp_fe_port`, `rp_selftest`, `rp_sequencer`, `rp_upset_mon`, `rp_regfile`,
+`rp_i2c_target`, `rp_cfg_store`, `rp_egress` and `rp_uplink_fmt`. The trigger variant adds
 `rp_scorer` and `rp_raw_pipe` with its three SRAMs. Together they hold every cell of both
 variants except the glue in `rp_array` (read-back register and its decoders), `rp_core` and
 the tops (reset synchronizer), which `make synth` times at full size and which is not laid
-out. Units are timed at 10.4 ns with propagated clocks at the slow and fast corners. The
-port budgets of connected units add up to the period, given that the top-level clock tree
-reaches every unit within 0.1 ns of every other. Inputs arrive 5.2 ns after the edge.
-Outputs must arrive by 4.1 ns for a neighbouring unit, by 2.7 ns when they reach all 16
-tiles or every tile drives them into the array glue, and by 6.6 ns on the far legs from the
-front end to the corner register `rp_edge_reg`, whose inputs arrive at 8.4 ns. The memory
-write data and the LINK_CFG settings have two cycles (reasons in the SDC) and are the only
-timing exceptions. Outputs need no hold delay, and each unit pads its own inputs for hold.
-`syn/pnr_report.py` prints a row per unit, with the output bus of least margin against its
-limit, and fails on a missed figure, a late output, a port-to-port path in one cycle, a
+out. Units are timed at 10.4 ns with propagated clocks at the slow and fast corners, with
+port delays relative to a reference register of each unit (the one with the median clock
+insertion delay after CTS). The port budgets of connected units add up to the period, given
+that the top-level clock tree brings the edge to the registers of any two units within 0.1
+ns of each other. Inputs arrive 5.2 ns after the edge. Outputs must arrive by 4.1 ns for a
+neighbouring unit and by 2.7 ns from every tile to the array's registers or from the
+configuration to every tile. The syncs and memory commands leave by 1.2 ns and reach the
+tile by 3.7 ns, because the tile uses them in their arrival cycle. Links 8 to 15 leave the
+front end by 6.6 ns for the corner register `rp_edge_reg`, whose inputs arrive at 8.4 ns and
+whose outputs leave by 3.8 ns. The memory write data and the LINK_CFG settings have two
+cycles (reasons in the SDC) and are the only timing exceptions. Outputs may change 0.1 ns
+before their reference edge and need no hold delay, and each unit pads its own inputs for
+hold. `syn/pnr_report.py` prints a row per unit, with the output bus of least margin against
+its limit, and fails on a missed figure, a late output, a port-to-port path in one cycle, a
 missing report or an unparsed line. `make ports` runs the same port-to-port check after
 synthesis alone, in minutes. The Layout section of the microarchitecture notes gives the
 budgets, the port-to-port paths and an estimate of the input links that cross the array.
