@@ -687,9 +687,9 @@ allowance and the skew bound.
 
 The tile uses the syncs and memory commands in the cycle they arrive, so its inputs assume
 an early arrival, and the sequencer and the register file must drive them straight from a
-register. The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``,
-which registers them at the corner of the array. The corner register has nothing but an
-input buffer and its setup time behind its inputs, so they may arrive as late as 8.4 ns, and
+register. The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which
+registers them at the corner of the array. The corner register has nothing but an input
+buffer and its setup time behind its inputs, so its inputs may arrive as late as 8.4 ns, and
 the front end may launch the far legs late.
 
 Two connections have two cycles for setup, and they are the only timing exceptions of the
@@ -725,9 +725,10 @@ input bus to an output bus with its cell delay at the slow corner
 Hold
 ^^^^
 
-An output may change 0.1 ns before its reference register sees the edge. The receiving
-register can see the edge up to 0.1 ns before that, so an input may change 0.2 ns before its
-own reference. These are the minimum output and input delays of the SDC.
+An output may change 0.1 ns before its reference register sees the edge. The reference
+register of the receiving unit can see the edge up to 0.1 ns later than that of the
+launching unit, so an input may change 0.2 ns before the edge at its own reference. These
+are the minimum output and input delays of the SDC.
 
 Outputs need no delay cells. The smallest flop has a clock-to-output time of 0.106 ns at
 the fast corner (``sg13g2_dfrbpq_1``, with the sharpest clock slew and no load), so an
