@@ -17,6 +17,7 @@ rtl/array/rp_tile.sv
 rtl/array/rp_array.sv
 rtl/core/rp_cfg_table.sv
 rtl/core/rp_fe_port.sv
+rtl/core/rp_edge_reg.sv
 rtl/core/rp_selftest.sv
 rtl/core/rp_sequencer.sv
 rtl/core/rp_cfg_store.sv

@@ -22,6 +22,7 @@ declare -A unit_test=(
   [rtl/common/rp_tmr_reg.sv]=tmr
   [rtl/common/rp_rst_sync.sv]=tmr
   [rtl/core/rp_fe_port.sv]=fe_seq
+  [rtl/core/rp_edge_reg.sv]=fe_seq
   [rtl/core/rp_sequencer.sv]=fe_seq
   [rtl/core/rp_cfg_store.sv]=cfg
   [rtl/core/rp_upset_mon.sv]=cfg

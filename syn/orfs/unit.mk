@@ -26,8 +26,8 @@ export SDC_FILE        = $(ORFS_CONFIG)/unit.sdc
 
 # FLOORPLAN PER UNIT
 # Units with SRAMs get a fixed die around their macros, and the others are sized from their
-# area. The smallest unit at 45 % still gives a core well over the 100 um that the IHP power
-# ring needs.
+# area. The smallest of them at 45 % still gives a core well over the 100 um that the IHP power
+# ring needs, except the corner link register, which gets a fixed die.
 ifeq ($(UNIT),rp_tile)
   export DIE_AREA  = 0 0 900 660
   export CORE_AREA = 20 20 880 640
@@ -39,6 +39,10 @@ else ifeq ($(UNIT),rp_raw_pipe)
   export DIE_AREA  = 0 0 1480 640
   export CORE_AREA = 20 20 1460 620
   export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+else ifeq ($(UNIT),rp_edge_reg)
+  # Its 68 flops of about 49 um2 each would give a core of under 90 um at 45 %.
+  export DIE_AREA  = 0 0 160 160
+  export CORE_AREA = 20 20 140 140
 else
   export CORE_UTILIZATION ?= 45
   export CORE_MARGIN       = 20
