@@ -70,6 +70,8 @@ module rp_formal_seq
       .i_golden_word (i_golden_word),
       .o_edge_valid  (),
       .o_edge_data   (),
+      .o_far_valid   (),
+      .o_far_data    (),
       .o_raw_valid   (),
       .o_raw_word    (),
       .o_raw_idx     (),

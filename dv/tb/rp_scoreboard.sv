@@ -207,6 +207,7 @@ package rp_scoreboard_pkg;
 
     function unit_e unit_of(string name);
       if (has_prefix(name, "u_core.u_fe_port.")) return UNIT_FRONT_END;
+      if (has_prefix(name, "u_core.u_edge_")) return UNIT_FRONT_END;
       if (has_prefix(name, "u_core.u_selftest.check_")) return UNIT_EGRESS;
       if (has_prefix(name, "u_core.u_selftest.")) return UNIT_FRONT_END;
       if (has_prefix(name, "u_core.u_array.")) return UNIT_ARRAY;

@@ -33,6 +33,7 @@ module rp_core
 );
 
   localparam int STOP_SEEN_LAT = 3;  // soft-reset stop to its lockstep report from the array
+  localparam int FAR_S_FIRST = LINK_S_FIRST - NEAR_LINKS;  // S links among the far links
 
   // CONFIGURATION
   cfg_t                         cfg;
@@ -55,6 +56,8 @@ module rp_core
   // EDGE AND EGRESS LINKS
   logic       [   IN_LINKS-1:0] edge_valid;
   link_t      [   IN_LINKS-1:0] edge_data;
+  logic       [  FAR_LINKS-1:0] far_valid;
+  link_t      [  FAR_LINKS-1:0] far_data;
   logic       [       ROWS-1:0] egress_valid;
   link_t      [       ROWS-1:0] egress_data;
 
@@ -359,8 +362,10 @@ module rp_core
       .o_golden_rd   (golden_word_rd),
       .o_golden_idx  (golden_word_idx),
       .i_golden_word (golden_word),
-      .o_edge_valid  (edge_valid),
-      .o_edge_data   (edge_data),
+      .o_edge_valid  (edge_valid[NEAR_LINKS-1:0]),
+      .o_edge_data   (edge_data[NEAR_LINKS-1:0]),
+      .o_far_valid   (far_valid),
+      .o_far_data    (far_data),
       .o_raw_valid   (o_raw_valid),
       .o_raw_word    (o_raw_word),
       .o_raw_idx     (o_raw_idx),
@@ -373,6 +378,31 @@ module rp_core
       .o_gain_ce     (gain_ce),
       .o_gain_ue     (gain_ue),
       .o_tmr_mismatch(fe_tmr_mismatch)
+  );
+
+  // CORNER REGISTERS
+  // The E and S links cross the array to reach its far edges. Each group is registered where
+  // its route turns onto that edge (north-east corner for E, south-west for S).
+  rp_edge_reg #(
+      .LINKS(ROWS)
+  ) u_edge_east (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_link_valid(far_valid[FAR_S_FIRST-1:0]),
+      .i_link_data (far_data[FAR_S_FIRST-1:0]),
+      .o_link_valid(edge_valid[LINK_S_FIRST-1:LINK_E_FIRST]),
+      .o_link_data (edge_data[LINK_S_FIRST-1:LINK_E_FIRST])
+  );
+
+  rp_edge_reg #(
+      .LINKS(COLS)
+  ) u_edge_south (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_link_valid(far_valid[FAR_LINKS-1:FAR_S_FIRST]),
+      .i_link_data (far_data[FAR_LINKS-1:FAR_S_FIRST]),
+      .o_link_valid(edge_valid[IN_LINKS-1:LINK_S_FIRST]),
+      .o_link_data (edge_data[IN_LINKS-1:LINK_S_FIRST])
   );
 
   // SELF-TEST

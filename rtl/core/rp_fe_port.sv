@@ -24,8 +24,10 @@ module rp_fe_port
     output logic                         o_golden_rd,
     output logic       [            1:0] o_golden_idx,
     input  logic       [       FE_W-1:0] i_golden_word,
-    output logic       [   IN_LINKS-1:0] o_edge_valid,
-    output link_t      [   IN_LINKS-1:0] o_edge_data,
+    output logic       [ NEAR_LINKS-1:0] o_edge_valid,
+    output link_t      [ NEAR_LINKS-1:0] o_edge_data,
+    output logic       [  FAR_LINKS-1:0] o_far_valid,
+    output link_t      [  FAR_LINKS-1:0] o_far_data,
     output logic                         o_raw_valid,
     output logic       [       FE_W-1:0] o_raw_word,
     output logic       [            1:0] o_raw_idx,
@@ -291,10 +293,12 @@ module rp_fe_port
   assign o_tmr_mismatch = strobe_mismatch | prev_tag_mismatch | inframe_mismatch | golden_mismatch;
 
   // LINK OUTPUTS
-  // Every link presents the same word in the same step, so one activation register serves the
-  // pair selects of all links.
+  // Every link presents the same word in the same step, so the W and N links share one
+  // activation register. The E and S links are registered at the array corners instead, so they
+  // leave a cycle earlier, straight from the gain stage.
   logic                edge_valid_r;
   act_t [FE_CELLS-1:0] edge_act_r;
+  logic                far_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -308,12 +312,22 @@ module rp_fe_port
     edge_act_r <= act;
   end
 
-  for (genvar l = 0; l < IN_LINKS; l++) begin : g_link
+  assign far_valid = gain_valid_r & live;
+
+  for (genvar l = 0; l < NEAR_LINKS; l++) begin : g_link
     act_t [1:0] pair_act;
 
     assign pair_act        = edge_act_r[2*i_link_cfg[l].pair+:2];
     assign o_edge_valid[l] = edge_valid_r;
     assign o_edge_data[l]  = {pair_act[1], pair_act[0]};
+  end
+
+  for (genvar f = 0; f < FAR_LINKS; f++) begin : g_far
+    act_t [1:0] pair_act;
+
+    assign pair_act       = act[2*i_link_cfg[NEAR_LINKS+f].pair+:2];
+    assign o_far_valid[f] = far_valid;
+    assign o_far_data[f]  = {pair_act[1], pair_act[0]};
   end
 
   // ASSERTIONS
@@ -365,10 +379,38 @@ module rp_fe_port
       edge_idx_r
   ) == edge_idx_r - 1'b1));
 
-  for (genvar l = 0; l < IN_LINKS; l++) begin : g_sva_link
+  a_far_first_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      far_valid && (gain_idx_r == '0) |-> $past(
+      o_accept, 2
+  ));
+
+  a_far_next_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      far_valid && (gain_idx_r != '0) |-> $past(
+      far_valid
+  ) && ($past(
+      gain_idx_r
+  ) == gain_idx_r - 1'b1));
+
+  // The corner register must see the same valid sequence as the link register, a cycle earlier
+  a_far_one_cycle_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> edge_valid_r == $past(
+      far_valid
+  ));
+
+  for (genvar l = 0; l < NEAR_LINKS; l++) begin : g_sva_link
     a_link_default_timing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
         o_accept |-> ##3 o_edge_valid[l] [* FE_WORDS]);
+  end
+
+  for (genvar f = 0; f < FAR_LINKS; f++) begin : g_sva_far
+    a_far_default_timing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
+        o_accept |-> ##2 o_far_valid[f] [* FE_WORDS]);
   end
 `endif
 

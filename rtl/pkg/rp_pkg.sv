@@ -23,6 +23,8 @@ package rp_pkg;
   localparam int LINK_N_FIRST = ROWS;
   localparam int LINK_E_FIRST = ROWS + COLS;
   localparam int LINK_S_FIRST = 2 * ROWS + COLS;
+  localparam int NEAR_LINKS = LINK_E_FIRST;  // W and N, from the front end's link register
+  localparam int FAR_LINKS = IN_LINKS - LINK_E_FIRST;  // E and S, registered at the array corners
 
   // ARITHMETIC
   localparam int ACT_W = 8;

@@ -8,6 +8,7 @@ rtl/common/rp_latch.sv
 rtl/common/rp_latch_ram.sv
 rtl/core/rp_cfg_table.sv
 rtl/core/rp_fe_port.sv
+rtl/core/rp_edge_reg.sv
 rtl/core/rp_sequencer.sv
 dv/formal/rp_tmr_reg_sva.sv
 dv/formal/rp_sequencer_sva.sv

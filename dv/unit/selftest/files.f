@@ -9,6 +9,7 @@ rtl/common/rp_latch.sv
 rtl/common/rp_latch_ram.sv
 rtl/core/rp_cfg_table.sv
 rtl/core/rp_fe_port.sv
+rtl/core/rp_edge_reg.sv
 rtl/core/rp_sequencer.sv
 rtl/core/rp_selftest.sv
 rtl/core/rp_egress.sv

@@ -62,6 +62,8 @@ module tb_selftest;
   golden_word_t golden_word;
   logic [IN_LINKS-1:0] edge_valid;
   link_t [IN_LINKS-1:0] edge_data;
+  logic [FAR_LINKS-1:0] far_valid;
+  link_t [FAR_LINKS-1:0] far_data;
   link_cfg_t [IN_LINKS-1:0] link_cfg;
   logic raw_valid;
   logic [FE_W-1:0] raw_word;
@@ -121,8 +123,10 @@ module tb_selftest;
       .o_golden_rd   (golden_rd),
       .o_golden_idx  (golden_idx),
       .i_golden_word (golden_word),
-      .o_edge_valid  (edge_valid),
-      .o_edge_data   (edge_data),
+      .o_edge_valid  (edge_valid[NEAR_LINKS-1:0]),
+      .o_edge_data   (edge_data[NEAR_LINKS-1:0]),
+      .o_far_valid   (far_valid),
+      .o_far_data    (far_data),
       .o_raw_valid   (raw_valid),
       .o_raw_word    (raw_word),
       .o_raw_idx     (raw_idx),
@@ -135,6 +139,18 @@ module tb_selftest;
       .o_gain_ce     (gain_ce),
       .o_gain_ue     (gain_ue),
       .o_tmr_mismatch(fe_mismatch)
+  );
+
+  // The E and S links are checked behind their corner register, at the tile inputs.
+  rp_edge_reg #(
+      .LINKS(FAR_LINKS)
+  ) u_far (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_link_valid(far_valid),
+      .i_link_data (far_data),
+      .o_link_valid(edge_valid[IN_LINKS-1:NEAR_LINKS]),
+      .o_link_data (edge_data[IN_LINKS-1:NEAR_LINKS])
   );
 
   rp_sequencer u_seq (
