@@ -49,7 +49,8 @@ if { $design eq "rp_edge_reg" } {
 set_input_delay -min $hold_in -clock clk $inputs
 
 # Outputs that reach every tile of the array, or that every tile drives into the array's
-# registers, take the array wire
+# registers, take the array wire. So do the input links, whose longest legs run along most of
+# an array edge (W and N links from the front end, S links from the south-west corner).
 switch -- $design {
   rp_tile {
     set array_outputs [get_ports -quiet {o_mem_* o_exec_* o_scrub_* o_stuck o_maint_armed* o_lockstep_err o_tmr_mismatch o_running o_step*}]
@@ -62,6 +63,12 @@ switch -- $design {
   }
   rp_cfg_store {
     set array_outputs [get_ports -quiet {o_cfg*}]
+  }
+  rp_fe_port {
+    set array_outputs [get_ports -quiet {o_edge_*}]
+  }
+  rp_edge_reg {
+    set array_outputs [get_ports -quiet {o_link_*}]
   }
   default {
     set array_outputs {}
