@@ -22,6 +22,7 @@ Hierarchy
        rp_i2c_target
        rp_regfile
        rp_fe_port        (rp_cfg_table: gain table)
+       rp_edge_reg x2    (E and S links at the array corners)
        rp_selftest       (rp_cfg_table: golden table, signature)
        rp_sequencer
        rp_cfg_store      (rp_tmr_reg per register)
@@ -56,11 +57,13 @@ Frame pipeline
      - gain word decoded (SECDED)
      - start and period sync copies leave the sequencer; SRAM read of step 0
    * - 3
-     - gain multiply, round, saturate
+     - gain multiply, round, saturate; pair selects of links 8 to 15 drive the corner
+       registers
      - sync copies in the tile input registers (issue cycle of step 0); SRAM data out into
        the codeword register
    * - 4
-     - pair selects from the link register, drive the tile inputs
+     - pair selects of links 0 to 7 from the link register, and the corner registers of
+       links 8 to 15, drive the tile inputs
      - SECDED decode into the decode register
    * - 5
      - word 0 in the edge input registers
@@ -613,6 +616,9 @@ size.
    * - ``rp_raw_pipe``
      - die 1480 x 640 um, pins on the left and right edges only
      - banks 0 and 2 (256x64 and 256x48) at the bottom, bank 1 (256x64) at the top
+   * - ``rp_edge_reg``
+     - die 160 x 160 um, because 45 % would give a core narrower than the power ring needs
+     - none
    * - every other unit
      - square core for 45 % utilization, 20 um margin
      - none
@@ -693,7 +699,7 @@ from the RTL.
      - RTL fix (expected frame), from the RTL
    * - ``rp_fe_port``
      - ``i_link_cfg``
-     - ``o_edge_data``
+     - ``o_edge_data``, ``o_far_data``
      - two cycles (SDC, link configuration), from the RTL
    * - ``rp_selftest``, ``rp_raw_pipe``
      - ``i_addr``, ``i_reg_addr``
@@ -733,53 +739,134 @@ Expected frame
 Edge links across the array
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Links 8 to 15 (the E inputs of column 3 and the S inputs of row 3) leave the front end and
-cross the array with no register on the way. No layout unit times them, so we estimated them
-from the floorplans. The array is 3,600 x 2,640 um (tiles of 900 x 660 um), and the front end
-is 771 um square at 45 % utilization. With the front end off the north-west corner of the
-array, the worst E link (tile (3,3)) runs 4,371 um east, the array width and one side of the
-front end, and 2,310 um south to the middle of row 3, 6.68 mm in all. The worst S link (tile
-(3,3)) runs 3,411 um south and 3,150 um east, 6.56 mm.
+The W and N links (0 to 7) run from the front end's link register ``edge_act_r`` to the W
+inputs of column 0 and the N inputs of row 0. The E and S links (8 to 15) reach the far edges
+of the array, so each group passes a register where its route turns onto that edge. Links 8 to
+11 are registered in ``u_edge_east`` at the north-east corner and links 12 to 15 in
+``u_edge_south`` at the south-west corner (both ``rp_edge_reg``, placed by the top-level
+floorplan). The front end drives these eight links one cycle earlier, from the activation word
+``act`` of the gain stage through the same pair multiplexers, on ``o_far_valid`` and
+``o_far_data``. Every word therefore reaches its tile's ``in_r`` at the end of cycle ``4+k`` as
+before, and no schedule changes.
 
-We timed a buffered wire of that length with OpenSTA at the slow corner. The wire was split
-into RC segments from the platform's layer data (Metal5 east-west, 0.684 ohm/um and
-0.086 fF/um; Metal4 north-south, 0.631 ohm/um and 0.166 fF/um), and driven by a chain of
-``sg13g2_buf_16`` repeaters from a 0.2 ns input slew. The delay runs from the driver input
-to the last receiving pin. This is a hand estimate, not a make target.
+The valid bits of the corner registers are reset and their data is not, as in the front end's
+link register. The front end gates the far valid with the soft reset exactly as it gates the
+input of ``edge_valid_r``, so every tile input sees the same valid sequence after a reset or a
+soft reset as it did with the link register alone.
+
+The array is 3,600 x 2,640 um (tiles of 900 x 660 um), and the front end is 771 um square at
+45 % utilization, off the north-west corner of the array. Every leg to a tile ends at the
+middle of the tile's edge. A leg from the front end is the Manhattan distance from the
+north-west corner of the array plus one side of the front end, as in the estimate below, and a
+leg from a corner register starts at its corner of the array. The delays are the lengths at
+0.39 ns/mm, the flow's average signal RC at the slow corner. These are hand estimates from the
+floorplan, not a make target.
+
+A connection fits when the launching unit's output arrival, the wire and the skew bound of
+0.1 ns add up to no more than the input arrival of the receiving unit. The budgets are those of
+the unit constraints (``syn/orfs/unit.sdc``, port budgets):
 
 .. list-table::
    :header-rows: 1
 
-   * - Link
+   * - Budget
+     - Output by
+     - Wire allowance
+     - Input arrival
+   * - neighbour
+     - 4.1 ns
+     - 1.0 ns (2.5 mm)
+     - 5.2 ns
+   * - array
+     - 2.7 ns
+     - 2.4 ns (6.2 mm)
+     - 5.2 ns
+   * - far leg
+     - 6.6 ns
+     - 1.7 ns (4.4 mm)
+     - 8.4 ns at the corner register
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leg
      - Length
+     - Delay
+     - Budget
+     - Worst sum
+   * - W links, front end to rows 0, 1, 2 and 3
+     - 1.10, 1.76, 2.42 and 3.08 mm
+     - 0.43, 0.69, 0.94 and 1.20 ns
+     - array
+     - 4.00 ns of 5.2 ns
+   * - N links, front end to columns 0, 1, 2 and 3
+     - 1.22, 2.12, 3.02 and 3.92 mm
+     - 0.48, 0.83, 1.18 and 1.53 ns
+     - array
+     - 4.33 ns of 5.2 ns
+   * - E links, front end to the north-east corner register
+     - 4.37 mm
+     - 1.70 ns
+     - far leg
+     - 8.40 ns of 8.4 ns
+   * - E links, north-east corner to rows 0, 1, 2 and 3 of column 3
+     - 0.33, 0.99, 1.65 and 2.31 mm
+     - 0.13, 0.39, 0.64 and 0.90 ns
+     - neighbour
+     - 5.10 ns of 5.2 ns
+   * - S links, front end to the south-west corner register
+     - 3.41 mm
+     - 1.33 ns
+     - far leg
+     - 8.03 ns of 8.4 ns
+   * - S links, south-west corner to columns 0, 1, 2 and 3 of row 3
+     - 0.45, 1.35, 2.25 and 3.15 mm
+     - 0.18, 0.53, 0.88 and 1.23 ns
+     - array
+     - 4.03 ns of 5.2 ns
+
+The W link to row 3, the N links to columns 2 and 3 and the south-west corner's link to
+column 3 are longer than the neighbour allowance. With the neighbour budget they would sum to
+5.40, 5.38, 5.73 and 5.43 ns. They need the array budget, under which they fit with 0.87 ns or
+more to spare. The unit constraints give the array budget to ``o_edge_valid`` and
+``o_edge_data`` of the front end and to the outputs of ``rp_edge_reg``. Each of these ports is
+driven by a register, through a pair multiplexer at most, so the 2.7 ns should hold, but no
+layout has checked it yet.
+
+The E leg to the north-east corner takes the whole far-leg allowance. At three decimals it is
+1.705 ns, 0.005 ns over, which is below the precision of this estimate but leaves no margin.
+The corner register must therefore sit at the corner itself, and the top-level layout must time
+this leg. The S leg fits with 0.37 ns to spare.
+
+The far outputs of the front end are launched from the gain stage's registers through the
+multiplier, rounding, saturation and the pair multiplexer. Mapped by hand with Yosys and ABC on
+the slow library and timed with OpenSTA before placement (ideal clock, no wires, not a make
+target), they arrive at 6.99 ns, 0.39 ns later than their budget. The near outputs arrive at
+0.91 ns on the same run. No layout of the front end has timed either yet.
+
+The 0.39 ns/mm comes from an estimate of the longest link before the corner registers were
+built, the E input of tile (3,3), which ran 4,371 um east and 2,310 um south, 6.68 mm in all.
+We timed a buffered wire of that length with OpenSTA at the slow corner. The wire was split
+into RC segments, and driven by a chain of ``sg13g2_buf_16`` repeaters from a 0.2 ns input
+slew. The delay runs from the driver input to the last receiving pin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RC
      - Repeaters
-     - Metal4 and Metal5
-     - Average signal RC
-   * - E input of tile (3,3)
-     - 6.68 mm
-     - driver and 2 (layer data), driver and 7 (average)
+     - Delay of 6.68 mm
+   * - platform layer data (Metal5 east-west, 0.684 ohm/um and 0.086 fF/um; Metal4
+       north-south, 0.631 ohm/um and 0.166 fF/um)
+     - driver and 2
      - 1.18 ns
+   * - average signal RC (2.07 ohm/um, 0.173 fF/um)
+     - driver and 7
      - 2.62 ns
-   * - S input of tile (3,3)
-     - 6.56 mm
-     - driver and 2 (layer data), driver and 7 (average)
-     - 1.25 ns
-     - 2.57 ns
 
-The average signal RC (2.07 ohm/um, 0.173 fF/um) is the flow's figure for a route spread over
-every layer, and we give it as a bound. The front end's output budget leaves 3.12 ns for the
-wire and the tile's path from its pin to the link register ``in_r``. That path is an input
-buffer, the reset gate and the setup time, about 0.5 ns at the slow corner from the library,
-because the tile has not finished a layout with the current RTL.
-
-On the layer data the links fit, with about 1.4 ns to spare on the worst one (1.25 ns and
-0.5 ns of 3.12 ns). On the average RC they would take 3.1 ns and leave nothing for skew
-between the clock of the front end and that of the far corner of the array. The top level
-must therefore route links 8 to 15 on Metal4 and Metal5, with repeaters about 2.2 mm apart.
-If it cannot, every one of these eight links needs a register at the array corner (north-east
-for the E links, south-west for the S links). The front end then drives them from its
-activation word a cycle earlier (``act`` in place of ``edge_act_r``), so the words still
-reach the tiles in their steps.
+The average signal RC is the flow's figure for a route spread over every layer, and we use it
+as a bound for every leg above. On Metal4 and Metal5 alone the legs would take about half as
+long.
 
 Unit ports
 ----------
@@ -1099,8 +1186,12 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
      - voted pair of every input link
    * - ``o_edge_valid``, ``o_edge_data``
      - out
-     - ``logic [15:0]``, ``link_t [15:0]``
-     - input links, word ``k`` on every link in cycle ``4+k``
+     - ``logic [7:0]``, ``link_t [7:0]``
+     - links 0 to 7 (W and N) to the tiles, word ``k`` on every link in cycle ``4+k``
+   * - ``o_far_valid``, ``o_far_data``
+     - out
+     - ``logic [7:0]``, ``link_t [7:0]``
+     - links 8 to 15 (E and S) to the corner registers, word ``k`` in cycle ``3+k``
    * - ``o_raw_valid``, ``o_raw_word``, ``o_raw_idx``
      - out
      -
@@ -1127,6 +1218,36 @@ index. The front end puts it in place of the input word at the gain stage
 the timing of a front-end frame. With the read in the request cycle, the path from the front
 end's word stage through the self-test's corrector and back did not fit between the port
 delays of the two layout units.
+
+``rp_edge_reg``
+^^^^^^^^^^^^^^^
+
+One register stage for a group of input links at an array corner. ``rp_core`` holds two,
+``u_edge_east`` for links 8 to 11 and ``u_edge_south`` for links 12 to 15.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``LINKS``
+     - parameter
+     - ``int``
+     - links in the group (``ROWS`` for E, ``COLS`` for S)
+   * - ``i_link_valid``, ``i_link_data``
+     - in
+     - ``logic [LINKS-1:0]``, ``link_t [LINKS-1:0]``
+     - from ``o_far_valid`` and ``o_far_data`` of the front end, word ``k`` in cycle ``3+k``
+   * - ``o_link_valid``, ``o_link_data``
+     - out
+     - ``logic [LINKS-1:0]``, ``link_t [LINKS-1:0]``
+     - straight from ``valid_r`` and ``data_r`` to the tile inputs, word ``k`` in cycle
+       ``4+k``
+
+``valid_r`` is reset. ``data_r`` loads in every cycle and is not reset, as ``edge_act_r``,
+because the tile's ``in_r`` takes it only with valid.
 
 ``rp_cfg_table``
 ^^^^^^^^^^^^^^^^
@@ -1187,12 +1308,13 @@ The storage is ``u_ram.g_word[k].u_word.word_r``.
 
 The gained words of a frame, front-end or golden, are written into the link register
 ``edge_act_r`` at the end of cycle ``3+k``, and ``edge_valid_r`` follows the gain stage. Every
-link presents the same word in the same cycle, so the register is shared and each link has
-only a static 8-to-1 pair multiplexer of 16 bits between it and the tile input registers.
-The links have no register stage of their own and no position counter. A soft reset clears
-the valid bits of the word and gain stages, so nothing of the frame is presented after the
-soft-reset cycle. The slow-corner timing of this path, which crosses the array to column 3
-and row 3, has not been checked yet.
+link presents the same word in the same cycle, so the register is shared and each of links 0
+to 7 has only a static 8-to-1 pair multiplexer of 16 bits between it and the tile input
+registers. Links 8 to 15 take their pair multiplexers from ``act`` instead, and the corner
+registers take the word at the end of the same cycle ``3+k``
+(see `Edge links across the array`_). No link has a position counter. A soft reset clears the valid bits of the word and
+gain stages, and the far valid is gated with it like the input of ``edge_valid_r``, so nothing
+of the frame is presented after the soft-reset cycle.
 
 We modelled a per-link word delay (0 to 15) in the mapper and did not build it, because the
 II 32 mapping uses none. With the delay, the frame buffer and a 16-bit 32-to-1 word select

@@ -70,8 +70,9 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - strobe classification, tokens, drain and relock, stopping, alarm at the read
        boundary, gain arithmetic, gain table correction and write-back, soft reset alone, in
        mid-traffic, in ``DRAIN`` and ``STOPPING``, and a strobe in its first cycle, every
-       pair on every input link at II 16 and 64, a soft reset with half of a frame on the
-       links, golden frames on the links, reset in mid-frame, timing and
+       pair on every input link at II 16 and 64 (links 8 to 15 behind a corner register, as
+       at the tile inputs), a soft reset with half of a frame on the links, golden frames on
+       the links, reset in mid-frame, timing and
        addresses of the maintenance syncs, an alarm in the cycle before a read (flags the
        frame) and in the read cycle (does not), the registered read and captures in a
        soft-reset cycle, a soft reset in the cycle before a read cycle (the frame is lost)

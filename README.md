@@ -193,11 +193,16 @@ placement only.
 - The hold margin at outputs puts two to four delay cells on most register-driven outputs,
   so they arrive at 4 to 4.7 ns at the slow corner, beyond the 30% that the neighbouring
   unit's input budget assumes, and small units grow (egress from 15,900 to 25,900 um2).
-- The input links into the E and S edges cross the array without a register. A hand
-  estimate with OpenSTA at the slow corner (not a make target) gives 1.18 to 1.25 ns for the
-  longest, 6.7 mm, on Metal4 and Metal5 with repeaters, which fits the port budget, and
-  2.62 ns with the flow's average wire RC, which leaves no margin. The array-crossing syncs
-  that the tile now uses in their arrival cycle are timed only inside the tile layout.
+- The E and S input links are registered at the array corners (`rp_edge_reg`), and the
+  front end launches them a cycle earlier from its gain stage. On the floorplan and the
+  flow's average wire RC (a hand estimate, not a make target), the leg from the front end to
+  the north-east corner, 4.37 mm, takes the whole 1.7 ns far-leg wire allowance, so the
+  register must sit at the corner. The far outputs of the front end pass the gain
+  multiplier, rounding, saturation and the pair multiplexer. A hand mapping with Yosys and
+  OpenSTA at the slow corner before placement (not a make target) puts them at 6.99 ns
+  against their 6.6 ns budget. Neither the front end with these outputs nor `rp_edge_reg` has
+  been laid out. The array-crossing syncs that the tile now uses in their arrival cycle are
+  timed only inside the tile layout.
 - The 75% utilization target is met by the requirement's count of network MACs, which
   includes the padding taps of the convolution. The II 32 schedule does not execute those
   taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
