@@ -24,16 +24,19 @@ set ::input_early   [expr {$::skew_bound + $::output_early}]
 #                               tile (half the array's perimeter)
 #   broadcast   2.4 ns  6.2 mm  syncs and memory commands to every tile, which the tile uses
 #                               in their arrival cycle, so they leave straight from a register
-#   far leg     1.7 ns  4.4 mm  front end to the corner register of links 8 to 15
+#   far leg     1.8 ns  4.6 mm  front end to the corner register of links 8 to 15
 #   corner leg  1.3 ns  3.3 mm  corner register to the tiles of column 3 or row 3
+# The corner register has only an input buffer, its hold delay and its setup time behind its
+# inputs, about 1 ns at the slow corner, so its inputs may arrive late. That leaves the front
+# end's far outputs the gain multiplier of the cycle before.
 set ::input_arrival           5.2
 set ::input_arrival_broadcast 3.7
-set ::input_arrival_corner    8.4
+set ::input_arrival_corner    9.2
 
 set ::wire_neighbour  1.0
 set ::wire_broadcast  2.4
 set ::wire_array      2.4
-set ::wire_far_leg    1.7
+set ::wire_far_leg    1.8
 set ::wire_corner_leg 1.3
 
 set ::output_neighbour  [expr {$::input_arrival - $::wire_neighbour - $::skew_bound}]
@@ -61,7 +64,7 @@ proc unit_port_classes { design } {
       return [dict create array_out {o_cfg*}]
     }
     rp_fe_port {
-      return [dict create far_out {o_far_*}]
+      return [dict create array_out {o_edge_*} far_out {o_far_*}]
     }
     rp_edge_reg {
       return [dict create corner_in {i_*} corner_out {o_*}]
