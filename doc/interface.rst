@@ -730,9 +730,17 @@ registers and the register address are held in triplicated flops, so one upset c
 disturb a transfer.
 
 Counting from the first clock edge that samples ``i_scl`` low at the end of the eighth bit of
-a data byte as edge 0, the register takes the written value at edge 6. The two synchronizer
-flops and the three-sample filter make up this delay. ``CMD`` acts one cycle later (see
-`Soft reset`_).
+a data byte as edge 0, the register takes the written value at edge 7. The two synchronizer
+flops, the three-sample filter and the request register of the register file make up this
+delay. ``CMD`` and ``STATUS_CLR`` act one cycle later (see `Soft reset`_): ``S`` is the cycle
+between edges 7 and 8, and a sticky bit that ``STATUS_CLR`` clears is clear from edge 8.
+
+A byte of a read transfer is read with the same timing, counting from the end of the eighth
+bit of the device address or of the byte before it: its register is sampled at edge 7, as a
+register written then would still show its old value, and the counter snapshot of a low-byte
+read is taken at that edge. The byte reaches the target's transmit register three cycles
+later, long before the SCL low phase in which its first bit is driven, so the target needs no
+clock stretching for it.
 
 Configuration tables
 ^^^^^^^^^^^^^^^^^^^^
@@ -789,7 +797,7 @@ Soft reset
 A soft reset clears the frame path and keeps the configuration. The host gives it by writing
 1 to ``CMD`` bit 0. It acts in one cycle, called ``S`` here. Counting from the first clock
 edge that samples ``i_scl`` low at the end of the eighth bit of the data byte as edge 0,
-``S`` is the cycle between edges 6 and 7 (see `I2C access`_). Every register it clears takes
+``S`` is the cycle between edges 7 and 8 (see `I2C access`_). Every register it clears takes
 its reset value at the end of ``S``.
 
 .. list-table::
@@ -894,7 +902,7 @@ The result is:
   uncorrectable error, otherwise fail;
 * in ``SELFTEST_STATUS`` and ``SIGNATURE_SEEN`` from the cycle after the golden frame's
   uplink header, with busy clear and done set, and counted in ``SELFTEST_PASS`` or
-  ``SELFTEST_FAIL``.
+  ``SELFTEST_FAIL`` one cycle later.
 
 Only one self-test is in flight. A command while one is busy is refused. When the sequencer
 leaves ``RUN`` before the golden slot, the self-test is dropped: busy clears, done stays

@@ -670,15 +670,15 @@ from the RTL.
    * - ``rp_regfile``
      - ``i_bus_wr``, ``i_bus_rd``, ``i_bus_addr``, ``i_bus_wdata``, ``i_init_done``, ``i_state``
      - ``o_reg_wr``, ``o_reg_rd``, ``o_reg_addr``, ``o_reg_wdata``, ``o_ready`` and the four status clears
-     - RTL fix (register bus)
+     - removed in the RTL (register bus)
    * - ``rp_cfg_store``, ``rp_upset_mon``
      - ``i_addr``
      - ``o_rdata``, ``o_rhit``
-     - RTL fix (register bus)
+     - removed in the RTL (register bus)
    * - ``rp_scorer``
      - ``i_reg_addr``
      - ``o_reg_rdata``, ``o_reg_rhit``
-     - RTL fix (register bus)
+     - removed in the RTL (register bus)
    * - ``rp_egress``
      - ``i_token``, ``i_tok_rd``, ``i_soft_reset``
      - ``o_frame``, ``o_frame_valid``
@@ -698,20 +698,36 @@ from the RTL.
    * - ``rp_selftest``, ``rp_raw_pipe``
      - ``i_addr``, ``i_reg_addr``
      - ``o_rdata``, ``o_rhit``, ``o_reg_rdata``, ``o_reg_rhit``
-     - RTL fix (register bus), from the RTL
+     - removed in the RTL (register bus), from the RTL
+   * - ``rp_selftest``
+     - ``i_start``, ``i_state``, ``i_soft_reset``, ``i_signature``
+     - ``o_refused``, ``o_pass``, ``o_fail``
+     - removed in the RTL (register bus), from the RTL
 
 
 Register bus
-   A register read runs in one cycle from the address register of the I2C target through the
+   A register read ran in one cycle from the address register of the I2C target through the
    register file (``o_reg_addr``), the decoder and read multiplexer of the unit that owns the
    register, and back into the read register of the register file. At the slow corner the
-   layouts give 4.34 ns to the I2C target's pin, 1.63 ns through the register file, 3.90 ns
+   layouts gave 4.34 ns to the I2C target's pin, 1.63 ns through the register file, 3.90 ns
    through the upset monitor and 1.80 ns to the read register, 11.7 ns before any wire
-   between the units. Register writes and the status clears take the same route into the
-   register file. The fix is a register at both ends of the owner: the register file
-   registers the request of the I2C target and ``o_ready`` before it decodes or passes them
-   on, and every owner registers ``o_rdata`` and ``o_rhit``. A read then answers two cycles
-   later, which the I2C target can absorb, because it has many cycles per bit.
+   between the units. Register writes and the status clears took the same route into the
+   register file. This is now built (RTL, not yet laid out) as a register at both ends of the
+   owner. The register file registers the request of the I2C target and its own ``o_ready``
+   before it decodes or passes them on (``u_req``, ``u_req_data``), and drives ``o_reg_wr``,
+   ``o_reg_rd``, ``o_reg_addr`` and ``o_reg_wdata`` from these registers. The strobes it
+   decodes from them (status clears, command pulses, the read of the owners' answers) and the
+   table strobes are registered again (``u_strobe``, ``u_ctl``). Every owner registers
+   ``o_rdata`` and ``o_rhit`` in the cycle after ``o_reg_rd`` (``rp_cfg_store``,
+   ``rp_upset_mon``, ``rp_selftest``, ``rp_scorer``, ``rp_raw_pipe``), and the register file
+   answers for its own registers through a read register of the same timing. In the cycle
+   after that it takes the byte of the owner that hit into ``rdata_r``. A read answers
+   ``BUS_RD_LAT`` = 3 cycles after ``o_bus_rd`` of the I2C target, two cycles later than
+   before, which the target absorbs in the SCL phase before the byte's first bit. Writes and
+   the command pulses act one cycle later than before. The variant's strobes
+   (``o_var_wr``, ``o_var_rd``) remain a decode of the registered address in ``rp_core``, an
+   8-bit compare and an AND. The self-test's refusal and result pulses, which came from its
+   inputs through logic, are registered as well and are counted one cycle later.
 
 Egress frame
    The token now comes from the read register of the sequencer, but the egress still
@@ -1309,6 +1325,52 @@ in the four cycles after it. The word count and the valid and first bits are one
 ``rp_tmr_reg`` (``u_ctl``), and its mismatch reaches ``rp_upset_mon`` through the variant
 mismatch input of ``rp_core``, which the encoder build does not use otherwise.
 
+``rp_i2c_target`` and ``rp_regfile``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The I2C target turns transfers into byte requests on the host bus, and the register file
+serves them on the register bus towards the owners of the registers. Every output of both
+comes from a register, and no input reaches an output through logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``o_bus_wr``, ``o_bus_rd``, ``o_bus_addr``, ``o_bus_wdata``
+     - target out
+     - one-cycle request from the target's triplicated control state and pointer
+   * - ``i_bus_rdata``
+     - target in
+     - the byte of a read, ``BUS_RD_LAT`` (3, ``rp_reg_pkg``) cycles after ``o_bus_rd``;
+       the target loads it from a delay line of ``o_bus_rd`` in its control state
+   * - ``i_ready``, ``o_ready``
+     - target in, register file out
+     - access allowed (after ``INIT``), registered in the register file
+   * - ``o_reg_wr``, ``o_reg_rd``, ``o_reg_addr``, ``o_reg_wdata``
+     - register file out
+     - the request, one cycle after the target's strobe, from the triplicated request
+       registers; address and data hold until the next request
+   * - ``i_cfg_rdata``, ``i_cfg_rhit`` and the monitor, self-test and variant pairs
+     - register file in
+     - the owners' answers, registered by each owner in the cycle after ``o_reg_rd``
+   * - ``o_alarm_clr``, ``o_refused_clr``, ``o_stuck_clr``, ``o_selftest_refused_clr``,
+       ``o_soft_reset``, ``o_selftest_cmd``
+     - register file out
+     - one-cycle strobes, one cycle after ``o_reg_wr``, from a triplicated register
+   * - ``o_mem_cmd``, ``o_gain_we``, ``o_gain_rd``, ``o_golden_we``, ``o_golden_rd``
+     - register file out
+     - memory commands and table strobes, one cycle after the ``MEM_CMD`` write on the
+       register bus, from triplicated registers
+
+The register file's own registers (``ID``, ``VARIANT``, ``STATUS``, ``MEM_TARGET``,
+``MEM_ADDR``, ``MEM_STATUS`` and the staging bytes) are selected into ``own_rdata_r`` in the
+cycle of ``o_reg_rd``, as the owners select theirs, so every register answers with one
+latency. The read registers of the owners and of the register file are single flops loaded
+from the address every cycle (the register file's on a read), because an upset there changes
+one answer at most.
+
 ``rp_cfg_store`` and ``rp_upset_mon``
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1317,11 +1379,13 @@ mismatch input of ``rp_core``, which the encoder build does not use otherwise.
 ``u_egress_periods``, ``u_egress_step`` and ``u_link_cfg`` (one 112-bit register, link ``l``
 in bits ``7l+6:7l``), with a byte write port (``i_wr``, ``i_addr``, ``i_wdata``, ``i_state``)
 that refuses datapath writes outside ``CONFIG`` and out-of-range values
-(``o_refused``), a read port (``i_addr``, ``o_rdata``), the voted ``o_cfg`` and
-``o_link_cfg``, and ``o_tmr_mismatch``.
+(``o_refused``), a read port (``i_addr``, and ``o_rdata`` and ``o_rhit`` registered one
+cycle later), the voted ``o_cfg`` and ``o_link_cfg``, and ``o_tmr_mismatch``.
 
 ``rp_upset_mon`` keeps the eight 16-bit saturating counters of the register map in
-triplicated registers, from event pulses, and the sticky alarm.
+triplicated registers, from event pulses, and the sticky alarm. Its read port answers one
+cycle after ``i_rd`` and ``i_addr``, and the high-byte snapshot of a low-byte read is taken
+at the edge that registers the low byte.
 
 ``rp_rst_sync``
 ^^^^^^^^^^^^^^^

@@ -77,9 +77,13 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        soft-reset cycle, a soft reset in the cycle before a read cycle (the frame is lost)
    * - ``cfg``, ``i2c``
      - configuration store, monitor, register file, I2C target
-     - range refusals, link settings and their upsets, counters, sticky bits, register access over I2C, atomic counter reads
+     - range refusals, link settings and their upsets, counters, sticky bits (a write with bit 5
+       set to another register than ``STATUS_CLR`` keeps ``STATUS`` bit 5), reads through the
+       registered read ports one clock edge after the address (voted values under a copy upset
+       included), register access over I2C with variant and self-test models that answer only
+       in the cycle after ``o_reg_rd``, atomic counter reads
        across a carry, gain and golden table read-back with done within four cycles of the
-       command, upsets of one copy of the I2C state
+       command on the register bus, upsets of one copy of the I2C state
        in mid-transfer
    * - ``uplink``
      - egress and uplink formatter
@@ -87,7 +91,8 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        copy of the packet control every 13 cycles with no change to any packet
    * - ``selftest``
      - golden table and self-test
-     - accepted in ``RUN`` only, refused while busy, displaced count, missing strobe, tag
+     - accepted in ``RUN`` only, refused while busy (the refusal one cycle after the command),
+       registered reads of the status and signature, displaced count, missing strobe, tag
        gap, signature pass and fail, single and double errors, scrub write-back, soft reset
        in mid-test, a golden slot with one error in every golden and gain word (both
        correctors at work in the same cycles, edge words against the model), a host write
@@ -533,10 +538,23 @@ transfer rests on the reasoning in the table, and no test upsets these flops dur
    * - ``u_regfile.rdata_r``
      - The byte returned to a host read. An upset changes that byte and nothing else.
      - full campaigns, between transfers
+   * - ``u_regfile.own_rdata_r``, ``u_regfile.own_hit_r``, ``u_regfile.staging_hit_r``
+     - The register file's answer for its own registers, loaded on every read and used only in
+       the cycle after it. An upset changes one byte of one read at most.
+     - full campaigns, between transfers
+   * - ``u_upset_mon.rdata_r``, ``u_upset_mon.rhit_r``
+     - The monitor's answer on the register bus, loaded from the address every cycle and taken
+       by the register file only in the cycle after a read. An upset changes one byte of one
+       read at most; the counters and the snapshot are not touched.
+     - full campaigns, between transfers
    * - ``u_upset_mon.self_mismatch_r``
      - The monitor's own copy mismatch, delayed a cycle. An upset adds or drops one
        ``CONTROL_UPSETS`` count.
      - full campaigns
+
+The read registers of the other owners (``u_cfg_store``, ``u_selftest``, ``u_scorer`` and
+``u_raw_pipe``, each ``rdata_r`` and ``rhit_r``) are of the same kind. The flop list classes the
+configuration store's pair as configuration and the others as datapath, by their instance.
 
 Gate level
 ----------

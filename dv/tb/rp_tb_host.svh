@@ -98,11 +98,12 @@
   endtask
 
   // COMMAND TIMING AT THE I2C PINS
-  // The command of a one-byte write acts in cycle S, six cycles after the first edge that
+  // The command of a one-byte write acts in cycle S, seven cycles after the first edge that
   // samples SCL low at the end of the eighth data bit, which is the 35th SCL high phase of
-  // the transfer. This needs the master to change its lines at falling edges.
+  // the transfer (interface specification, I2C access and Soft reset). This needs the master
+  // to change its lines at falling edges.
   localparam int CMD_SCL_HIGHS = 35;
-  localparam int CMD_ACT_EDGES = 6;
+  localparam int CMD_ACT_EDGES = 7;
   logic scl_seen;
   logic sda_seen;
   int scl_highs = -1;

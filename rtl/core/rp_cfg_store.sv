@@ -11,8 +11,8 @@ module rp_cfg_store
     input  reg_addr_t                 i_addr,
     input  reg_data_t                 i_wdata,
     input  seq_state_e                i_state,
-    output reg_data_t                 o_rdata,
-    output logic                      o_rhit,
+    output reg_data_t                 o_rdata,        // cycle after i_addr
+    output logic                      o_rhit,         // cycle after i_addr
     output logic                      o_refused,      // cycle after a refused write
     output cfg_t                      o_cfg,
     output link_cfg_t  [IN_LINKS-1:0] o_link_cfg,
@@ -210,18 +210,39 @@ module rp_cfg_store
   assign o_refused = refused_r;
 
   // READ MUX
+  // The answer for i_addr is registered, so the register file takes it one cycle later and no
+  // address input reaches an output through logic. Read data and hit are single flops,
+  // loaded every cycle, so an upset changes at most one answer.
+  reg_data_t rdata;
+  logic      rhit;
+  reg_data_t rdata_r;
+  logic      rhit_r;
+
   always_comb begin
-    o_rdata = '0;
-    if (sel_ctrl) o_rdata = REG_DATA_W'(ctrl);
-    if (sel_ii) o_rdata = REG_DATA_W'(ii);
-    if (sel_periods) o_rdata = REG_DATA_W'(egress_periods);
-    if (sel_step) o_rdata = REG_DATA_W'(egress_step);
-    if (sel_sig_lo) o_rdata = signature[REG_DATA_W-1:0];
-    if (sel_sig_hi) o_rdata = signature[SIGNATURE_W-1:REG_DATA_W];
-    if (sel_link) o_rdata = REG_DATA_W'(link_cfg[link_idx]);
+    rdata = '0;
+    if (sel_ctrl) rdata = REG_DATA_W'(ctrl);
+    if (sel_ii) rdata = REG_DATA_W'(ii);
+    if (sel_periods) rdata = REG_DATA_W'(egress_periods);
+    if (sel_step) rdata = REG_DATA_W'(egress_step);
+    if (sel_sig_lo) rdata = signature[REG_DATA_W-1:0];
+    if (sel_sig_hi) rdata = signature[SIGNATURE_W-1:REG_DATA_W];
+    if (sel_link) rdata = REG_DATA_W'(link_cfg[link_idx]);
   end
 
-  assign o_rhit = sel_ctrl | sel_ii | sel_periods | sel_step | sel_sig_lo | sel_sig_hi | sel_link;
+  assign rhit = sel_ctrl | sel_ii | sel_periods | sel_step | sel_sig_lo | sel_sig_hi | sel_link;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r <= '0;
+      rhit_r  <= 1'b0;
+    end else begin
+      rdata_r <= rdata;
+      rhit_r  <= rhit;
+    end
+  end
+
+  assign o_rdata = rdata_r;
+  assign o_rhit = rhit_r;
   assign o_signature = signature;
   assign o_link_cfg = link_cfg;
 

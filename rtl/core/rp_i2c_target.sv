@@ -13,7 +13,7 @@ module rp_i2c_target
     output logic            o_bus_rd,
     output reg_addr_t       o_bus_addr,
     output reg_data_t       o_bus_wdata,
-    input  reg_data_t       i_bus_rdata,    // valid the cycle after o_bus_rd
+    input  reg_data_t       i_bus_rdata,    // valid BUS_RD_LAT cycles after o_bus_rd
     output logic            o_tmr_mismatch
 );
 
@@ -45,17 +45,17 @@ module rp_i2c_target
 
   // CONTROL STATE
   typedef struct packed {
-    logic                 scl;
-    logic                 sda;
-    i2c_state_e           state;
-    logic [BIT_CNT_W-1:0] bit_cnt;
-    logic [1:0]           byte_idx;  // saturates at 2, the first data byte
-    logic                 read_dir;
-    logic                 sda_oe;
-    reg_data_t            tx_shift;
-    logic                 load_tx;
-    logic                 bus_rd;
-    logic                 bus_wr;
+    logic                  scl;
+    logic                  sda;
+    i2c_state_e            state;
+    logic [BIT_CNT_W-1:0]  bit_cnt;
+    logic [1:0]            byte_idx;  // saturates at 2, the first data byte
+    logic                  read_dir;
+    logic                  sda_oe;
+    reg_data_t             tx_shift;
+    logic [BUS_RD_LAT-1:0] load_tx;   // o_bus_rd on its way to the cycle of its answer
+    logic                  bus_rd;
+    logic                  bus_wr;
   } ctl_t;
 
   localparam ctl_t CTL_RESET = '{scl: 1'b1, sda: 1'b1, state: ST_IDLE, default: '0};
@@ -138,7 +138,7 @@ module rp_i2c_target
   logic sda_oe_nxt;
   reg_data_t tx_shift_r;
   reg_data_t tx_shift_nxt;
-  logic load_tx_r;
+  logic [BUS_RD_LAT-1:0] load_tx_r;
   logic bus_rd_r;
   logic bus_wr_r;
   logic bus_rd_nxt;
@@ -166,7 +166,9 @@ module rp_i2c_target
     ptr_en       = 1'b0;
     ptr_nxt      = ptr + 1'b1;
 
-    if (load_tx_r) tx_shift_nxt = i_bus_rdata;
+    // The answer to a read comes BUS_RD_LAT cycles after the strobe, well inside the SCL phase
+    // that precedes its first bit.
+    if (load_tx_r[BUS_RD_LAT-1]) tx_shift_nxt = i_bus_rdata;
 
     if (scl_rise && state_r != ST_IDLE) bit_cnt_nxt = bit_cnt_r + 1'b1;
 
@@ -267,7 +269,7 @@ module rp_i2c_target
     ctl_nxt.read_dir = read_dir_nxt;
     ctl_nxt.sda_oe   = sda_oe_nxt;
     ctl_nxt.tx_shift = tx_shift_nxt;
-    ctl_nxt.load_tx  = bus_rd_r;
+    ctl_nxt.load_tx  = BUS_RD_LAT'({load_tx_r, bus_rd_r});
     ctl_nxt.bus_rd   = bus_rd_nxt;
     ctl_nxt.bus_wr   = bus_wr_nxt;
   end
@@ -321,6 +323,12 @@ module rp_i2c_target
 
   a_release_in_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_IDLE |-> !o_sda_oe);
+
+  // A byte is loaded before the SCL fall that shifts out its first bit
+  a_answer_before_first_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|load_tx_r) |-> !(scl_fall && (state_r == ST_ADDR_ACK || state_r == ST_RX_ACK ||
+      state_r == ST_TX_ACK)));
 
   a_sda_changes_with_scl_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(o_sda_oe) |-> !scl_r);

@@ -32,8 +32,8 @@ module rp_raw_pipe
     output logic                                  o_ro_last,
     input  logic                                  i_reg_rd,
     input  reg_addr_t                             i_reg_addr,
-    output reg_data_t                             o_reg_rdata,
-    output logic                                  o_reg_rhit,
+    output reg_data_t                             o_reg_rdata,   // cycle after i_reg_addr
+    output logic                                  o_reg_rhit,    // cycle after i_reg_addr
     output logic                                  o_tmr_mismatch
 );
 
@@ -386,12 +386,19 @@ module rp_raw_pipe
 
   // REGISTER READ
   // A read of a counter's low byte keeps its high byte, which the read of the high byte returns.
+  // The answer for i_reg_addr is registered in the edge that keeps the high byte, so the
+  // register file takes it one cycle later. Read data and hit are single flops, loaded every
+  // cycle, so an upset changes at most one answer.
   localparam int CNT_IDX_W = $clog2(VAR_COUNTERS);
   localparam reg_addr_t CNT_END = ADDR_CNT_TRIGGERS + REG_ADDR_W'(2 * VAR_COUNTERS);
 
   logic                 in_counters;
   logic [CNT_IDX_W-1:0] read_cnt;
   logic [  CNT_IDX_W:0] cnt_offset;
+  reg_data_t            rdata;
+  logic                 rhit;
+  reg_data_t            rdata_r;
+  logic                 rhit_r;
 
   assign in_counters = (i_reg_addr >= ADDR_CNT_TRIGGERS) && (i_reg_addr < CNT_END);
   assign cnt_offset  = (CNT_IDX_W + 1)'(i_reg_addr - ADDR_CNT_TRIGGERS);
@@ -406,17 +413,30 @@ module rp_raw_pipe
   end
 
   always_comb begin
-    o_reg_rhit  = 1'b1;
-    o_reg_rdata = '0;
+    rhit  = 1'b1;
+    rdata = '0;
     if (i_reg_addr == ADDR_RAW_STATUS) begin
-      o_reg_rdata              = REG_DATA_W'(derand_count);
-      o_reg_rdata[STATUS_BUSY] = ro_busy;
+      rdata              = REG_DATA_W'(derand_count);
+      rdata[STATUS_BUSY] = ro_busy;
     end else if (in_counters) begin
-      o_reg_rdata = cnt_offset[0] ? high_r[read_cnt] : count[read_cnt][REG_DATA_W-1:0];
+      rdata = cnt_offset[0] ? high_r[read_cnt] : count[read_cnt][REG_DATA_W-1:0];
     end else begin
-      o_reg_rhit = 1'b0;
+      rhit = 1'b0;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r <= '0;
+      rhit_r  <= 1'b0;
+    end else begin
+      rdata_r <= rdata;
+      rhit_r  <= rhit;
+    end
+  end
+
+  assign o_reg_rdata = rdata_r;
+  assign o_reg_rhit  = rhit_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -13,8 +13,8 @@ module rp_regfile
     input  logic                         i_bus_rd,
     input  reg_addr_t                    i_bus_addr,
     input  reg_data_t                    i_bus_wdata,
-    output reg_data_t                    o_bus_rdata,                // cycle after i_bus_rd
-    output logic                         o_ready,
+    output reg_data_t                    o_bus_rdata,                // BUS_RD_LAT after i_bus_rd
+    output logic                         o_ready,                    // registered
     input  seq_state_e                   i_state,
     input  logic                         i_init_done,
     input  logic                         i_mem_allow,
@@ -81,67 +81,146 @@ module rp_regfile
     logic                   read_pending;
     kind_t                  kind;
     logic [TABLE_IDX_W-1:0] table_idx;
-    logic                   table_we;
-    logic                   table_rd;
+    logic                   gain_we;
+    logic                   gain_rd;
+    logic                   golden_we;
+    logic                   golden_rd;
     logic                   done;
     logic                   refused;
     logic                   ce;
     logic                   ue;
   } mem_ctl_t;
 
-  // ACCESS GATE
-  logic host_wr;
-  logic host_rd;
-
-  assign o_ready = i_init_done && (i_state != SEQ_INIT);
-  assign host_wr = i_bus_wr & o_ready;
-  assign host_rd = i_bus_rd & o_ready;
-
-  assign o_reg_wr = host_wr;
-  assign o_reg_rd = host_rd;
-  assign o_reg_addr = i_bus_addr;
-  assign o_reg_wdata = i_bus_wdata;
-
-  // STATUS CLEAR
-  logic sel_status_clr;
-
-  assign sel_status_clr = host_wr && (i_bus_addr == ADDR_STATUS_CLR);
-  assign o_alarm_clr    = sel_status_clr & i_bus_wdata[STATUS_ALARM];
-  assign o_refused_clr  = sel_status_clr & i_bus_wdata[STATUS_REFUSED];
-  assign o_stuck_clr    = sel_status_clr & i_bus_wdata[STATUS_STUCK];
-
   // verilator lint_off PINCONNECTEMPTY
   // Only the voted value of the triplicated registers is used, except for the command copies.
 
-  // COMMAND PULSES
-  // A soft reset written together with a self-test command takes the self-test command away.
-  logic       sel_cmd;
-  logic [1:0] pulse_nxt;
-  logic [1:0] pulse;
-  logic       pulse_mismatch;
+  // REQUEST STAGE
+  // The request of the I2C target and o_ready are registered before anything here decodes
+  // them, so no input reaches an output through logic. The owners see the request one cycle
+  // after the I2C target's strobe, straight from these registers, and they answer one cycle
+  // later from their own read registers.
+  typedef struct packed {
+    logic ready;
+    logic wr;
+    logic rd;
+  } req_t;
 
-  assign sel_cmd = host_wr && (i_bus_addr == ADDR_CMD);
-  assign pulse_nxt = {
-    sel_cmd & i_bus_wdata[CMD_SELFTEST] & ~i_bus_wdata[CMD_SOFT_RESET],
-    sel_cmd & i_bus_wdata[CMD_SOFT_RESET]
-  };
+  typedef struct packed {
+    reg_addr_t addr;
+    reg_data_t wdata;
+  } req_data_t;
+
+  req_t      req;
+  req_t      req_nxt;
+  req_data_t req_data;
+  req_data_t req_data_nxt;
+  logic      req_mismatch;
+  logic      req_data_mismatch;
+
+  assign req_nxt = '{
+          ready: i_init_done && (i_state != SEQ_INIT),
+          wr: i_bus_wr & req.ready,
+          rd: i_bus_rd & req.ready
+      };
 
   rp_tmr_reg #(
-      .WIDTH      (2),
+      .WIDTH      ($bits(req_t)),
       .RESET_VALUE('0)
-  ) u_pulse (
+  ) u_req (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_en      (1'b1),
-      .i_d       (pulse_nxt),
-      .o_q       (pulse),
+      .i_d       (req_nxt),
+      .o_q       (req),
       .o_copy    (),
-      .o_mismatch(pulse_mismatch)
+      .o_mismatch(req_mismatch)
   );
 
-  assign o_soft_reset = pulse[0];
-  assign o_selftest_cmd = pulse[1];
-  assign o_selftest_refused_clr = sel_status_clr & i_bus_wdata[STATUS_SELFTEST_REFUSED];
+  // The address and data are held until the next request, so the owners' answers and the
+  // variant's address decode in the core refer to the same request.
+  assign req_data_nxt = '{addr: i_bus_addr, wdata: i_bus_wdata};
+
+  rp_tmr_reg #(
+      .WIDTH      ($bits(req_data_t)),
+      .RESET_VALUE('0)
+  ) u_req_data (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_bus_wr | i_bus_rd),
+      .i_d       (req_data_nxt),
+      .o_q       (req_data),
+      .o_copy    (),
+      .o_mismatch(req_data_mismatch)
+  );
+
+  logic      host_wr;
+  logic      host_rd;
+  reg_addr_t host_addr;
+  reg_data_t host_wdata;
+
+  assign host_wr     = req.wr;
+  assign host_rd     = req.rd;
+  assign host_addr   = req_data.addr;
+  assign host_wdata  = req_data.wdata;
+
+  assign o_ready     = req.ready;
+  assign o_reg_wr    = host_wr;
+  assign o_reg_rd    = host_rd;
+  assign o_reg_addr  = host_addr;
+  assign o_reg_wdata = host_wdata;
+
+  // STROBE STAGE
+  // The strobes decoded from the request are registered as well. The status clears, the
+  // command pulses and the read of the owners' answers come one cycle after o_reg_wr and
+  // o_reg_rd. A soft reset written together with a self-test command takes the self-test
+  // command away.
+  typedef struct packed {
+    logic rd;                     // the owners' answers are on their ports
+    logic alarm_clr;
+    logic refused_clr;
+    logic stuck_clr;
+    logic selftest_refused_clr;
+    logic selftest_cmd;
+    logic soft_reset;
+  } strobe_t;
+
+  logic    sel_status_clr;
+  logic    sel_cmd;
+  strobe_t strobe;
+  strobe_t strobe_nxt;
+  logic    strobe_mismatch;
+
+  assign sel_status_clr = host_wr && (host_addr == ADDR_STATUS_CLR);
+  assign sel_cmd = host_wr && (host_addr == ADDR_CMD);
+  assign strobe_nxt = '{
+          rd: host_rd,
+          alarm_clr: sel_status_clr & host_wdata[STATUS_ALARM],
+          refused_clr: sel_status_clr & host_wdata[STATUS_REFUSED],
+          stuck_clr: sel_status_clr & host_wdata[STATUS_STUCK],
+          selftest_refused_clr: sel_status_clr & host_wdata[STATUS_SELFTEST_REFUSED],
+          selftest_cmd: sel_cmd & host_wdata[CMD_SELFTEST] & ~host_wdata[CMD_SOFT_RESET],
+          soft_reset: sel_cmd & host_wdata[CMD_SOFT_RESET]
+      };
+
+  rp_tmr_reg #(
+      .WIDTH      ($bits(strobe_t)),
+      .RESET_VALUE('0)
+  ) u_strobe (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (strobe_nxt),
+      .o_q       (strobe),
+      .o_copy    (),
+      .o_mismatch(strobe_mismatch)
+  );
+
+  assign o_alarm_clr            = strobe.alarm_clr;
+  assign o_refused_clr          = strobe.refused_clr;
+  assign o_stuck_clr            = strobe.stuck_clr;
+  assign o_selftest_refused_clr = strobe.selftest_refused_clr;
+  assign o_soft_reset           = strobe.soft_reset;
+  assign o_selftest_cmd         = strobe.selftest_cmd;
 
   // TARGET AND ADDRESS
   target_t   target;
@@ -155,8 +234,8 @@ module rp_regfile
   ) u_target (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (host_wr && (i_bus_addr == ADDR_MEM_TARGET)),
-      .i_d       (i_bus_wdata[MEM_TARGET_W-1:0]),
+      .i_en      (host_wr && (host_addr == ADDR_MEM_TARGET)),
+      .i_d       (host_wdata[MEM_TARGET_W-1:0]),
       .o_q       (target),
       .o_copy    (),
       .o_mismatch(target_mismatch)
@@ -168,8 +247,8 @@ module rp_regfile
   ) u_mem_addr (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (host_wr && (i_bus_addr == ADDR_MEM_ADDR)),
-      .i_d       (i_bus_wdata[MEM_ADDR_FIELD_W-1:0]),
+      .i_en      (host_wr && (host_addr == ADDR_MEM_ADDR)),
+      .i_d       (host_wdata[MEM_ADDR_FIELD_W-1:0]),
       .o_q       (mem_addr),
       .o_copy    (),
       .o_mismatch(addr_mismatch)
@@ -198,7 +277,7 @@ module rp_regfile
   for (genvar b = 0; b < MEM_DATA_BYTES; b++) begin : g_staging
     logic byte_we;
 
-    assign byte_we = host_wr && (i_bus_addr == ADDR_MEM_DATA_FIRST + REG_ADDR_W'(b));
+    assign byte_we = host_wr && (host_addr == ADDR_MEM_DATA_FIRST + REG_ADDR_W'(b));
 
     rp_tmr_reg #(
         .WIDTH      (REG_DATA_W),
@@ -207,7 +286,7 @@ module rp_regfile
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
         .i_en      (byte_we | load_rdata),
-        .i_d       (load_rdata ? rdata_bytes[b] : i_bus_wdata),
+        .i_d       (load_rdata ? rdata_bytes[b] : host_wdata),
         .o_q       (staging[b]),
         .o_copy    (),
         .o_mismatch(staging_mismatch[b])
@@ -251,9 +330,9 @@ module rp_regfile
   logic  tile_start;
   logic  table_start;
 
-  assign cmd_wr = host_wr && (i_bus_addr == ADDR_MEM_CMD);
-  assign cmd_write = cmd_wr & i_bus_wdata[MEM_CMD_WRITE];
-  assign cmd_read = cmd_wr & i_bus_wdata[MEM_CMD_READ];
+  assign cmd_wr = host_wr && (host_addr == ADDR_MEM_CMD);
+  assign cmd_write = cmd_wr & host_wdata[MEM_CMD_WRITE];
+  assign cmd_read = cmd_wr & host_wdata[MEM_CMD_READ];
   assign kind = target[MEM_TARGET_KIND_LSB+:MEM_TARGET_KIND_W];
   assign kind_tile = (kind == MEM_KIND_SCHED) || (kind == MEM_KIND_WGT);
   assign table_addr_ok = (32'(mem_addr) < FE_WORDS);
@@ -329,9 +408,11 @@ module rp_regfile
   assign load_rdata = ctl.busy & ctl.read_pending & resp_done;
 
   always_comb begin
-    ctl_nxt          = ctl;
-    ctl_nxt.table_we = 1'b0;
-    ctl_nxt.table_rd = 1'b0;
+    ctl_nxt           = ctl;
+    ctl_nxt.gain_we   = 1'b0;
+    ctl_nxt.gain_rd   = 1'b0;
+    ctl_nxt.golden_we = 1'b0;
+    ctl_nxt.golden_rd = 1'b0;
     if (cmd_wr) begin
       ctl_nxt.done    = table_start & cmd_write;
       ctl_nxt.refused = ~cmd_ok;
@@ -342,12 +423,14 @@ module rp_regfile
       ctl_nxt.kind      = kind;
       ctl_nxt.table_idx = mem_addr[TABLE_IDX_W-1:0];
       if (table_start && cmd_write) begin
-        ctl_nxt.table_we = 1'b1;
+        ctl_nxt.gain_we   = (kind == MEM_KIND_GAIN);
+        ctl_nxt.golden_we = (kind == MEM_KIND_GOLDEN);
       end else begin
         ctl_nxt.busy         = 1'b1;
         ctl_nxt.timer        = '0;
         ctl_nxt.read_pending = cmd_read;
-        ctl_nxt.table_rd     = table_start;
+        ctl_nxt.gain_rd      = table_start & (kind == MEM_KIND_GAIN);
+        ctl_nxt.golden_rd    = table_start & (kind == MEM_KIND_GOLDEN);
       end
     end else if (ctl.busy) begin
       ctl_nxt.timer = ctl.timer + 1'b1;
@@ -388,20 +471,24 @@ module rp_regfile
   end
 
   assign o_mem_wdata    = wdata_r;
-  assign o_gain_we      = ctl.table_we & (ctl.kind == MEM_KIND_GAIN);
-  assign o_gain_rd      = ctl.table_rd & (ctl.kind == MEM_KIND_GAIN);
+  assign o_gain_we      = ctl.gain_we;
+  assign o_gain_rd      = ctl.gain_rd;
   assign o_gain_idx     = ctl.table_idx;
   assign o_gain_wdata   = staging_flat[GAIN_WORD_W-1:0];
-  assign o_golden_we    = ctl.table_we & (ctl.kind == MEM_KIND_GOLDEN);
-  assign o_golden_rd    = ctl.table_rd & (ctl.kind == MEM_KIND_GOLDEN);
+  assign o_golden_we    = ctl.golden_we;
+  assign o_golden_rd    = ctl.golden_rd;
   assign o_golden_idx   = ctl.table_idx;
   assign o_golden_wdata = staging_flat[FE_W-1:0];
 
-  // READ MUX
+  // READ
+  // The register file answers for its own registers with the latency of an owner: the
+  // request stage selects the byte into a read register, in the cycle in which the owners
+  // select theirs, and in the next cycle the byte of the owner that hit is taken into the
+  // read register that the I2C target loads.
   logic      [          MEM_STATUS_W-1:0] mem_status;
   reg_data_t                              status;
-  reg_data_t                              rdata;
-  reg_data_t                              rdata_r;
+  reg_data_t                              own_rdata;
+  logic                                   own_hit;
   logic                                   in_staging;
   logic      [$clog2(MEM_DATA_BYTES)-1:0] staging_idx;
 
@@ -422,44 +509,79 @@ module rp_regfile
     status[STATUS_SELFTEST_REFUSED]          = i_selftest_refused_sticky;
   end
 
-  assign in_staging  = (i_bus_addr >= ADDR_MEM_DATA_FIRST) && (i_bus_addr <= ADDR_MEM_DATA_LAST);
-  assign staging_idx = $bits(staging_idx)'(i_bus_addr - ADDR_MEM_DATA_FIRST);
+  assign in_staging  = (host_addr >= ADDR_MEM_DATA_FIRST) && (host_addr <= ADDR_MEM_DATA_LAST);
+  assign staging_idx = $bits(staging_idx)'(host_addr - ADDR_MEM_DATA_FIRST);
+
+  always_comb begin
+    own_rdata = '0;
+    own_hit   = 1'b1;
+    unique case (host_addr)
+      ADDR_ID: own_rdata = ID_VALUE;
+      ADDR_VARIANT: own_rdata = VARIANT;
+      ADDR_STATUS: own_rdata = status;
+      ADDR_MEM_TARGET: own_rdata = REG_DATA_W'(target);
+      ADDR_MEM_ADDR: own_rdata = REG_DATA_W'(mem_addr);
+      ADDR_MEM_STATUS: own_rdata = REG_DATA_W'(mem_status);
+      default: begin
+        own_hit = 1'b0;
+        if (in_staging) own_rdata = staging[staging_idx];
+      end
+    endcase
+  end
+
+  // Read data and hits are single flops: an upset changes at most one answer.
+  reg_data_t own_rdata_r;
+  logic      own_hit_r;
+  logic      staging_hit_r;
+  reg_data_t rdata;
+  reg_data_t rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_rdata_r   <= '0;
+      own_hit_r     <= 1'b0;
+      staging_hit_r <= 1'b0;
+    end else if (host_rd) begin
+      own_rdata_r   <= own_rdata;
+      own_hit_r     <= own_hit;
+      staging_hit_r <= in_staging;
+    end
+  end
 
   always_comb begin
     rdata = '0;
-    unique case (i_bus_addr)
-      ADDR_ID: rdata = ID_VALUE;
-      ADDR_VARIANT: rdata = VARIANT;
-      ADDR_STATUS: rdata = status;
-      ADDR_MEM_TARGET: rdata = REG_DATA_W'(target);
-      ADDR_MEM_ADDR: rdata = REG_DATA_W'(mem_addr);
-      ADDR_MEM_STATUS: rdata = REG_DATA_W'(mem_status);
-      default: begin
-        if (i_cfg_rhit) rdata = i_cfg_rdata;
-        if (i_mon_rhit) rdata = i_mon_rdata;
-        if (i_selftest_rhit) rdata = i_selftest_rdata;
-        if (in_staging) rdata = staging[staging_idx];
-        if (i_var_rhit) rdata = i_var_rdata;
-      end
-    endcase
+    if (own_hit_r) begin
+      rdata = own_rdata_r;
+    end else begin
+      if (i_cfg_rhit) rdata = i_cfg_rdata;
+      if (i_mon_rhit) rdata = i_mon_rdata;
+      if (i_selftest_rhit) rdata = i_selftest_rdata;
+      if (staging_hit_r) rdata = own_rdata_r;
+      if (i_var_rhit) rdata = i_var_rdata;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rdata_r <= '0;
-    end else if (host_rd) begin
+    end else if (strobe.rd) begin
       rdata_r <= rdata;
     end
   end
 
   assign o_bus_rdata = rdata_r;
-  assign o_tmr_mismatch = target_mismatch | addr_mismatch | (|staging_mismatch) | cmd_mismatch |
-      pulse_mismatch | ctl_mismatch;
+  assign o_tmr_mismatch = req_mismatch | req_data_mismatch | strobe_mismatch | target_mismatch |
+      addr_mismatch | (|staging_mismatch) | cmd_mismatch | ctl_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_access_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready |-> !o_reg_wr);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready |-> !o_reg_wr && !o_reg_rd);
+
+  // The I2C target takes the answer BUS_RD_LAT cycles after its strobe: one cycle to o_reg_rd,
+  // one in the owner's read register and one in rdata_r.
+  a_read_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_rd |=> strobe.rd);
 
   a_req_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd.req |=> !cmd.req);

@@ -12,8 +12,8 @@ module rp_scorer
     input  logic                      i_reg_wr,
     input  reg_addr_t                 i_reg_addr,
     input  reg_data_t                 i_reg_wdata,
-    output reg_data_t                 o_reg_rdata,
-    output logic                      o_reg_rhit,
+    output reg_data_t                 o_reg_rdata,      // cycle after i_reg_addr
+    output logic                      o_reg_rhit,       // cycle after i_reg_addr
     output logic                      o_dec_valid,
     output logic                      o_dec_trigger,
     output logic                      o_dec_pass,       // front-end frame above the threshold
@@ -149,9 +149,16 @@ module rp_scorer
       (|scalar_mismatch);
 
   // REGISTER READ
-  logic in_mean;
-  logic in_weight;
-  idx_t read_idx;
+  // The answer for i_reg_addr is registered, so the register file takes it one cycle later.
+  // Read data and hit are single flops, loaded every cycle, so an upset changes at most one
+  // answer.
+  logic      in_mean;
+  logic      in_weight;
+  idx_t      read_idx;
+  reg_data_t rdata;
+  logic      rhit;
+  reg_data_t rdata_r;
+  logic      rhit_r;
 
   assign in_mean   = (i_reg_addr >= ADDR_SCORE_MEAN_FIRST) &&
                      (i_reg_addr < ADDR_SCORE_MEAN_FIRST + REG_ADDR_W'(LATENTS));
@@ -160,22 +167,35 @@ module rp_scorer
   assign read_idx = i_reg_addr[IDX_W-1:0];
 
   always_comb begin
-    o_reg_rhit  = 1'b1;
-    o_reg_rdata = '0;
+    rhit  = 1'b1;
+    rdata = '0;
     if (in_mean) begin
-      o_reg_rdata = mean[read_idx];
+      rdata = mean[read_idx];
     end else if (in_weight) begin
-      o_reg_rdata = weight[read_idx];
+      rdata = weight[read_idx];
     end else if (i_reg_addr == ADDR_SCORE_SHIFT) begin
-      o_reg_rdata = REG_DATA_W'(shift);
+      rdata = REG_DATA_W'(shift);
     end else if (i_reg_addr == ADDR_THRESHOLD) begin
-      o_reg_rdata = threshold;
+      rdata = threshold;
     end else if (i_reg_addr == ADDR_PRESCALE) begin
-      o_reg_rdata = prescale;
+      rdata = prescale;
     end else begin
-      o_reg_rhit = 1'b0;
+      rhit = 1'b0;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r <= '0;
+      rhit_r  <= 1'b0;
+    end else begin
+      rdata_r <= rdata;
+      rhit_r  <= rhit;
+    end
+  end
+
+  assign o_reg_rdata = rdata_r;
+  assign o_reg_rhit  = rhit_r;
 
   // FRAME LOAD
   // Latent 0 is scored first, so the latents wait in a shift register.

@@ -25,12 +25,12 @@ module rp_selftest
     output logic [FE_W-1:0] o_host_rdata,
     output logic o_ce,
     output logic o_ue,
-    output logic o_refused,
-    output logic o_pass,
-    output logic o_fail,
+    output logic o_refused,  // cycle after a refused i_start
+    output logic o_pass,  // cycle after the result
+    output logic o_fail,  // cycle after the result
     input reg_addr_t i_addr,
-    output reg_data_t o_rdata,
-    output logic o_rhit,
+    output reg_data_t o_rdata,  // cycle after i_addr
+    output logic o_rhit,  // cycle after i_addr
     output logic o_tmr_mismatch
 );
 
@@ -241,16 +241,55 @@ module rp_selftest
       .o_mismatch(seen_mismatch)
   );
 
+  // EVENT PULSES
+  // The refusal and the result leave from a register, so no input reaches them through
+  // logic. They are counted one cycle after the command and after SELFTEST_STATUS shows the
+  // result.
+  typedef struct packed {
+    logic refused;
+    logic pass;
+    logic fail;
+  } pulse_t;
+
+  pulse_t pulse;
+  pulse_t pulse_nxt;
+  logic   pulse_mismatch;
+
+  assign pulse_nxt = '{
+          refused: i_start & ~accept_start & ~i_soft_reset,
+          pass: finish & match,
+          fail: finish & ~match
+      };
+
+  rp_tmr_reg #(
+      .WIDTH      ($bits(pulse_t)),
+      .RESET_VALUE('0)
+  ) u_pulse (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (pulse_nxt),
+      .o_q       (pulse),
+      .o_copy    (),
+      .o_mismatch(pulse_mismatch)
+  );
+
   // verilator lint_on PINCONNECTEMPTY
 
   assign o_take         = test.pending;
-  assign o_refused      = i_start & ~accept_start & ~i_soft_reset;
-  assign o_pass         = finish & match;
-  assign o_fail         = finish & ~match;
-  assign o_tmr_mismatch = test_mismatch | seen_mismatch;
+  assign o_refused      = pulse.refused;
+  assign o_pass         = pulse.pass;
+  assign o_fail         = pulse.fail;
+  assign o_tmr_mismatch = test_mismatch | seen_mismatch | pulse_mismatch;
 
   // READ MUX
+  // The answer for i_addr is registered, so the register file takes it one cycle later. Read
+  // data and hit are single flops, loaded every cycle, so an upset changes at most one answer.
   reg_data_t status;
+  reg_data_t rdata;
+  logic      rhit;
+  reg_data_t rdata_r;
+  logic      rhit_r;
 
   always_comb begin
     status                       = '0;
@@ -261,15 +300,28 @@ module rp_selftest
   end
 
   always_comb begin
-    o_rhit  = 1'b1;
-    o_rdata = '0;
+    rhit  = 1'b1;
+    rdata = '0;
     unique case (i_addr)
-      ADDR_SELFTEST_STATUS: o_rdata = status;
-      ADDR_SIGNATURE_SEEN_LO: o_rdata = seen[REG_DATA_W-1:0];
-      ADDR_SIGNATURE_SEEN_HI: o_rdata = seen[SIGNATURE_W-1:REG_DATA_W];
-      default: o_rhit = 1'b0;
+      ADDR_SELFTEST_STATUS: rdata = status;
+      ADDR_SIGNATURE_SEEN_LO: rdata = seen[REG_DATA_W-1:0];
+      ADDR_SIGNATURE_SEEN_HI: rdata = seen[SIGNATURE_W-1:REG_DATA_W];
+      default: rhit = 1'b0;
     endcase
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r <= '0;
+      rhit_r  <= 1'b0;
+    end else begin
+      rdata_r <= rdata;
+      rhit_r  <= rhit;
+    end
+  end
+
+  assign o_rdata = rdata_r;
+  assign o_rhit  = rhit_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -26,8 +26,8 @@ module rp_upset_mon
     input  logic      i_selftest_refused_clr,
     input  logic      i_rd,
     input  reg_addr_t i_addr,
-    output reg_data_t o_rdata,
-    output logic      o_rhit,
+    output reg_data_t o_rdata,  // cycle after i_addr
+    output logic      o_rhit,   // cycle after i_addr
     output logic      o_alarm,
     output logic      o_refused_sticky,
     output logic      o_stuck_sticky,
@@ -179,6 +179,7 @@ module rp_upset_mon
   cnt_idx_t read_idx;
   count_t   read_count;
   logic     read_high;
+  logic     rhit;
 
   assign in_base       = (i_addr >= ADDR_CNT_FIRST) && (i_addr <= ADDR_CNT_LAST);
   assign in_frame_path = (i_addr >= ADDR_CNT_SELFTEST_PASS) && (i_addr <= ADDR_CNT_DISPLACED + 1);
@@ -190,7 +191,7 @@ module rp_upset_mon
   end
 
   assign read_count = count[read_idx];
-  assign o_rhit     = in_base | in_frame_path;
+  assign rhit       = in_base | in_frame_path;
 
   // HIGH-BYTE SNAPSHOT
   // A low-byte read keeps the high byte of the same count for the high-byte read that follows.
@@ -206,7 +207,7 @@ module rp_upset_mon
   logic      snapshot_mismatch;
   logic      snapshot_hit;
 
-  assign snapshot_en = i_soft_reset | (i_rd & o_rhit & ~read_high);
+  assign snapshot_en = i_soft_reset | (i_rd & rhit & ~read_high);
 
   always_comb begin
     snapshot_nxt = '0;
@@ -237,20 +238,41 @@ module rp_upset_mon
   assign o_tmr_mismatch = self_mismatch;
 
   // READ MUX
+  // The answer is registered in the edge that takes the snapshot of a low-byte read, so the
+  // two bytes come from the same count. The register file takes it one cycle later, and no
+  // address input reaches an output through logic. Read data and hit are single flops,
+  // loaded every cycle, so an upset changes at most one answer.
+  reg_data_t rdata;
+  reg_data_t rdata_r;
+  logic      rhit_r;
+
   assign snapshot_hit = snapshot.valid & (snapshot.idx == read_idx);
 
   always_comb begin
-    o_rdata = '0;
-    if (o_rhit) begin
+    rdata = '0;
+    if (rhit) begin
       if (!read_high) begin
-        o_rdata = read_count[REG_DATA_W-1:0];
+        rdata = read_count[REG_DATA_W-1:0];
       end else if (snapshot_hit) begin
-        o_rdata = snapshot.high;
+        rdata = snapshot.high;
       end else begin
-        o_rdata = read_count[COUNTER_W-1:REG_DATA_W];
+        rdata = read_count[COUNTER_W-1:REG_DATA_W];
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r <= '0;
+      rhit_r  <= 1'b0;
+    end else begin
+      rdata_r <= rdata;
+      rhit_r  <= rhit;
+    end
+  end
+
+  assign o_rdata = rdata_r;
+  assign o_rhit  = rhit_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -10,6 +10,13 @@ package rp_reg_pkg;
   typedef logic [REG_ADDR_W-1:0] reg_addr_t;
   typedef logic [REG_DATA_W-1:0] reg_data_t;
 
+  // HOST BUS READ LATENCY
+  // Cycles from o_bus_rd of the I2C target to the byte on i_bus_rdata: the register file
+  // registers the request, the owner registers its answer, and the register file registers the
+  // selected byte. Every owner, and every read source inside the register file, answers with
+  // this latency.
+  localparam int BUS_RD_LAT = 3;
+
   // IDENTIFICATION AND CONTROL
   localparam reg_addr_t ADDR_ID = 16'h0000;
   localparam reg_addr_t ADDR_VARIANT = 16'h0001;

@@ -12,13 +12,13 @@ module tb_cfg;
   localparam reg_addr_t NOT_CFG[6] = '{16'h0000, 16'h0003, 16'h0004, 16'h000B, 16'h0010, 16'h0102};
   localparam int II_CASES[4] = '{16, 32, 33, 64};
   localparam seq_state_e OTHER_STATES[5] = '{SEQ_INIT, SEQ_ARMED, SEQ_RUN, SEQ_DRAIN, SEQ_STOPPING};
+  localparam reg_addr_t CFG_UPSET_ADDR[4] = '{16'h0002, 16'h0008, 16'h0009, 16'h000A};
 
   logic clk;
   logic rst_n = 1'b0;
 
   initial clk = 1'b0;
 
-  // Checks step the read address in 1-unit slots inside the low half of the clock.
   always #100 clk = ~clk;
 
   // STIMULUS
@@ -223,89 +223,115 @@ module tb_cfg;
     soft_reset = 1'b0;
   endtask
 
+  // REGISTERED READS
+  // The store and the monitor answer for i_addr from a read register in the cycle after it.
+  // A check therefore presents one address per clock edge, with every other input idle, and
+  // compares the answer after the edge with the model before it. The model steps with each of
+  // these edges like with any other, and the stimulus is put back afterwards.
+  typedef struct {
+    logic wr;
+    logic [COUNTERS-1:0] events;
+    logic alarm_set;
+    logic alarm_clr;
+    logic refused_set;
+    logic refused_clr;
+    logic [2:0] frame_events;
+    logic soft_reset;
+    reg_addr_t addr;
+  } stimulus_t;
+
+  function automatic stimulus_t stimulus_save();
+    return '{wr, events, alarm_set, alarm_clr, refused_set, refused_clr, frame_events,
+             soft_reset, addr};
+  endfunction
+
+  task automatic stimulus_restore(input stimulus_t v);
+    wr           = v.wr;
+    events       = v.events;
+    alarm_set    = v.alarm_set;
+    alarm_clr    = v.alarm_clr;
+    refused_set  = v.refused_set;
+    refused_clr  = v.refused_clr;
+    frame_events = v.frame_events;
+    soft_reset   = v.soft_reset;
+    addr         = v.addr;
+  endtask
+
+  task automatic read_cfg(input reg_addr_t a, input bit exp_hit, input int unsigned exp,
+                          input string what);
+    addr = a;
+    tick();
+    check_eq({what, " hit"}, cfg_rhit, exp_hit);
+    if (exp_hit) check_eq({what, " read"}, cfg_rdata, exp);
+  endtask
+
+  task automatic read_mon(input reg_addr_t a, input bit exp_hit, input int unsigned exp,
+                          input string what);
+    addr = a;
+    tick();
+    check_eq({what, " hit"}, mon_rhit, exp_hit);
+    if (exp_hit) check_eq(what, mon_rdata, exp);
+  endtask
+
   // CHECKS
   task automatic check_cfg_regs();
-    reg_addr_t saved;
-    saved = addr;
+    stimulus_t saved;
+    saved = stimulus_save();
     check_eq("o_cfg.ii", cfg.ii, m_ii);
     check_eq("o_cfg.egress_periods", cfg.egress_periods, m_periods);
     check_eq("o_cfg.egress_step", cfg.egress_step, m_step);
     check_eq("o_cfg.run_req", cfg.run_req, m_ctrl & 1);
     check_eq("o_cfg.latent_signed", cfg.latent_signed, m_ctrl >> 1);
     check_eq("o_refused", cfg_refused, m_refused_pulse);
-    addr = 'h02;
-    #1 check_eq("CTRL read", cfg_rdata, m_ctrl);
-    check_eq("CTRL hit", cfg_rhit, 1);
-    addr = 'h08;
-    #1 check_eq("II read", cfg_rdata, m_ii);
-    check_eq("II hit", cfg_rhit, 1);
-    addr = 'h09;
-    #1 check_eq("EGRESS_PERIODS read", cfg_rdata, m_periods);
-    check_eq("EGRESS_PERIODS hit", cfg_rhit, 1);
-    addr = 'h0A;
-    #1 check_eq("EGRESS_STEP read", cfg_rdata, m_step);
-    check_eq("EGRESS_STEP hit", cfg_rhit, 1);
     check_eq("o_signature", signature, m_sig);
-    addr = 'h0C;
-    #1 check_eq("SIGNATURE low read", cfg_rdata, m_sig & 'hFF);
-    check_eq("SIGNATURE low hit", cfg_rhit, 1);
-    addr = 'h0D;
-    #1 check_eq("SIGNATURE high read", cfg_rdata, m_sig >> 8);
-    check_eq("SIGNATURE high hit", cfg_rhit, 1);
-    foreach (NOT_CFG[i]) begin
-      addr = NOT_CFG[i];
-      #1 check_eq($sformatf("no store hit at 0x%04h", NOT_CFG[i]), cfg_rhit, 0);
-    end
     for (int l = 0; l < IN_LINKS; l++) begin
       check_eq($sformatf("o_link_cfg[%0d]", l), link_cfg[l].pair, m_link[l]);
-      addr = reg_addr_t'('h60 + l);
-      #1 check_eq($sformatf("LINK_CFG %0d read", l), cfg_rdata, m_link[l]);
-      check_eq($sformatf("LINK_CFG %0d hit", l), cfg_rhit, 1);
     end
-    addr = 'h5F;
-    #1 check_eq("no store hit at 0x005F", cfg_rhit, 0);
-    addr = 'h70;
-    #1 check_eq("no store hit at 0x0070", cfg_rhit, 0);
-    addr = saved;
+    idle();
+    read_cfg('h02, 1, m_ctrl, "CTRL");
+    read_cfg('h08, 1, m_ii, "II");
+    read_cfg('h09, 1, m_periods, "EGRESS_PERIODS");
+    read_cfg('h0A, 1, m_step, "EGRESS_STEP");
+    read_cfg('h0C, 1, m_sig & 'hFF, "SIGNATURE low");
+    read_cfg('h0D, 1, m_sig >> 8, "SIGNATURE high");
+    foreach (NOT_CFG[i]) read_cfg(NOT_CFG[i], 0, 0, $sformatf("no store hit at 0x%04h", NOT_CFG[i]));
+    for (int l = 0; l < IN_LINKS; l++) begin
+      read_cfg(reg_addr_t'('h60 + l), 1, m_link[l], $sformatf("LINK_CFG %0d", l));
+    end
+    read_cfg('h5F, 0, 0, "no store hit at 0x005F");
+    read_cfg('h70, 0, 0, "no store hit at 0x0070");
+    stimulus_restore(saved);
     #1;
   endtask
 
-  task automatic check_mon();
-    reg_addr_t saved;
-    saved = addr;
+  task automatic check_mon_outputs();
     check_eq("o_alarm", alarm, m_alarm);
     check_eq("o_refused_sticky", refused_sticky, m_refused);
+  endtask
+
+  task automatic check_mon();
+    stimulus_t saved;
+    saved = stimulus_save();
+    check_mon_outputs();
+    idle();
     for (int k = 0; k < COUNTERS; k++) begin
-      addr = reg_addr_t'('h10 + 2 * k);
-      #1 check_eq($sformatf("counter %0d low byte", k), mon_rdata, m_count[k] & 'hFF);
-      check_eq($sformatf("counter %0d low hit", k), mon_rhit, 1);
-      addr = reg_addr_t'('h11 + 2 * k);
-      #1 check_eq($sformatf("counter %0d high byte", k), mon_rdata, m_count[k] >> 8);
-      check_eq($sformatf("counter %0d high hit", k), mon_rhit, 1);
+      read_mon(reg_addr_t'('h10 + 2 * k), 1, m_count[k] & 'hFF,
+               $sformatf("counter %0d low byte", k));
+      read_mon(reg_addr_t'('h11 + 2 * k), 1, m_count[k] >> 8,
+               $sformatf("counter %0d high byte", k));
     end
     for (int k = 0; k < 3; k++) begin
-      addr = reg_addr_t'('h50 + 2 * k);
-      #1
-      check_eq(
-          $sformatf("frame-path counter %0d low byte", k), mon_rdata, m_frame_count[k] & 'hFF);
-      check_eq($sformatf("frame-path counter %0d low hit", k), mon_rhit, 1);
-      addr = reg_addr_t'('h51 + 2 * k);
-      #1
-      check_eq(
-          $sformatf("frame-path counter %0d high byte", k), mon_rdata, m_frame_count[k] >> 8);
-      check_eq($sformatf("frame-path counter %0d high hit", k), mon_rhit, 1);
+      read_mon(reg_addr_t'('h50 + 2 * k), 1, m_frame_count[k] & 'hFF,
+               $sformatf("frame-path counter %0d low byte", k));
+      read_mon(reg_addr_t'('h51 + 2 * k), 1, m_frame_count[k] >> 8,
+               $sformatf("frame-path counter %0d high byte", k));
     end
-    addr = 'h4F;
-    #1 check_eq("no monitor hit at 0x004F", mon_rhit, 0);
-    addr = 'h56;
-    #1 check_eq("no monitor hit at 0x0056", mon_rhit, 0);
-    addr = 'h0F;
-    #1 check_eq("no monitor hit at 0x000F", mon_rhit, 0);
-    addr = 'h20;
-    #1 check_eq("no monitor hit at 0x0020", mon_rhit, 0);
-    addr = 'h1010;
-    #1 check_eq("no monitor hit at 0x1010", mon_rhit, 0);
-    addr = saved;
+    read_mon('h4F, 0, 0, "no monitor hit at 0x004F");
+    read_mon('h56, 0, 0, "no monitor hit at 0x0056");
+    read_mon('h0F, 0, 0, "no monitor hit at 0x000F");
+    read_mon('h20, 0, 0, "no monitor hit at 0x0020");
+    read_mon('h1010, 0, 0, "no monitor hit at 0x1010");
+    stimulus_restore(saved);
     #1;
   endtask
 
@@ -531,9 +557,12 @@ module tb_cfg;
       endcase
       #1;
       check_eq($sformatf("link %0d copy %0d upset: o_tmr_mismatch", l, c), cfg_mismatch, 1);
-      check_cfg_regs();
+      check_eq($sformatf("o_link_cfg[%0d] voted", l), link_cfg[l].pair, m_link[l]);
+
+      // The first read edge takes the voted value, repairs the copy and counts the upset
       extra_config_upset = 1;
-      tick();
+      idle();
+      read_cfg(reg_addr_t'('h60 + l), 1, m_link[l], $sformatf("LINK_CFG %0d under an upset", l));
       check_eq($sformatf("link %0d copy %0d repaired", l, c), u_cfg.u_link_cfg.o_copy[c] == good,
                1);
       check_eq($sformatf("link %0d: mismatch gone", l), cfg_mismatch, 0);
@@ -562,11 +591,16 @@ module tb_cfg;
         upset_cfg_copy(r, c, bad);
         #1;
         check_eq($sformatf("reg %0d copy %0d upset: o_tmr_mismatch", r, c), cfg_mismatch, 1);
-        check_cfg_regs();
+        check_eq("o_cfg.ii voted", cfg.ii, m_ii);
+        check_eq("o_cfg.egress_periods voted", cfg.egress_periods, m_periods);
+        check_eq("o_cfg.egress_step voted", cfg.egress_step, m_step);
+        check_eq("o_cfg.run_req voted", cfg.run_req, m_ctrl & 1);
 
-        // The store's mismatch is wired to CONFIG_UPSETS and lasts one cycle.
+        // The store's mismatch is wired to CONFIG_UPSETS and lasts one cycle. The first read
+        // edge takes the voted value of the upset register and repairs the copy.
         extra_config_upset = 1;
-        tick();
+        read_cfg(CFG_UPSET_ADDR[r], 1, (r == 0) ? m_ctrl : (r == 1) ? m_ii : (r == 2) ? m_periods :
+                 m_step, $sformatf("reg %0d under a copy %0d upset", r, c));
         copies = cfg_copies(r);
         check_eq($sformatf("reg %0d copy %0d repaired", r, c), copies[c], good);
         check_eq($sformatf("reg %0d copy %0d: mismatch gone", r, c), cfg_mismatch, 0);
@@ -642,9 +676,12 @@ module tb_cfg;
     control_before = m_count[CNT_CONTROL_UPSETS];
     u_mon.g_cnt[CNT_DROPPED].u_count.copy1_r = 16'hBEEF;
     #1 check_eq("counter upset: o_tmr_mismatch", mon_mismatch, 1);
-    check_mon();
+    check_mon_outputs();
+
+    // The first read edge takes the voted count and repairs the copy; the monitor counts its
+    // own upset one cycle later
     extra_control_upset = 1;
-    tick();
+    read_mon(ADDR_CNT_DROPPED, 1, 'h34, "counter low byte under an upset");
     check_eq("counter copy repaired", u_mon.g_cnt[CNT_DROPPED].u_count.copy1_r, 'h1234);
     check_eq("counter upset: mismatch gone", mon_mismatch, 0);
     check_mon();
@@ -657,7 +694,7 @@ module tb_cfg;
     control_before = m_count[CNT_CONTROL_UPSETS];
     u_mon.u_alarm.copy2_r = ~u_mon.u_alarm.copy2_r;
     #1 check_eq("alarm copy upset: o_tmr_mismatch", mon_mismatch, 1);
-    check_mon();
+    check_mon_outputs();
     extra_control_upset = 1;
     tick();
     events[CNT_CONTROL_UPSETS] = 1'b1;

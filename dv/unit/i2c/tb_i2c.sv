@@ -386,7 +386,8 @@ module tb_i2c;
                                        ~{5{table_noise}};
 
   // TABLE READ LATENCY
-  // A table read must show done in MEM_STATUS within TABLE_READ_CYCLES of the MEM_CMD write.
+  // A table read must show done in MEM_STATUS within TABLE_READ_CYCLES of the MEM_CMD write
+  // on the register bus.
   localparam int TABLE_READ_CYCLES = 4;
   int cycle;
   int cmd_cycle;
@@ -401,7 +402,7 @@ module tb_i2c;
     end else begin
       cycle <= cycle + 1;
     end
-    if (rst_n && bus_wr && bus_addr == ADDR_MEM_CMD) cmd_cycle <= cycle;
+    if (rst_n && reg_wr && reg_addr == ADDR_MEM_CMD) cmd_cycle <= cycle;
     if (rst_n && (gain_rd || golden_rd)) table_read_open <= 1'b1;
     if (rst_n && table_read_open && !u_regfile.ctl.busy) begin
       table_read_open <= 1'b0;
@@ -413,10 +414,21 @@ module tb_i2c;
   end
 
   // VARIANT AND SELF-TEST READ MODELS
-  assign var_rhit  = (reg_addr >= ADDR_VAR_FIRST) && (reg_addr <= ADDR_VAR_LAST);
-  assign var_rdata = var_rhit ? (reg_addr[7:0] ^ 8'h5A) : '0;
-  assign st_rhit   = (reg_addr == ADDR_SELFTEST_STATUS);
-  assign st_rdata  = st_rhit ? 8'h0C : '0;
+  // Owners answer from a register in the cycle after o_reg_rd. The answer is valid in that
+  // cycle only, and other cycles carry noise without a hit, so a register file that takes it
+  // early or late fails.
+  logic var_sel;
+  logic st_sel;
+
+  assign var_sel = (reg_addr >= ADDR_VAR_FIRST) && (reg_addr <= ADDR_VAR_LAST);
+  assign st_sel  = (reg_addr == ADDR_SELFTEST_STATUS);
+
+  always @(posedge clk) begin
+    var_rhit  <= rst_n && reg_rd && var_sel;
+    var_rdata <= (reg_rd && var_sel) ? (reg_addr[7:0] ^ 8'h5A) : table_noise[7:0];
+    st_rhit   <= rst_n && reg_rd && st_sel;
+    st_rdata  <= (reg_rd && st_sel) ? 8'h0C : table_noise[15:8];
+  end
 
   // verilator lint_on BLKSEQ
 
@@ -510,6 +522,10 @@ module tb_i2c;
     host_write(ADDR_II, '{8'd70}, "II out of range");
     check_eq("II kept", cfg.ii, 40);
     check_eq("write refused sticky", refused_sticky, 1);
+
+    // Only STATUS_CLR clears: bit 5 set in a write to another register leaves the bit
+    host_write(ADDR_CTRL, '{8'h22}, "CTRL with bit 5 set");
+    check_eq("write refused kept by a write elsewhere", refused_sticky, 1);
     host_read_check(ADDR_STATUS, '{status_byte()}, "STATUS after refusal");
     check_eq("STATUS bit 5", u_master.data_buf[0][5], 1);
     host_write(ADDR_STATUS_CLR, '{8'h20}, "STATUS_CLR");
@@ -795,7 +811,11 @@ module tb_i2c;
   endtask
 
   // TMR OF THE BUS STATE MACHINE
-  localparam logic [23:0] TX_UPSET_MASK = 24'h800FF8;  // filtered SCL, SDA enable, transmit byte
+  // Filtered SCL (the top bit of the control state), SDA enable and transmit byte (the nine
+  // bits above the read delay line and the two strobes)
+  localparam int I2C_CTL_W = 23 + BUS_RD_LAT;
+  localparam logic [I2C_CTL_W-1:0] TX_UPSET_MASK = (I2C_CTL_W'(1) << (I2C_CTL_W - 1)) |
+      (I2C_CTL_W'(9'h1FF) << (BUS_RD_LAT + 2));
   task automatic test_i2c_upsets();
     int upsets_before;
     upsets_before = u_mon.count[CNT_CONTROL_UPSETS];

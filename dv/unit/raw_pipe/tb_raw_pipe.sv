@@ -506,11 +506,13 @@ module tb_raw_pipe;
   endtask
 
   // REGISTER READS
+  // The pipe answers from a read register in the cycle after the read strobe, so the answer
+  // is taken after the next clock edge.
   task automatic read_reg(input reg_addr_t addr, output reg_data_t data, output logic hit);
     tick();
     reg_rd   = 1'b1;
     reg_addr = addr;
-    #1;
+    tick();
     data = reg_rdata;
     hit  = reg_rhit;
   endtask
@@ -593,7 +595,7 @@ module tb_raw_pipe;
     raw_q_id = raw_q[0].id;
     void'(raw_q.pop_front());
     reg_addr = ADDR_RAW_STATUS;
-    #1;
+    tick();
     if (!reg_rhit || reg_rdata !== 8'h00) fail("RAW_STATUS in the first cycle after reset");
     run_until_idle();
 

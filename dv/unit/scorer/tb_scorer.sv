@@ -191,9 +191,11 @@ module tb_scorer;
     tick();
   endtask
 
+  // The scorer answers from a read register in the cycle after the address, so a read
+  // presents the address for one clock edge and checks the answer after it.
   task automatic check_read(input reg_addr_t addr, input logic hit, input reg_data_t data);
     reg_addr = addr;
-    #1;
+    tick();
     if (reg_rhit !== hit || (hit && reg_rdata !== data)) begin
       fail($sformatf(
            "read %h: hit %0b data %h, expected %0b %h", addr, reg_rhit, reg_rdata, hit, data));

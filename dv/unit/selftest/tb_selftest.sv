@@ -413,6 +413,9 @@ module tb_selftest;
     start = 1'b0;
   endtask
 
+  // The refusal and result pulses leave from a register, one cycle after their cause.
+  localparam int PULSE_LAT = 1;
+
   task automatic pulse_soft_reset();
     @(negedge clk);
     soft_reset = 1'b1;
@@ -452,9 +455,18 @@ module tb_selftest;
     check_eq({what, ": read data"}, host_rdata, golden[k]);
   endtask
 
+  // REGISTER READS
+  // The self-test and the monitor answer for i_addr from a read register in the cycle after
+  // it, so a read presents the address for one clock edge and takes the answer after it.
+  task automatic read_edge(input reg_addr_t a);
+    addr = a;
+    @(posedge clk);
+    #1;
+  endtask
+
   task automatic read_status(output reg_data_t value);
-    addr = ADDR_SELFTEST_STATUS;
-    #1 value = st_rdata;
+    read_edge(ADDR_SELFTEST_STATUS);
+    value = st_rdata;
     check_eq("SELFTEST_STATUS hit", st_rhit, 1);
   endtask
 
@@ -465,18 +477,18 @@ module tb_selftest;
   endtask
 
   task automatic check_seen(input logic [15:0] expected, input string what);
-    addr = ADDR_SIGNATURE_SEEN_LO;
-    #1 check_eq({what, ": SIGNATURE_SEEN low"}, st_rdata, expected[7:0]);
-    addr = ADDR_SIGNATURE_SEEN_HI;
-    #1 check_eq({what, ": SIGNATURE_SEEN high"}, st_rdata, expected[15:8]);
+    read_edge(ADDR_SIGNATURE_SEEN_LO);
+    check_eq({what, ": SIGNATURE_SEEN low"}, st_rdata, expected[7:0]);
+    read_edge(ADDR_SIGNATURE_SEEN_HI);
+    check_eq({what, ": SIGNATURE_SEEN high"}, st_rdata, expected[15:8]);
   endtask
 
   task automatic check_counter(input reg_addr_t a, input int expected, input string what);
     int value;
-    addr = a;
-    #1 value = mon_rdata;
-    addr = a + 1;
-    #1 value = value | (mon_rdata << 8);
+    read_edge(a);
+    value = mon_rdata;
+    read_edge(a + 1);
+    value = value | (mon_rdata << 8);
     check_eq(what, value, expected);
   endtask
 
@@ -581,11 +593,13 @@ module tb_selftest;
     int refused_before;
     refused_before = n_refused;
     pulse_start();
+    wait_cycles(PULSE_LAT);
     check_eq("refused in CONFIG", n_refused, refused_before + 1);
     check_eq("STATUS bit 7 set", selftest_refused_sticky, 1);
     check_status(0, "after refusal in CONFIG");
     run_on();
     pulse_start();
+    wait_cycles(PULSE_LAT);
     check_eq("refused in ARMED", n_refused, refused_before + 2);
     check_status(0, "after refusal in ARMED");
     run_off();
@@ -661,11 +675,13 @@ module tb_selftest;
     read_status(value);
     check_eq("busy after the command", value[SELFTEST_STATUS_BUSY], 1);
     pulse_start();
+    wait_cycles(PULSE_LAT);
     check_eq("second command refused while pending", n_refused, refused_before + 1);
     while (cyc < c0 + 2 * II + 6) @(negedge clk);
     read_status(value);
     check_eq("busy with the golden frame in flight", value, 4'b0001);
     pulse_start();
+    wait_cycles(PULSE_LAT);
     check_eq("second command refused while in flight", n_refused, refused_before + 2);
     while (cyc < c0 + 5 * II + EGRESS_STEP + 20) @(negedge clk);
     check_status(4'b0110, "after the refused commands");
