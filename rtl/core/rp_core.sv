@@ -155,6 +155,7 @@ module rp_core
   logic                         i2c_tmr_mismatch;
   logic                         regs_tmr_mismatch;
   logic                         selftest_tmr_mismatch;
+  logic                         egress_tmr_mismatch;
   logic                         core_tmr_mismatch;
 
   // SLOW CONTROL
@@ -292,7 +293,7 @@ module rp_core
   logic ecc_corrected;
   logic ecc_uncorrected;
 
-  assign core_tmr_mismatch = stop_seen_mismatch | selftest_tmr_mismatch;
+  assign core_tmr_mismatch = stop_seen_mismatch | selftest_tmr_mismatch | egress_tmr_mismatch;
   assign control_upset = fe_tmr_mismatch | seq_tmr_mismatch | array_tmr_mismatch |
       i2c_tmr_mismatch | regs_tmr_mismatch | core_tmr_mismatch | i_var_tmr_mismatch;
   assign ecc_corrected = array_exec_ce | array_scrub_ce | gain_ce | mem_ce | golden_ce;
@@ -492,7 +493,8 @@ module rp_core
       .i_tok_rd      (tok_rd),
       .i_token       (token),
       .o_frame_valid (o_frame_valid),
-      .o_frame       (o_frame)
+      .o_frame       (o_frame),
+      .o_tmr_mismatch(egress_tmr_mismatch)
   );
 
   // ASSERTIONS
@@ -501,7 +503,7 @@ module rp_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_reset |=> !soft_reset);
 
   a_no_frame_after_soft_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_reset |-> !o_frame_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_reset |=> !o_frame_valid);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Capture of the latent bytes from the egress links and assembly of the outgoing frame.
+// Capture of the latent bytes from the egress links and the registered outgoing frame.
 module rp_egress
   import rp_pkg::*;
 (
@@ -11,7 +11,8 @@ module rp_egress
     input  logic                     i_tok_rd,
     input  token_t                   i_token,
     output logic                     o_frame_valid,
-    output latent_frame_t            o_frame
+    output latent_frame_t            o_frame,
+    output logic                     o_tmr_mismatch
 );
 
   localparam int CAPTURES = 2;
@@ -19,9 +20,14 @@ module rp_egress
 
   // LATENT CAPTURE
   // Capture c of link r holds latents 4r+2c (low byte) and 4r+2c+1 (high byte). An undriven
-  // link is captured as zero.
+  // link is captured as zero. The captures double as the latents of the frame register. A read
+  // of an invalid frame clears them, and no capture comes in the cycle after a read, when the
+  // frame leaves.
   link_t [ROWS-1:0][CAPTURES-1:0] latent_r;
   link_t [ROWS-1:0][CAPTURES-1:0] latent_nxt;
+  logic                           read_invalid;
+
+  assign read_invalid = i_tok_rd & i_token.flags.invalid;
 
   always_comb begin
     latent_nxt = latent_r;
@@ -30,6 +36,7 @@ module rp_egress
         if (i_eg_cap[c]) latent_nxt[r][c] = i_egress_valid[r] ? i_egress_data[r] : '0;
       end
     end
+    if (read_invalid) latent_nxt = '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -39,6 +46,38 @@ module rp_egress
       latent_r <= '0;
     end else begin
       latent_r <= latent_nxt;
+    end
+  end
+
+  // FRAME REGISTER
+  // The valid bit decides whether a packet or a decision is made, so it is triplicated. The
+  // tag and flags are datapath, loaded with every read.
+  logic         read_valid;
+  logic         frame_valid;
+  tag_t         tag_r;
+  frame_flags_t flags_r;
+
+  assign read_valid = i_tok_rd & i_token.valid & ~i_soft_reset;
+
+  // verilator lint_off PINCONNECTEMPTY
+  rp_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_valid (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (read_valid),
+      .o_q       (frame_valid),
+      .o_copy    (),
+      .o_mismatch(o_tmr_mismatch)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_ff @(posedge i_clk) begin
+    if (i_tok_rd) begin
+      tag_r   <= i_token.tag;
+      flags_r <= i_token.flags;
     end
   end
 
@@ -56,10 +95,10 @@ module rp_egress
     end
   end
 
-  assign o_frame_valid  = i_tok_rd & i_token.valid & ~i_soft_reset;
-  assign o_frame.tag    = i_token.tag;
-  assign o_frame.flags  = i_token.flags;
-  assign o_frame.latent = i_token.flags.invalid ? '0 : latent;
+  assign o_frame_valid  = frame_valid;
+  assign o_frame.tag    = tag_r;
+  assign o_frame.flags  = flags_r;
+  assign o_frame.latent = latent;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -73,6 +112,13 @@ module rp_egress
 
   a_one_capture_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&i_eg_cap));
+
+  a_frame_one_cycle_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_valid == $past(read_valid));
+
+  a_invalid_frame_has_zero_latents :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_frame_valid && o_frame.flags.invalid |-> o_frame.latent == '0);
 `endif
 
 endmodule
