@@ -303,7 +303,7 @@ package rp_trigger_pkg;
     endfunction
 
     function int schedule_latency();
-      return sb.cap1_offset + ALARM_LAT + TRIGGER_LAT - (FE_WORDS - 1);
+      return sb.leave_offset + TRIGGER_LAT - (FE_WORDS - 1);
     endfunction
 
     // An accepted frame without a trigger output still takes its decision slot in the model

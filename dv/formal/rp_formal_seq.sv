@@ -124,7 +124,8 @@ module rp_formal_seq
       .i_tok_rd      (tok_rd),
       .i_token       (token),
       .o_frame_valid (frame_valid),
-      .o_frame       (frame)
+      .o_frame       (frame),
+      .o_tmr_mismatch()
   );
 
   rp_uplink_fmt u_uplink_fmt (
@@ -204,7 +205,7 @@ module rp_formal_seq
   assign latency = capture + LAT_W'(1 + ALARM_LAT);
   assign counting = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
   assign running = (state == SEQ_RUN) || (state == SEQ_DRAIN);
-  assign read_valid = frame_valid;
+  assign read_valid = tok_rd && token.valid && !i_soft_reset;
   assign read_idx = u_sequencer.read_idx;
   assign write_idx = (state == SEQ_ARMED) ? '0 : u_sequencer.period;
   assign own_tag = pin_strobe_r ? pin_tag_r : accept_tag;  // golden slot without a strobe
@@ -259,7 +260,7 @@ module rp_formal_seq
       if (read_valid) begin
         assert (shadow_valid_r[read_idx]);
         assert (shadow_age_r[read_idx] == latency);
-        assert (frame.tag == shadow_tag_r[read_idx]);
+        assert (token.tag == shadow_tag_r[read_idx]);
       end
       for (int i = 0; i < TOKENS; i++) begin
         if (shadow_valid_r[i] && !i_soft_reset) begin
@@ -278,12 +279,32 @@ module rp_formal_seq
     end
   end
 
+  // FRAME REGISTER
+  // The egress presents every valid read, and only those, in the next cycle with its tag.
+  logic frame_due_r;
+  tag_t frame_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    frame_due_r <= i_rst_n && read_valid;
+    frame_tag_r <= shadow_tag_r[read_idx];
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      assert (frame_valid == frame_due_r);
+      if (frame_valid) begin
+        assert (frame.tag == frame_tag_r);
+      end
+    end
+  end
+
   // UPLINK HEADER
+  // A frame presented in a soft-reset cycle is dropped by the uplink.
   logic header_due_r;
   tag_t header_tag_r;
 
   always_ff @(posedge i_clk) begin
-    header_due_r <= i_rst_n && frame_valid;
+    header_due_r <= i_rst_n && frame_valid && !i_soft_reset;
     header_tag_r <= frame.tag;
   end
 

@@ -10,7 +10,7 @@ module tb_gate_trigger;
   localparam int MAX_FRAMES = 16;
   localparam int SCORER_BYTES = 2 * LATENTS + 3;
   localparam int GAIN_CODE_W = 153;
-  localparam int DECISION_OFFSET = START_LAT + ALARM_LAT + 1 + 22;  // strobe to trigger output, less the egress time
+  localparam int DECISION_OFFSET = START_LAT + 1 + ALARM_LAT + 1 + 22;  // strobe to trigger output, less the egress time
   localparam int STATUS_TRIES = 8;
   localparam int DRAIN_LIMIT = 4000;  // cycles after the last strobe
   localparam logic [6:0] I2C_DEVICE = {I2C_ADDR_HIGH, 3'd0};

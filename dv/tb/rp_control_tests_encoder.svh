@@ -45,9 +45,9 @@ task automatic cut_on_word(int word);
   int cut_before = u_up.cut_packets;
 
   foreach (sb.pending[i])
-    if (header < 0 && sb.pending[i].strobe + sb.cap1_offset + ALARM_LAT + 1 > cycle + 2) begin
+    if (header < 0 && sb.pending[i].strobe + sb.header_offset > cycle + 2) begin
       victim = sb.pending[i];
-      header = victim.strobe + sb.cap1_offset + ALARM_LAT + 1;
+      header = victim.strobe + sb.header_offset;
     end
   sb.check(header > 0, $sformatf("word %0d: no packet left to cut", word));
   if (header < 0) finish_test();
@@ -173,9 +173,9 @@ task automatic test_drain_stop();
   frames = 4 + (duration + cfg_ii - 1) / cfg_ii;
   offphase = slot(frames - 1) + DRAIN_OFFPHASE;
   avoid.push_back(slot(0) + 1);
-  avoid.push_back(slot(0) + sb.cap1_offset + ALARM_LAT);
+  avoid.push_back(slot(0) + sb.read_offset);
   target = safe_cycle(offphase + 4, avoid);
-  last_read = slot(frames - 1) + sb.cap1_offset + ALARM_LAT;
+  last_read = slot(frames - 1) + sb.read_offset;
   sb.check(target + SAFE_DISTANCE <= last_read, $sformatf("RUN clear at %0d leaves no frame in flight", target));
   fork
     begin

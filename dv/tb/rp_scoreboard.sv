@@ -14,6 +14,7 @@ package rp_scoreboard_pkg;
   localparam int FLAG_TAG_GAP = 2;
   localparam int FLAG_SELFTEST = 3;
   localparam int UPSET_SLACK = 2;  // cycles before a strobe in which a datapath upset may still reach its frame
+  localparam int LEAVE_LAT = 1;  // flag read to the frame leaving the core
   localparam int TRIGGER_LAT = 22;  // frame leaving the core to its trigger output
   localparam int UPLINK_WORDS = 5;
   localparam int READ_AHEAD = 2;  // memory read to execution of a step
@@ -55,6 +56,9 @@ package rp_scoreboard_pkg;
     int egress_step;
     int latency_formula;  // last input word to last latent word
     int cap1_offset;  // cycle 0 to the second egress capture
+    int read_offset;  // cycle 0 to the flag read
+    int leave_offset;  // cycle 0 to the frame leaving the core
+    int header_offset;  // cycle 0 to the uplink header
     int timeout;
 
     // STATE
@@ -104,7 +108,10 @@ package rp_scoreboard_pkg;
       egress_periods = periods;
       egress_step = step;
       cap1_offset = START_LAT + ii * egress_periods + egress_step + 1;
-      latency_formula = cap1_offset + ALARM_LAT + 1 + 4 - (FE_WORDS - 1);
+      read_offset = cap1_offset + ALARM_LAT;
+      leave_offset = read_offset + LEAVE_LAT;
+      header_offset = leave_offset + 1;
+      latency_formula = header_offset + UPLINK_WORDS - 1 - (FE_WORDS - 1);
       timeout = latency_formula + 2 * ii;
     endfunction
 
@@ -152,7 +159,7 @@ package rp_scoreboard_pkg;
     function int invalidate_in_flight(longint t);
       int count = 0;
       foreach (pending[i])
-        if (pending[i].strobe + 1 <= t && t <= pending[i].strobe + cap1_offset + ALARM_LAT) begin
+        if (pending[i].strobe + 1 <= t && t <= pending[i].strobe + read_offset) begin
           set_invalid(pending[i]);
           count++;
         end
@@ -198,11 +205,11 @@ package rp_scoreboard_pkg;
 
     // DATAPATH UPSET TOLERANCE
     function longint lifetime_end(rp_frame f);
-      return f.strobe + cap1_offset + ALARM_LAT + UPLINK_WORDS;
+      return f.strobe + leave_offset + UPLINK_WORDS;
     endfunction
 
     function longint decision_cycle(rp_frame f);
-      return f.strobe + cap1_offset + ALARM_LAT + TRIGGER_LAT;
+      return f.strobe + leave_offset + TRIGGER_LAT;
     endfunction
 
     function unit_e unit_of(string name);
@@ -234,13 +241,13 @@ package rp_scoreboard_pkg;
     // the output being checked, and the readout holds the frame only from READ_FROM on.
     function bit holds_frame(unit_e unit, longint at, rp_frame f, longint last, longint read_from);
       longint t = at - f.strobe;
-      longint leave = cap1_offset + ALARM_LAT;
+      longint leave = leave_offset;
       longint decision = leave + TRIGGER_LAT;
       longint arrival = START_LAT + FE_WORDS;  // last input word in the edge registers
       if (at > last) return 0;
       case (unit)
         UNIT_FRONT_END: return t >= -UPSET_SLACK && t <= arrival;
-        UNIT_ARRAY: return t >= START_LAT - 1 - READ_AHEAD && t <= leave;
+        UNIT_ARRAY: return t >= START_LAT - 1 - READ_AHEAD && t <= read_offset;
         UNIT_EGRESS: return t >= cap1_offset - 2 && t <= leave + 1;
         UNIT_UPLINK: return t >= leave - 1 && t <= leave + UPLINK_WORDS;
         UNIT_SCORER: return t >= leave - 1 && t <= decision;

@@ -406,7 +406,7 @@ module tb_encoder;
 
     // Clear RUN away from the accept and token read cycles
     avoid.push_back(slot(0) + 1);
-    avoid.push_back(slot(0) + sb.cap1_offset + ALARM_LAT);
+    avoid.push_back(slot(0) + sb.read_offset);
     stop = safe_cycle(slot(29) + FE_WORDS + 1, avoid);
     wait_until(stop);
     bd_write_ctrl(ctrl_signed);
@@ -433,15 +433,15 @@ module tb_encoder;
 
     // Reset four cycles before a header is due, with the previous packet done
     header = 0;
-    while (slot(header) + sb.cap1_offset + ALARM_LAT + 1 - 4 <= cycle + 1) header++;
-    reset_at = slot(header) + sb.cap1_offset + ALARM_LAT + 1 - 4;
+    while (slot(header) + sb.header_offset - 4 <= cycle + 1) header++;
+    reset_at = slot(header) + sb.header_offset - 4;
     wait_until(reset_at);
     rst_n = 0;
     uplink_quiet = 1;
     @(negedge clk);
     sb.check(sb.pending.size() > 0, "no frame in flight at reset");
     foreach (sb.pending[i])
-      sb.check(sb.pending[i].strobe + sb.cap1_offset + ALARM_LAT + 1 >= reset_at,
+      sb.check(sb.pending[i].strobe + sb.header_offset >= reset_at,
                $sformatf("tag %0d should have left before reset", sb.pending[i].tag));
     $display("cycle %0d: reset with %0d frames in flight", cycle, sb.pending.size());
     sb.flush();
@@ -652,9 +652,9 @@ module tb_encoder;
     // Cut the first packet still to come after its third word
     header = -1;
     foreach (sb.pending[i])
-      if (header < 0 && sb.pending[i].strobe + sb.cap1_offset + ALARM_LAT + 1 > cycle + 2) begin
+      if (header < 0 && sb.pending[i].strobe + sb.header_offset > cycle + 2) begin
         victim = sb.pending[i];
-        header = victim.strobe + sb.cap1_offset + ALARM_LAT + 1;
+        header = victim.strobe + sb.header_offset;
       end
     sb.check(header > 0, "no packet left to cut");
     if (header < 0) finish_test();
@@ -880,7 +880,7 @@ module tb_encoder;
     pulses = soft_resets;
     cut = u_up.cut_packets;
     resume_traffic();
-    offset = (sb.cap1_offset + ALARM_LAT + 1 + 2) % cfg_ii;
+    offset = (sb.header_offset + 2) % cfg_ii;
     fork
       u_fe.run(60);
       begin

@@ -92,6 +92,7 @@ module tb_selftest;
   reg_data_t st_rdata;
   logic st_rhit;
   logic st_mismatch;
+  logic egress_mismatch;
   logic frame_valid;
   latent_frame_t frame;
   reg_data_t mon_rdata;
@@ -207,7 +208,8 @@ module tb_selftest;
       .i_tok_rd      (tok_rd),
       .i_token       (token),
       .o_frame_valid (frame_valid),
-      .o_frame       (frame)
+      .o_frame       (frame),
+      .o_tmr_mismatch(egress_mismatch)
   );
 
   rp_upset_mon u_mon (
@@ -397,7 +399,8 @@ module tb_selftest;
           golden_frame_gap = frame.flags.tag_gap;
         end
       end
-      if (fe_mismatch || seq_mismatch || st_mismatch) fail("TMR mismatch without an upset");
+      if (fe_mismatch || seq_mismatch || st_mismatch || egress_mismatch)
+        fail("TMR mismatch without an upset");
     end
   end
 

@@ -4,6 +4,7 @@ module tb_uplink;
 
   localparam int FRAMES = 600;
   localparam int CAPTURE_TO_READ = 1 + ALARM_LAT;  // first capture to the token read
+  localparam int READ_TO_HEADER = 2;  // token read to the uplink header, through the frame register
 
   logic                     clk;
   logic                     rst_n;
@@ -19,6 +20,7 @@ module tb_uplink;
   logic                     up_first;
   logic                     soft_reset;
   logic                     up_mismatch;
+  logic                     egress_mismatch;
 
   rp_egress u_egress (
       .i_clk         (clk),
@@ -30,7 +32,8 @@ module tb_uplink;
       .i_tok_rd      (tok_rd),
       .i_token       (token),
       .o_frame_valid (frame_valid),
-      .o_frame       (frame)
+      .o_frame       (frame),
+      .o_tmr_mismatch(egress_mismatch)
   );
 
   rp_uplink_fmt u_uplink (
@@ -75,12 +78,12 @@ module tb_uplink;
     logic [3:0] flags;
     if (!tok.valid) fail("packet expected for an empty token");
     flags = {tok.flags.selftest, tok.flags.tag_gap, tok.flags.ecc, tok.flags.invalid};
-    w     = '{read_cycle + 1, {8'hA5, tok.tag, 12'h000, flags}, 1'b1};
+    w     = '{read_cycle + READ_TO_HEADER, {8'hA5, tok.tag, 12'h000, flags}, 1'b1};
     expected.push_back(w);
     for (int n = 0; n < 4; n++) begin
       logic [31:0] data;
       for (int m = 0; m < 4; m++) data[8*m+:8] = tok.flags.invalid ? 8'h00 : latents[4*n+m];
-      w = '{read_cycle + 2 + n, data, 1'b0};
+      w = '{read_cycle + READ_TO_HEADER + 1 + n, data, 1'b0};
       expected.push_back(w);
     end
     packets++;
@@ -98,9 +101,13 @@ module tb_uplink;
   int                        soft_resets = 0;
   int                        packets_cut = 0;
   int                        frames_dropped = 0;
+  int                        dropped_at_read = 0;
+  int                        dropped_leaving = 0;
 
   // A soft reset in cycle now clears the uplink at the end of the cycle, so no word of a
-  // packet leaves after it, and drops the frame whose captures or read it meets.
+  // packet leaves after it, and drops the frame whose captures, read or frame register it
+  // meets. Between the captures and the read the sequencer has already cleared the token. In
+  // the read cycle the token still comes, and the egress must drop it (see drive).
   task automatic apply_soft_reset(input int now);
     int kept;
     bit first_removed;
@@ -110,13 +117,17 @@ module tb_uplink;
     while (expected.size() > kept) begin
       if (expected[kept].cycle > now) begin
         if (first_removed && !expected[kept].first) packets_cut++;
+        if (expected[kept].first) begin
+          frames_dropped++;
+          dropped_leaving++;
+        end
         first_removed = 0;
         expected.delete(kept);
       end else begin
         kept++;
       end
     end
-    if (now >= next_capture && now <= read_cycle && pending_token.valid) begin
+    if (now >= next_capture && now < read_cycle && pending_token.valid) begin
       pending_token.valid = 1'b0;
       frames_dropped++;
     end
@@ -145,7 +156,11 @@ module tb_uplink;
     if (now == read_cycle) begin
       tok_rd = 1'b1;
       token  = pending_token;
-      if (token.valid) expect_packet(now, token, pending_latents);
+      if (token.valid && soft_reset) begin
+        frames_dropped++;
+        dropped_at_read++;
+      end
+      else if (token.valid) expect_packet(now, token, pending_latents);
       else empty_slots++;
       frames_sent++;
     end
@@ -178,25 +193,39 @@ module tb_uplink;
   endtask
 
   // CONTROL UPSETS
-  // One bit of one copy of the packet control is inverted between two edges. The packet
-  // checks above must see no difference, and the mismatch must show in the same cycle.
+  // One bit of one copy of the packet control or of the egress frame valid is inverted between
+  // two edges. The packet checks above must see no difference, and the mismatch must show in
+  // the same cycle.
   localparam int UPSET_GAP = 13;
   localparam int CTL_W = $bits(u_uplink.ctl);
 
   int upsets = 0;
   int upsets_in_packet = 0;
+  int upsets_on_frame = 0;
 
   task automatic upset_control();
     int copy_sel = $urandom_range(0, 2);
     int bit_sel = $urandom_range(0, CTL_W - 1);
-    if (u_uplink.ctl.count != '0 || u_uplink.ctl.valid) upsets_in_packet++;
-    case (copy_sel)
-      0: u_uplink.u_ctl.copy0_r[bit_sel] = ~u_uplink.u_ctl.copy0_r[bit_sel];
-      1: u_uplink.u_ctl.copy1_r[bit_sel] = ~u_uplink.u_ctl.copy1_r[bit_sel];
-      default: u_uplink.u_ctl.copy2_r[bit_sel] = ~u_uplink.u_ctl.copy2_r[bit_sel];
-    endcase
-    #1;
-    if (!up_mismatch) fail($sformatf("upset of copy %0d bit %0d not reported", copy_sel, bit_sel));
+    if ($urandom_range(3) == 0) begin
+      if (frame_valid) upsets_on_frame++;
+      case (copy_sel)
+        0: u_egress.u_valid.copy0_r = ~u_egress.u_valid.copy0_r;
+        1: u_egress.u_valid.copy1_r = ~u_egress.u_valid.copy1_r;
+        default: u_egress.u_valid.copy2_r = ~u_egress.u_valid.copy2_r;
+      endcase
+      #1;
+      if (!egress_mismatch) fail($sformatf("upset of frame valid copy %0d not reported", copy_sel));
+    end else begin
+      if (u_uplink.ctl.count != '0 || u_uplink.ctl.valid) upsets_in_packet++;
+      case (copy_sel)
+        0: u_uplink.u_ctl.copy0_r[bit_sel] = ~u_uplink.u_ctl.copy0_r[bit_sel];
+        1: u_uplink.u_ctl.copy1_r[bit_sel] = ~u_uplink.u_ctl.copy1_r[bit_sel];
+        default: u_uplink.u_ctl.copy2_r[bit_sel] = ~u_uplink.u_ctl.copy2_r[bit_sel];
+      endcase
+      #1;
+      if (!up_mismatch)
+        fail($sformatf("upset of copy %0d bit %0d not reported", copy_sel, bit_sel));
+    end
     upsets++;
   endtask
 
@@ -221,7 +250,7 @@ module tb_uplink;
       schedule_next(cycle);
       #3;
       check(cycle);
-      if (up_mismatch) fail("mismatch without an upset");
+      if (up_mismatch || egress_mismatch) fail("mismatch without an upset");
       if (cycle % UPSET_GAP == 0) upset_control();
       if (cycle > 100 * FRAMES) begin
         fail("stimulus did not finish");
@@ -232,11 +261,15 @@ module tb_uplink;
     if (packets < FRAMES / 2) fail($sformatf("only %0d packets", packets));
     if (upsets_in_packet < 100)
       fail($sformatf("only %0d control upsets in packets", upsets_in_packet));
-    $display("control upsets %0d, %0d of them in packets", upsets, upsets_in_packet);
+    if (upsets_on_frame == 0) fail("no upset of the frame valid while a frame left");
+    $display("control upsets %0d, %0d of them in packets, %0d on a leaving frame", upsets,
+             upsets_in_packet, upsets_on_frame);
     if (packets_cut == 0 || frames_dropped == 0)
       fail("no packet cut or frame dropped by a soft reset");
-    $display("soft resets %0d, packets cut %0d, frames dropped %0d", soft_resets, packets_cut,
-             frames_dropped);
+    if (dropped_at_read == 0 || dropped_leaving == 0)
+      fail("no soft reset in a read cycle or in the cycle a frame leaves the egress");
+    $display("soft resets %0d, packets cut %0d, frames dropped %0d (%0d in the read cycle, %0d leaving)",
+             soft_resets, packets_cut, frames_dropped, dropped_at_read, dropped_leaving);
     if (errors == 0) begin
       $display("PASS tb_uplink: %0d packets, %0d empty slots, %0d words", packets, empty_slots,
                words_seen);
