@@ -16,6 +16,7 @@ PAIRS = 8
 LINK_DELAY_MAX = 0  # the front end builds no word delay
 START_LAT = 5
 ALARM_LAT = 2
+LEAVE_LAT = 1  # flag read to the frame leaving the core
 II_MIN = 16
 II_MAX = 64
 EGRESS_PERIODS_MAX = 6
@@ -214,7 +215,7 @@ class Program:
         return self.egress_periods * self.ii + self.egress_step
 
     def latency(self):
-        header = START_LAT + self.egress_time + 1 + ALARM_LAT + 1
+        header = START_LAT + self.egress_time + 1 + ALARM_LAT + LEAVE_LAT + 1
         return header + 4 - (FRAME_WORDS - 1)
 
     def executed_products(self):

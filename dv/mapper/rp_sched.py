@@ -15,7 +15,7 @@ from rp_map import COLS, ROWS, SRC_C, tile_id, tile_pos
 REGISTERS = ("N", "E", "S", "W", "C")
 OUTPUTS = ("n", "e", "s", "w", "c")
 SOURCE_CODE = {"N": rp_map.SRC_N, "E": rp_map.SRC_E, "S": rp_map.SRC_S, "W": rp_map.SRC_W}
-EGRESS_LIMIT = 70
+EGRESS_LIMIT = 69  # latency limit of 80 cycles, less the 11 from the egress to the last uplink word
 EDGE_LINK = {rp_map.edge_register(link): link for link in range(rp_map.LINKS)}
 
 # Ring of each dense block, in the direction of its long stream

@@ -627,9 +627,9 @@ def cases_match_generator():
 # schedules" solves again and compares.
 
 REFNET_LATENCY_MAX = 80
-REFNET_EGRESS_MAX = 70
+REFNET_EGRESS_MAX = 69
 REFNET_UTILIZATION_MIN = 0.75
-LATENCY_AFTER_EGRESS = 10
+LATENCY_AFTER_EGRESS = 11
 
 
 def check_committed_refnet(name, ii, frames=16):

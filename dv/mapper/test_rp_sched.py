@@ -17,7 +17,7 @@ import rp_template
 
 RESULTS = []
 REFNET_NET = os.path.join(gen_cases.CASES, "refnet.net")
-EGRESS_LIMIT = 70
+EGRESS_LIMIT = 69
 UTILIZATION_MIN = 0.75
 
 
