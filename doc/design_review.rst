@@ -129,10 +129,10 @@ First review
      - medium
      - Revised budget of about 75 cycles against 80 for the encoder and 81 against 96 for
        the trigger.
-     - ``top_dense_random`` measures 33 cycles on every frame of the one-layer network,
-       ``top_refnet_ii48`` 60 and ``top_refnet_ii64`` 59 cycles on the reference network,
-       and ``trig_refnet_ii48`` a trigger latency of 77 cycles; ``top_refnet_ii32``
-       measures 55 cycles on the II 32 image
+     - ``top_dense_random`` measures 34 cycles on every frame of the one-layer network,
+       ``top_refnet_ii48`` 61 and ``top_refnet_ii64`` 60 cycles on the reference network,
+       and ``trig_refnet_ii48`` a trigger latency of 78 cycles; ``top_refnet_ii32``
+       measures 56 cycles on the II 32 image
 
 Second review
 -------------
@@ -220,10 +220,10 @@ Review of the revision after the first build
        bytes while the accumulators take the next frame and the dense layer needs no second
        bank, and an exact modulo scheduler (CP-SAT) over the tile resources with the latency
        bound as a constraint.
-     - ``mapper_refnet_ii32`` checks the II 32 image of the ring template (55 cycles,
+     - ``mapper_refnet_ii32`` checks the II 32 image of the ring template (56 cycles,
        78.1%), which needs the S input links and the pair setting of the N links, and
-       ``top_refnet_ii32`` measures the same 55 cycles at the top level. II 48 maps at
-       60 cycles (``top_refnet_ii48``) and II 64 at 59 (``top_refnet_ii64``)
+       ``top_refnet_ii32`` measures the same 56 cycles at the top level. II 48 maps at
+       61 cycles (``top_refnet_ii48``) and II 64 at 60 (``top_refnet_ii64``)
    * - RV1
      - The listed area cuts stop near 0.145 mm2 per tile and 2.5 mm2 for the encoder, and
        16 tiles of 0.110 mm2 with a 0.240 mm2 periphery is exactly 2.00 mm2, not under.

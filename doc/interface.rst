@@ -164,10 +164,13 @@ The latents of a frame with the invalid flag are sent as zero. Latents are bytes
 end in a layer without ReLU and the bytes are two's complement (see `Step semantics`_).
 
 The header leaves a fixed number of cycles after the frame's strobe, set by the loaded
-schedule: ``START_LAT + II * EGRESS_PERIODS + EGRESS_STEP + 1 + ALARM_LAT + 1`` cycles
-after cycle 0, with ``START_LAT = 5`` and ``ALARM_LAT = 2``. The last latent word leaves
-four cycles after the header. The latency quoted in results is counted from the last input
-word (cycle 3) to the last latent word.
+schedule. With ``egress_time = II * EGRESS_PERIODS + EGRESS_STEP``, it leaves in cycle
+``START_LAT + egress_time + 1 + ALARM_LAT + 2``, with ``START_LAT = 5`` and
+``ALARM_LAT = 2``. The flags are read ``ALARM_LAT`` cycles after the second egress capture
+(see `Flags`_), the frame leaves the core from a register in the next cycle, and the header
+follows one cycle later. The last latent word leaves four cycles after the header. The
+latency quoted in results is counted from the last input word (cycle 3) to the last latent
+word, which makes it ``egress_time + 11`` cycles.
 
 Flags
 ^^^^^
@@ -803,7 +806,7 @@ its reset value at the end of ``S``.
    * - Front-end alignment (in-frame window, previous tag), the gain stage and the input
        links, so no word of a frame accepted before ``S`` is presented after ``S``
      - Tile memories, gain table, golden frame table, their scrub and pending corrections
-   * - Egress captures and the uplink serializer
+   * - Egress captures, the egress frame register and the uplink serializer
      - Memory access registers and a memory command in progress
    * - ``MISSING``, ``DROPPED``, ``TAG_ERRORS``, ``SELFTEST_PASS``, ``SELFTEST_FAIL``,
        ``DISPLACED`` and the counter snapshot
@@ -838,9 +841,10 @@ At the ports:
 * every frame whose strobe was accepted before ``S`` is lost. No packet of it leaves, and a
   packet in progress is cut: ``o_up_valid`` is low from the cycle after ``S`` until the next
   packet, which is whole;
-* this includes a frame whose flags are read in ``S`` or ``S+1``. The flag read and the
-  egress captures of ``S+1`` are formed from the state after the soft reset, in which no
-  frame is in flight, so nothing is read or captured in ``S+1``;
+* this includes a frame whose flags are read in ``S-1``, ``S`` or ``S+1``. A frame read in
+  ``S-1`` leaves the core in ``S`` and is dropped there, and a frame read in ``S`` does not
+  leave. The flag read and the egress captures of ``S+1`` are formed from the state after
+  the soft reset, in which no frame is in flight, so nothing is read or captured in ``S+1``;
 * a strobe at the pins in cycle ``S-1`` is classified in ``S``, and is neither accepted nor
   counted;
 * a strobe at the pins in cycle ``S`` or later meets the state after the soft reset. In
@@ -1013,10 +1017,10 @@ Trigger timing
 The trigger output of a frame is high 22 cycles after the cycle in which the frame leaves the
 core, which is one cycle before the encoder would send its uplink header. Counted from cycle 0
 of the frame at the pins, the trigger output is in cycle
-``START_LAT + II * EGRESS_PERIODS + EGRESS_STEP + ALARM_LAT + 1 + 22``, that is
-``egress_time + 30`` with ``egress_time = II * EGRESS_PERIODS + EGRESS_STEP``. The latency from
-the last input word (cycle 3) to the decision is ``egress_time + 27`` cycles, so a schedule
-with ``egress_time`` up to 69 keeps it within 96 cycles.
+``START_LAT + egress_time + 1 + ALARM_LAT + 1 + 22``, that is ``egress_time + 31``, with
+``egress_time`` as in `Latent uplink`_. The latency from the last input word (cycle 3) to the
+decision is ``egress_time + 28`` cycles, so a schedule with ``egress_time`` up to 68 keeps it
+within 96 cycles.
 
 The scorer works through the latents one per cycle and takes a new frame every 16 cycles. The
 core leaves at most one frame per period and II is at least 16, so frames never come closer.

@@ -69,6 +69,32 @@ Frame pipeline
 Step ``s`` executes at phase ``s + 4`` of the sequencer (modulo II, in the next sequencer
 period once ``s + 4`` reaches II).
 
+At the other end, ``C`` is the cycle of the second egress capture, the execution cycle of
+step ``EGRESS_STEP+1`` of the egress period:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Sequencer
+     - Egress and back end
+   * - ``C - 1``, ``C``
+     - ``o_eg_cap[0]``, ``o_eg_cap[1]``
+     - capture registers load the E outputs of column 3
+   * - ``C + ALARM_LAT``
+     - token from the read register (``o_tok_rd``, ``o_token``)
+     - frame register loads the tag and flags, captures cleared for an invalid frame
+   * - ``C + ALARM_LAT + 1``
+     -
+     - frame leaves the core (``o_frame_valid``) into the uplink formatter, the scorer and the
+       self-test check register
+   * - ``C + ALARM_LAT + 2``
+     -
+     - uplink header at the pins
+   * - ``C + ALARM_LAT + 23``
+     -
+     - trigger output at the pins
+
 Tile pipeline
 -------------
 
@@ -360,7 +386,8 @@ Constraints
   step after the add, the buffer word leaves two steps after its requant.
 * Lifetimes of the lane accumulators and captures are at most II, counted from the first
   visible write to the last read.
-* The egress time is at most 70 and its step at most II - 3.
+* The egress time is at most 69 and its step at most II - 3. The latency from the last input
+  word to the last uplink word is the egress time plus 11, and its limit is 80 cycles.
 
 Objective
 ^^^^^^^^^
@@ -456,31 +483,31 @@ Results
    * - 64
      - scheduler
      - 49
-     - 59 cycles
+     - 60 cycles
      - 39.1%
      - optimal for the model, about 420 s with 3 workers
    * - 48
      - scheduler
      - 50
-     - 60 cycles
+     - 61 cycles
      - 52.1%
      - optimal for the model, 264 s with 3 workers
    * - 32
      - ring template
      - 45
-     - 55 cycles
+     - 56 cycles
      - 78.1%
      - model built in 1.7 s, CP-SAT OPTIMAL (feasible) in 3.3 s with 1 worker
 
 The II 32 figures come from ``make test`` (``mapper_refnet_ii32`` for the egress, latency and
 utilization on the committed image, ``mapper_sched`` for the solve times). The latency counts
-from the last input word to the last uplink word, which is the egress time plus 10.
+from the last input word to the last uplink word, which is the egress time plus 11.
 
 Before the template, every full solve at II 32 stopped with status UNKNOWN after 600 to
-1,200 s, with best bounds of 49 to 68 against the egress bound of 70. Relaxations showed the
-binding resources: the ring holds the vertical registers of every tile of a block for 16
-steps, and with eight input links on the W and N edges the next frame's words could reach
-the corner tiles (0,3), (3,0) and (3,3) only through those registers.
+1,200 s, with best bounds of 49 to 68 against the egress bound of 70 used then. Relaxations
+showed the binding resources: the ring holds the vertical registers of every tile of a block
+for 16 steps, and with eight input links on the W and N edges the next frame's words could
+reach the corner tiles (0,3), (3,0) and (3,3) only through those registers.
 
 Area
 ----
@@ -679,10 +706,6 @@ from the RTL.
      - ``i_reg_addr``
      - ``o_reg_rdata``, ``o_reg_rhit``
      - RTL fix (register bus)
-   * - ``rp_egress``
-     - ``i_token``, ``i_tok_rd``, ``i_soft_reset``
-     - ``o_frame``, ``o_frame_valid``
-     - RTL fix (egress frame)
    * - ``rp_sequencer``
      - ``i_soft_reset``
      - ``o_expect``
@@ -713,14 +736,17 @@ Register bus
    on, and every owner registers ``o_rdata`` and ``o_rhit``. A read then answers two cycles
    later, which the I2C target can absorb, because it has many cycles per bit.
 
-Egress frame
-   The token now comes from the read register of the sequencer, but the egress still
-   masks the latents with it and the uplink formatter registers the frame in the same cycle.
-   At the slow corner the layouts give 4.67 ns to the sequencer's ``o_token`` pin, 3.47 ns
-   from ``i_token`` to ``o_frame`` in the egress and 2.47 ns from ``i_frame`` to the register
-   of the uplink formatter, 10.6 ns before the two wires. The fix is to register ``o_frame`` and ``o_frame_valid`` in the egress. That
-   adds one cycle of latency, 56 cycles for the reference network at II 32 against the limit
-   of 80, and 73 cycles to the trigger decision against 96.
+Egress frame (built)
+   The egress used to mask the latents with the token from the sequencer's read register,
+   and the uplink formatter or the scorer registered the frame in the same cycle. At the slow
+   corner the layouts gave 4.67 ns to the sequencer's ``o_token`` pin, 3.47 ns from
+   ``i_token`` to ``o_frame`` in the egress and 2.47 ns from ``i_frame`` to the register of
+   the uplink formatter, 10.6 ns before the two wires. The egress now registers
+   ``o_frame_valid`` and ``o_frame``, so the path ends at its own registers. This added one
+   cycle of latency, 56 cycles for the reference network at II 32 against the limit of 80
+   (``top_refnet_ii32``) and 73 cycles to the trigger decision against 96
+   (``trig_refnet_ii32``). The egress and the uplink formatter have not been laid out again
+   since.
 
 Expected frame
    The sequencer drops ``o_expect`` in a soft-reset cycle, and the front end forms
@@ -1276,9 +1302,9 @@ UNIT=rp_sequencer``). Three things differ from that read:
 
 * an alarm in the read cycle no longer reaches the token, so the last alarm that flags a
   frame is the one caused by its last egress step;
-* ``o_tok_rd`` and ``o_eg_cap`` are not gated in a soft-reset cycle. The egress gates its
-  frame with the soft reset and clears its captures in that cycle, so nothing reaches the
-  uplink. In the cycle after the soft reset both are low, because the registers load the
+* ``o_tok_rd`` and ``o_eg_cap`` are not gated in a soft-reset cycle. The egress does not load
+  a read of that cycle into its frame register and clears its captures, so nothing reaches
+  the uplink. In the cycle after the soft reset both are low, because the registers load the
   state after it, with a cleared token table and phase;
 * like the alarm, a stop reaches the token only up to the cycle before the read. When
   ``CTRL.RUN`` is seen low in the cycle before the read, the next state is ``STOPPING`` and
@@ -1297,9 +1323,53 @@ one upset would have reached all three copies in the tiles.
 ``rp_egress``
 ^^^^^^^^^^^^^
 
-Registers the four egress links on ``o_eg_cap[0]`` and ``o_eg_cap[1]`` and, on
-``o_tok_rd`` with a valid token, presents one ``latent_frame_t`` for one cycle
-(``o_frame_valid``, ``o_frame``). Latents of an invalid frame are zero.
+Registers the four egress links on ``o_eg_cap[0]`` and ``o_eg_cap[1]`` and, one cycle after
+``o_tok_rd`` with a valid token, presents one ``latent_frame_t`` for one cycle. Every output
+comes from a register, and no input reaches an output through logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_soft_reset``
+     - in
+     - ``logic``
+     - clears the captures, and a read in the same cycle does not leave
+   * - ``i_egress_valid``, ``i_egress_data``
+     - in
+     - ``logic [3:0]``, ``link_t [3:0]``
+     - E outputs of column 3, an undriven link captured as zero
+   * - ``i_eg_cap``
+     - in
+     - ``logic [1:0]``
+     - first and second capture, from the sequencer
+   * - ``i_tok_rd``, ``i_token``
+     - in
+     - ``logic``, ``token_t``
+     - token read, from the sequencer's read register
+   * - ``o_frame_valid``
+     - out
+     - ``logic``
+     - high for one cycle, the cycle after a read of a valid token without a soft reset;
+       voted from ``u_valid`` (``rp_tmr_reg``)
+   * - ``o_frame``
+     - out
+     - ``latent_frame_t``
+     - tag and flags from ``tag_r`` and ``flags_r``, loaded on every read, and the latents
+       from the capture registers
+   * - ``o_tmr_mismatch``
+     - out
+     - ``logic``
+     - copies of ``u_valid`` differ
+
+The capture registers double as the latents of the frame register. They hold in the cycle
+after a read, because the sequencer never captures there, and a read of a token with the
+invalid flag clears them, so the latents of an invalid frame are zero. This saves 128 flops
+over a separate latent register. The tag and flags are datapath and single, like the header
+register of the uplink formatter.
 
 ``rp_uplink_fmt``
 ^^^^^^^^^^^^^^^^^

@@ -83,8 +83,10 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        in mid-transfer
    * - ``uplink``
      - egress and uplink formatter
-     - packet format, empty and invalid slots, packets cut by soft resets, an upset of one
-       copy of the packet control every 13 cycles with no change to any packet
+     - packet format, empty and invalid slots, packets cut by soft resets, frames dropped by a
+       soft reset in their read cycle or in the cycle they leave the egress, an upset of one
+       copy of the packet control or of the egress frame valid every 13 cycles with no change
+       to any packet
    * - ``selftest``
      - golden table and self-test
      - accepted in ``RUN`` only, refused while busy, displaced count, missing strobe, tag
@@ -214,7 +216,7 @@ registers. The network is chosen to fit:
 
 The case therefore checks the derandomizer, the overflow flags, the raw store and the
 timing at the largest offset, with a datapath far smaller than a real network. Its trigger
-latency is 136 cycles by the specification, above the 96-cycle limit, so the limit is not
+latency is 137 cycles by the specification, above the 96-cycle limit, so the limit is not
 checked in this test. Every decision is checked against the specification's latency.
 
 Upset attribution
@@ -229,7 +231,7 @@ front end, the array, the egress, the scorer, the decision registers and the raw
 readout packet by the front end, the scorer, the decision registers, the raw pipe and the
 readout. The cycles are counted from the frame's strobe,
 with ``C`` the cycle of the second egress capture (``START_LAT + II * EGRESS_PERIODS +
-EGRESS_STEP + 1``) and ``L = C + ALARM_LAT`` the cycle in which the frame leaves the core.
+EGRESS_STEP + 1``) and ``L = C + ALARM_LAT + 1`` the cycle in which the frame leaves the core.
 
 .. list-table::
    :header-rows: 1
@@ -242,7 +244,7 @@ EGRESS_STEP + 1``) and ``L = C + ALARM_LAT`` the cycle in which the frame leaves
      - -2 to 9 (last input word in the edge registers)
    * - array
      - ``u_core.u_array``
-     - 2 (memory read of step 0) to ``L``
+     - 2 (memory read of step 0) to ``L - 1``
    * - egress
      - ``u_core.u_egress``, ``u_core.u_selftest.check_*``
      - ``C - 2`` to ``L + 1``
@@ -399,14 +401,15 @@ from the sequencer.
    * - ``seq``
      - ``rp_fe_port``, ``rp_sequencer``, ``rp_egress``, ``rp_uplink_fmt``
      - Every accepted frame leaves ``rp_egress`` exactly once, ``II * EGRESS_PERIODS +
-       EGRESS_STEP + 7`` cycles after it is accepted, with the tag seen at the pins with its
-       strobe, and its uplink header (``8'hA5`` and the tag) follows in the next cycle. No
-       other frame and no other header leaves, and no frame arrives while a packet is being
-       sent. While the tiles run, its latents are captured in the cycles of steps
+       EGRESS_STEP + 8`` cycles after it is accepted and one cycle after its token read, with
+       the tag seen at the pins with its strobe, and its uplink header (``8'hA5`` and the tag)
+       follows in the next cycle unless a soft reset meets the frame at the uplink. No other
+       frame and no other header leaves, and no frame arrives while a packet is being sent.
+       While the tiles run, its latents are captured in the cycles of steps
        ``EGRESS_STEP`` and ``EGRESS_STEP+1`` of its egress period. This holds with one upset
-       of any copy in the port and the sequencer, for every legal ``EGRESS_PERIODS`` and
-       ``EGRESS_STEP``, for any armed flags and memory request copies at the maintenance
-       inputs, and with hard and soft resets at any time.
+       of any copy in the port, the sequencer, the egress and the uplink formatter, for every
+       legal ``EGRESS_PERIODS`` and ``EGRESS_STEP``, for any armed flags and memory request
+       copies at the maintenance inputs, and with hard and soft resets at any time.
      - k-induction, ``smtbmc yices``
      - unbounded (induction length 8)
    * - ``seq_cover``
@@ -435,10 +438,12 @@ from the sequencer.
      - depth 24
 
 The frame property is checked against shadow tokens in the harness. Each accepted frame gets
-an entry with its tag and age, a frame leaving must find its entry at exactly its latency and
-clears it, and no entry may grow older than its latency. The induction also asserts that the
-sequencer phase, period, elapsed count, run flags and token table agree with the shadow. These
-hold at II 8 only, because the phase and period are compared with slices of the age.
+an entry with its tag and age, a token read must find its entry at exactly its latency and
+clears it, and no entry may grow older than its latency. The egress must present every such
+read, and nothing else, in the next cycle with the entry's tag. The induction also asserts
+that the sequencer phase, period, elapsed count, run flags and token table agree with the
+shadow. These hold at II 8 only, because the phase and period are compared with slices of
+the age.
 
 The target runs as many tasks at a time as the machine has cores, longest first. On a loaded
 machine the longest were ``seq_cover`` (341 s), ``array`` (92 s) and ``seq`` (71 s). The
@@ -492,7 +497,8 @@ The same properties are written as concurrent assertions, each file bound into i
      - shadow tokens as in the ``seq`` task, at any II
      - ``fe_seq``, ``top_*``, ``trig_*``
    * - ``dv/formal/rp_uplink_fmt_sva.sv``
-     - an uplink header with the tag one cycle after every frame, and no other header
+     - an uplink header with the tag one cycle after every frame that does not meet a soft
+       reset, and no other header
      - ``top_*``
 
 The sequencer checks take the tag at the sequencer input, so that an upset of the port tag
@@ -574,7 +580,7 @@ variant is left at X, because no slot is read before it is written.
        frames. The readout is ready in about three cycles of four. The same bench runs on
        the RTL in Verilator first and must pass there.
      - every trigger output (trigger bit, tag, score, flags) against the model, each in
-       cycle ``egress_time + 30`` of its frame, every readout word with its first and last
+       cycle ``egress_time + 31`` of its frame, every readout word with its first and last
        markers against the model, the number of decisions and words, ``o_alarm`` low, and
        ``o_trig_valid``, ``o_ro_valid``, ``o_ro_first``, ``o_ro_last``, ``o_sda_oe`` and
        ``o_alarm`` known in every cycle after reset
@@ -660,4 +666,4 @@ Not covered
 * A full network at II 16 with the largest egress offset. The held case of
   ``trig_ii16_late_derand_full`` carries eight activations per frame and uses the MACs of
   column 3 only.
-* The trigger latency limit at an egress time above 69 cycles, which no schedule can meet.
+* The trigger latency limit at an egress time above 68 cycles, which no schedule can meet.

@@ -36,9 +36,9 @@ reads accepted raw frames out on a 16-bit port.
   ECC alarm applied to every frame in flight at a fixed latency.
 - Triplicated control: the reset synchronizer (three chains and a vote), tile step counters
   with lockstep check, decoded control fields in every stage that uses them, sequencer
-  state, tokens and the registered token read and egress captures, configuration
-  registers, pending corrections, the memory command path and its responses, the array
-  alarm, the uplink packet control and the I2C state.
+  state, tokens and the registered token read and egress captures, the valid bit of the
+  egress frame register, configuration registers, pending corrections, the memory command
+  path and its responses, the array alarm, the uplink packet control and the I2C state.
 - Tile memories zeroed after reset, corrected on every read, with bit-mask write-back in the
   reserved step and a bounded scrub pass. The scrub pointer, maintenance slots and zeroing
   walk are kept once in the sequencer and reach every tile with the syncs. An uncorrectable
@@ -134,15 +134,15 @@ with backpressure). Its bench runs on the RTL in Verilator first.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, reference network at II 32 | at most 80 cycles, constant | 55 cycles on every one of 300 random frames, bit-exact against the model (egress at time 45) | `make test` (`top_refnet_ii32`; `mapper_refnet_ii32` gives the same 55 cycles) |
+| Latency, reference network at II 32 | at most 80 cycles, constant | 56 cycles on every one of 300 random frames, bit-exact against the model (egress at time 45) | `make test` (`top_refnet_ii32`; `mapper_refnet_ii32` gives the same 56 cycles) |
 | MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs, padding taps included, in 4,096 slots). The loaded schedule enables 3,016 MAC lanes (73.6%), which hold all 2,959 non-zero products of the network | `make test` (`top_refnet_ii32`, `mapper_refnet_ii32`) |
-| Reference network at II 48 | | 60 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
-| Reference network at II 64 | | 59 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
+| Reference network at II 48 | | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
+| Reference network at II 64 | | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Scheduler solve time | | II 32 ring template: 1.7 s to build, 3.3 s for CP-SAT (1 worker, optimal); II 48: 264 s, II 64: about 420 s (3 workers, optimal for the model) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
-| Latency, dense 64 -> 16 at II 32 | | 33 cycles on every frame | `make test` (`top_dense_random`) |
-| Trigger latency, reference network at II 32 | at most 96 cycles | 72 cycles on every frame | `make test` (`trig_refnet_ii32`) |
-| Trigger latency, dense 64 -> 16 at II 32 | at most 96 cycles | 50 cycles on every frame | `make test` (`trig_random`) |
-| Derandomizer full at II 16, largest egress offset (held case, `EGRESS_PERIODS` 6, `EGRESS_STEP` 13) | every overflow flag as the model | 248 decisions, 192 overflows and 56 packets as the model; trigger latency 136 cycles on every frame, as the specification gives for that offset | `make test` (`trig_ii16_late_derand_full`) |
+| Latency, dense 64 -> 16 at II 32 | | 34 cycles on every frame | `make test` (`top_dense_random`) |
+| Trigger latency, reference network at II 32 | at most 96 cycles | 73 cycles on every frame | `make test` (`trig_refnet_ii32`) |
+| Trigger latency, dense 64 -> 16 at II 32 | at most 96 cycles | 51 cycles on every frame | `make test` (`trig_random`) |
+| Derandomizer full at II 16, largest egress offset (held case, `EGRESS_PERIODS` 6, `EGRESS_STEP` 13) | every overflow flag as the model | 248 decisions, 192 overflows and 56 packets as the model; trigger latency 137 cycles on every frame, as the specification gives for that offset | `make test` (`trig_ii16_late_derand_full`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.58 mm2 (3.32 mm2 before the tile's codeword register and triplicated response flops of this round); 32 SRAM macros, 1.62 mm2 | `make synth` |
 | Encoder area by unit | | tiles 16 x 0.183 = 2.93 mm2 (compute 0.093, memory 0.074, switch 0.010, control 0.007), front end 0.245, self-test 0.124, register file and I2C 0.086, upset monitor 0.055, sequencer 0.051, egress and uplink 0.030, configuration store 0.023, other 0.030 | `make synth` |
 | One tile, standard cells | about 0.105 mm2 (share of the target) | 0.184 mm2: compute 0.093, memory 0.074, switch 0.010, control 0.007; worst register-to-register path +3.42 ns, and the SRAM data pins reach the codeword register with +4.73 ns of slack (+1.08 ns before it) | `make synth-tile` |
@@ -183,13 +183,17 @@ placement only.
   (with its codeword register), the self-test and the raw-frame pipe have not finished, so
   `make pnr` has not run end to end. Five of the passing units and the scorer were laid out
   with earlier hold margins and have not been run again with the final one.
-- Three paths cross several layout units in one cycle and exceed 10.4 ns when the unit
+- Two paths cross several layout units in one cycle and exceed 10.4 ns when the unit
   figures are summed at the slow corner: the register read bus (I2C target, register file,
-  register owner, about 11.7 ns), the egress frame (sequencer token, egress, uplink
-  formatter, about 10.6 ns) and the expected frame (sequencer `o_expect` through the front
-  end's missing count and back, which also leaves the sequencer's one port-to-port path,
-  `i_soft_reset` to `o_expect`). The registers that would cut them are proposed in the
-  layout notes and not built. The egress register would add one cycle of latency.
+  register owner, about 11.7 ns) and the expected frame (sequencer `o_expect` through the
+  front end's missing count and back, which also leaves the sequencer's one port-to-port
+  path, `i_soft_reset` to `o_expect`). The registers that would cut them are proposed in
+  the layout notes and not built. The third, the egress frame (about 10.6 ns), is now cut
+  by the egress frame register, at one cycle of latency. `rp_egress` and `rp_uplink_fmt`
+  have not been laid out or synthesized again since, so their layout and area figures
+  above are from before the register. The rows of the gate-level runs, the full upset
+  campaigns, coverage and CI time were also measured before it and have not been run
+  again.
 - The hold margin at outputs puts two to four delay cells on most register-driven outputs,
   so they arrive at 4 to 4.7 ns at the slow corner, beyond the 30% that the neighbouring
   unit's input budget assumes, and small units grow (egress from 15,900 to 25,900 um2).
@@ -246,7 +250,7 @@ placement only.
   a real lockstep error in that same cycle is not counted.
 - Trigger variant: the largest egress offset at II 16 runs on a held case of eight
   activations per frame (`trig_ii16_late_derand_full`), because no full network is mapped
-  at that offset; its trigger latency of 136 cycles is what the specification gives for that
+  at that offset; its trigger latency of 137 cycles is what the specification gives for that
   offset and is above the 96 cycles of the requirement, which the reference network meets.
   The scorer relies on frames at least 16 cycles apart, checked by an assertion only. The
   core and the trigger variant snapshot the high byte of a 16-bit counter by slightly
