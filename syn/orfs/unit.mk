@@ -65,5 +65,8 @@ export PRE_CTS_TCL          = $(ORFS_CONFIG)/unit_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ORFS_CONFIG)/unit_hold.tcl
 export PLACE_DENSITY     ?= 0.60
 export CORNERS            = slow fast
-export HOLD_SLACK_MARGIN  = 0.2
+# Hold is repaired on the global-route estimate, and the extracted routes lost up to 0.3 ns
+# of it (the tile's sync inputs to its SRAM address pins ended at -0.088 ns after repair to
+# 0.2 ns), so repair aims at 0.4 ns.
+export HOLD_SLACK_MARGIN  = 0.4
 export TNS_END_PERCENT    = 100
