@@ -45,7 +45,7 @@ module rp_core
   tag_t                         accept_tag;
   logic                         tag_gap;
   logic                         missing;
-  logic                         offphase;
+  logic                         strobe;
   logic                         inframe;
   logic                         dropped;
   logic                         expect_strobe;
@@ -110,8 +110,6 @@ module rp_core
   logic                         golden_ce;
   logic                         golden_ue;
   logic                         golden_take;
-  logic                         golden_word_rd;
-  logic       [            1:0] golden_word_idx;
   logic       [       FE_W-1:0] golden_word;
 
   // SELF-TEST
@@ -347,17 +345,15 @@ module rp_core
       .i_expect      (expect_strobe),
       .i_golden_take (golden_take),
       .i_link_cfg    (link_cfg),
+      .o_strobe      (strobe),
       .o_accept      (accept),
       .o_tag         (accept_tag),
       .o_tag_gap     (tag_gap),
       .o_missing     (missing),
-      .o_offphase    (offphase),
       .o_inframe     (inframe),
       .o_dropped     (dropped),
       .o_golden_slot (golden_slot),
       .o_displaced   (displaced),
-      .o_golden_rd   (golden_word_rd),
-      .o_golden_idx  (golden_word_idx),
       .i_golden_word (golden_word),
       .o_edge_valid  (edge_valid),
       .o_edge_data   (edge_data),
@@ -382,11 +378,9 @@ module rp_core
       .i_soft_reset    (soft_reset),
       .i_start         (selftest_cmd),
       .i_state         (state),
+      .i_expect        (expect_strobe),
       .i_signature     (signature),
       .o_take          (golden_take),
-      .i_slot          (golden_slot),
-      .i_word_rd       (golden_word_rd),
-      .i_word_idx      (golden_word_idx),
       .o_word          (golden_word),
       .i_frame_valid   (o_frame_valid),
       .i_frame_selftest(o_frame.flags.selftest),
@@ -423,12 +417,11 @@ module rp_core
       .i_rst_n       (i_rst_n),
       .i_soft_reset  (soft_reset),
       .i_cfg         (cfg),
+      .i_strobe      (strobe),
       .i_accept      (accept),
       .i_tag         (accept_tag),
       .i_tag_gap     (tag_gap),
       .i_selftest    (golden_slot),
-      .i_missing     (missing),
-      .i_offphase    (offphase),
       .i_inframe     (inframe),
       .i_alarm       (array_alarm),
       .i_mem_req     (mem_req),

@@ -12,17 +12,15 @@ module rp_fe_port
     input  logic                         i_expect,
     input  logic                         i_golden_take,
     input  link_cfg_t  [   IN_LINKS-1:0] i_link_cfg,
+    output logic                         o_strobe,
     output logic                         o_accept,
     output tag_t                         o_tag,
     output logic                         o_tag_gap,
     output logic                         o_missing,
-    output logic                         o_offphase,
     output logic                         o_inframe,
     output logic                         o_dropped,
     output logic                         o_golden_slot,
     output logic                         o_displaced,
-    output logic                         o_golden_rd,
-    output logic       [            1:0] o_golden_idx,
     input  logic       [       FE_W-1:0] i_golden_word,
     output logic       [   IN_LINKS-1:0] o_edge_valid,
     output link_t      [   IN_LINKS-1:0] o_edge_data,
@@ -47,6 +45,16 @@ module rp_fe_port
   localparam logic [RAW_ACT_W-1:0] ROUND_HALF = RAW_ACT_W'(1 << (GAIN_FRAC - 1));
 
   typedef logic [WORD_IDX_W-1:0] word_idx_t;
+
+  typedef struct packed {
+    logic accept;
+    logic tag_gap;
+    logic missing;
+    logic inframe;
+    logic dropped;
+    logic golden;
+    logic displaced;
+  } frame_event_t;
 
   // verilator lint_off PINCONNECTEMPTY
   // Only the voted value of the triplicated registers is used.
@@ -96,15 +104,10 @@ module rp_fe_port
   assign run_state    = (i_state == SEQ_RUN);
   assign inframe_open = (inframe_cnt != '0);
   assign accept       = strobe_accept | golden_slot;
-
-  assign o_accept     = accept;
-  assign o_tag        = (golden_slot & ~strobe) ? next_tag : tag_r;
   assign next_tag     = prev_tag + 1'b1;
-  assign o_tag_gap    = strobe_accept & run_state & (tag_r != next_tag);
-  assign o_missing    = i_expect & ~strobe;
-  assign o_inframe    = strobe & inframe_open;
-  assign o_offphase   = strobe & run_state & ~i_expect & ~inframe_open;
-  assign o_dropped    = strobe & ~accept;
+
+  // The sequencer starts and drains on the sampled strobe and applies the soft reset itself.
+  assign o_strobe     = strobe_q;
 
   // A displaced strobe moves the tag on as an accepted one would.
   rp_tmr_reg #(
@@ -118,6 +121,43 @@ module rp_fe_port
       .o_copy    (),
       .o_mismatch(prev_tag_mismatch)
   );
+
+  // FRAME EVENTS
+  // The classification leaves a register, so the sequencer and the counters take it one
+  // cycle after the strobe is classified. By then the previous tag holds the tag of the
+  // frame, less one for a golden frame in an empty slot.
+  frame_event_t frame_event_nxt;
+  frame_event_t frame_event;
+  logic         frame_event_mismatch;
+
+  assign frame_event_nxt.accept    = accept;
+  assign frame_event_nxt.tag_gap   = strobe_accept & run_state & (tag_r != next_tag);
+  assign frame_event_nxt.missing   = live & i_expect & ~strobe;
+  assign frame_event_nxt.inframe   = strobe & inframe_open;
+  assign frame_event_nxt.dropped   = strobe & ~accept;
+  assign frame_event_nxt.golden    = golden_slot;
+  assign frame_event_nxt.displaced = golden_slot & strobe;
+
+  rp_tmr_reg #(
+      .WIDTH($bits(frame_event_t))
+  ) u_event (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (frame_event_nxt),
+      .o_q       (frame_event),
+      .o_copy    (),
+      .o_mismatch(frame_event_mismatch)
+  );
+
+  assign o_accept      = frame_event.accept;
+  assign o_tag         = (frame_event.golden & ~frame_event.displaced) ? next_tag : prev_tag;
+  assign o_tag_gap     = frame_event.tag_gap;
+  assign o_missing     = frame_event.missing;
+  assign o_inframe     = frame_event.inframe;
+  assign o_dropped     = frame_event.dropped;
+  assign o_golden_slot = frame_event.golden;
+  assign o_displaced   = frame_event.displaced;
 
   // The window counts words 1 to 3 of the accepted frame, so it also indexes them.
   always_comb begin
@@ -141,8 +181,6 @@ module rp_fe_port
   // GOLDEN FRAME
   assign golden_slot   = live & run_state & i_expect & i_golden_take;
   assign strobe_accept = strobe & ((i_state == SEQ_ARMED) | (run_state & i_expect));
-  assign o_golden_slot = golden_slot;
-  assign o_displaced   = golden_slot & strobe;
 
   logic golden_r;
   logic golden_nxt;
@@ -171,22 +209,16 @@ module rp_fe_port
 
   // verilator lint_on PINCONNECTEMPTY
 
-  // RAW TAP
+  // WORD INDEX
   logic      word_valid;
   word_idx_t word_idx;
 
-  assign word_valid   = accept | (inframe_open & live);
-  assign word_idx     = word_idx_t'(-inframe_cnt);
-
-  assign o_raw_valid  = word_valid & ~golden_word;
-  assign o_raw_word   = cells_r;
-  assign o_raw_idx    = word_idx;
-  assign o_golden_rd  = golden_word;
-  assign o_golden_idx = word_idx;
+  assign word_valid = accept | (inframe_open & live);
+  assign word_idx   = word_idx_t'(-inframe_cnt);
 
   // WORD STAGE
-  // The self-test returns a golden word one cycle after the read, so it replaces the input
-  // word at the gain stage.
+  // The self-test finds the golden slot itself and reads golden word k while word k is in
+  // this stage, so the golden word replaces the input word at the gain stage.
   logic                 word_valid_r;
   logic                 word_golden_r;
   word_idx_t            word_idx_r;
@@ -206,6 +238,13 @@ module rp_fe_port
     word_idx_r   <= word_idx;
     word_cells_r <= cells_r;
   end
+
+  // RAW TAP
+  // The raw words leave the word stage, a cycle after the input register, so that no input
+  // port reaches the tap through the classification.
+  assign o_raw_valid = word_valid_r & ~word_golden_r;
+  assign o_raw_word  = word_cells_r;
+  assign o_raw_idx   = word_idx_r;
 
   // GAIN TABLE
   logic [GAIN_WORD_W-1:0] gain_word;
@@ -288,7 +327,8 @@ module rp_fe_port
     end
   end
 
-  assign o_tmr_mismatch = strobe_mismatch | prev_tag_mismatch | inframe_mismatch | golden_mismatch;
+  assign o_tmr_mismatch = strobe_mismatch | prev_tag_mismatch | inframe_mismatch | golden_mismatch |
+      frame_event_mismatch;
 
   // LINK OUTPUTS
   // Every link presents the same word in the same step, so one activation register serves the
@@ -320,15 +360,20 @@ module rp_fe_port
 `ifndef SYNTHESIS
   a_accept_needs_armed_or_expect :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_accept |-> (i_state == SEQ_ARMED) || (i_expect && i_state == SEQ_RUN));
+      accept |-> (i_state == SEQ_ARMED) || (i_expect && i_state == SEQ_RUN));
 
   a_strobe_classified_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |-> $onehot(
-      {strobe_accept, o_dropped}
+      {strobe_accept, frame_event_nxt.dropped}
   ));
 
   a_displaced_is_checked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_displaced |-> strobe_accept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frame_event_nxt.displaced |-> strobe_accept);
+
+  a_expect_classified :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_expect && live |=> o_accept || o_missing);
 
   a_golden_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) golden_slot |-> i_expect && run_state);
@@ -354,7 +399,7 @@ module rp_fe_port
   a_edge_first_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       edge_valid_r && (edge_idx_r == '0) |-> $past(
-      o_accept, 3
+      accept, 3
   ));
 
   a_edge_next_word :
@@ -368,7 +413,7 @@ module rp_fe_port
   for (genvar l = 0; l < IN_LINKS; l++) begin : g_sva_link
     a_link_default_timing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
-        o_accept |-> ##3 o_edge_valid[l] [* FE_WORDS]);
+        accept |-> ##3 o_edge_valid[l] [* FE_WORDS]);
   end
 `endif
 

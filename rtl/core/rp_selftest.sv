@@ -8,12 +8,10 @@ module rp_selftest
     input logic i_soft_reset,
     input logic i_start,
     input seq_state_e i_state,
+    input logic i_expect,
     input logic [15:0] i_signature,
     output logic o_take,  // the next frame slot goes to the golden frame
-    input logic i_slot,  // the golden frame took its slot
-    input logic i_word_rd,
-    input logic [1:0] i_word_idx,
-    output logic [FE_W-1:0] o_word,  // corrected, one cycle after i_word_rd
+    output logic [FE_W-1:0] o_word,  // word k in the cycle after the golden slot or word k-1
     input logic i_frame_valid,
     input logic i_frame_selftest,
     input logic [LATENTS-1:0][ACT_W-1:0] i_frame_latent,
@@ -83,22 +81,27 @@ module rp_selftest
   } test_state_t;
 
   // GOLDEN TABLE
-  // The frame read request comes from the front end, so it is registered here before the
-  // table read, and the front end takes the word one cycle later at its gain stage. The golden
-  // word k and the gain word k are then read in the same cycle, each by its own corrector.
+  // The golden slot is found here from the same registered state, expect and take as in the
+  // front end, and the four reads are registered before the table, so no input port reaches
+  // o_word. The front end takes the word at its gain stage, so golden word k and gain word k
+  // are read in the same cycle, each by its own corrector.
+  logic            slot;
+  logic            word_next;
   logic            word_rd_r;
   logic [     1:0] word_idx_r;
   logic [FE_W-1:0] golden_word;
   logic            golden_ue;
   logic            golden_host_rvalid;
 
+  assign word_next = word_rd_r & (word_idx_r != 2'(FE_WORDS - 1)) & ~i_soft_reset;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       word_rd_r  <= 1'b0;
       word_idx_r <= '0;
     end else begin
-      word_rd_r  <= i_word_rd;
-      word_idx_r <= i_word_idx;
+      word_rd_r  <= slot | word_next;
+      word_idx_r <= word_next ? word_idx_r + 1'b1 : '0;
     end
   end
 
@@ -188,6 +191,7 @@ module rp_selftest
   signature_t seen;
   logic       seen_mismatch;
 
+  assign slot         = test.pending & (i_state == SEQ_RUN) & i_expect & ~i_soft_reset;
   assign busy         = test.pending | test.in_flight;
   assign accept_start = i_start & (i_state == SEQ_RUN) & ~busy & ~i_soft_reset;
   assign finish       = check_valid_r & test.in_flight & ~i_soft_reset;
@@ -196,7 +200,7 @@ module rp_selftest
   always_comb begin
     test_nxt = test;
     if (golden_ue) test_nxt.golden_ue = 1'b1;
-    if (test.pending && i_slot) begin
+    if (slot) begin
       test_nxt.pending   = 1'b0;
       test_nxt.in_flight = 1'b1;
     end else if (test.pending && (i_state != SEQ_RUN)) begin
@@ -273,8 +277,8 @@ module rp_selftest
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_slot_needs_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot |-> test.pending);
+  a_slot_outside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot |-> !word_next);
 
   a_one_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(test.pending && test.in_flight));

@@ -10,14 +10,11 @@ module rp_sequencer
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t i_cfg,  // latent_signed is read by the egress only
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic i_accept,
+    input logic i_strobe,  // front-end input register, cycle 1
+    input logic i_accept,  // registered classification, cycle 2
     input tag_t i_tag,
     input logic i_tag_gap,
     input logic i_selftest,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic i_missing,  // an empty slot is written on every boundary without i_accept
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic i_offphase,
     input logic i_inframe,
     input logic i_alarm,
     input tmr_bit_t i_mem_req,  // request copies of the memory command at the array input
@@ -87,6 +84,11 @@ module rp_sequencer
   logic         [        1:0] eg_cap;
   logic         [        1:0] eg_cap_nxt;
   logic                       eg_cap_mismatch;
+  logic                       expect_frame;
+  logic                       expect_nxt;
+  logic                       expect_mismatch;
+  logic                       alarm_prev;
+  logic                       alarm_mismatch;
 
   rp_tmr_reg #(
       .WIDTH      (STATE_W),
@@ -209,13 +211,38 @@ module rp_sequencer
       .o_mismatch(eg_cap_mismatch)
   );
 
+  rp_tmr_reg #(
+      .WIDTH(1)
+  ) u_expect (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (expect_nxt),
+      .o_q       (expect_frame),
+      .o_copy    (),
+      .o_mismatch(expect_mismatch)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH(1)
+  ) u_alarm (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (i_alarm),
+      .o_q       (alarm_prev),
+      .o_copy    (),
+      .o_mismatch(alarm_mismatch)
+  );
+
   // verilator lint_on PINCONNECTEMPTY
 
   assign state = seq_state_e'(state_bits);
 
   assign o_tmr_mismatch = state_mismatch | phase_mismatch | period_mismatch |
                           elapsed_mismatch | run_mismatch | tokens_mismatch |
-                          scrub_mismatch | slot_mismatch | read_mismatch | eg_cap_mismatch;
+                          scrub_mismatch | slot_mismatch | read_mismatch | eg_cap_mismatch |
+                          expect_mismatch | alarm_mismatch;
 
   // CONFIGURATION CHECKS
   logic cfg_ok;
@@ -254,6 +281,7 @@ module rp_sequencer
   logic counting;
   logic start;
   logic boundary;
+  logic token_write;
   logic period_end;
   logic run_cur;
   logic run_prev;
@@ -262,7 +290,7 @@ module rp_sequencer
   logic stop_now;
 
   assign counting   = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
-  assign start      = (state == SEQ_ARMED) & i_accept & ~i_soft_reset;
+  assign start      = (state == SEQ_ARMED) & i_strobe & ~i_soft_reset;
   assign boundary   = counting & (phase == '0);
   assign period_end = (phase == i_cfg.ii - 1'b1);
   assign run_cur    = run_flags[0];
@@ -414,7 +442,7 @@ module rp_sequencer
         end
       end
       SEQ_ARMED: begin
-        if (i_accept) begin
+        if (i_strobe) begin
           state_nxt = SEQ_RUN;
         end else if (!i_cfg.run_req) begin
           state_nxt = SEQ_CONFIG;
@@ -423,7 +451,7 @@ module rp_sequencer
       SEQ_RUN: begin
         if (!i_cfg.run_req) begin
           state_nxt = SEQ_STOPPING;
-        end else if (i_offphase || i_inframe) begin
+        end else if (i_strobe && (phase != '0)) begin
           state_nxt = SEQ_DRAIN;
         end
       end
@@ -453,8 +481,13 @@ module rp_sequencer
   end
 
   assign o_state     = state;
-  assign o_expect    = (state == SEQ_RUN) & (phase == '0) & ~i_soft_reset;
   assign o_mem_allow = (state == SEQ_CONFIG);
+
+  // EXPECTED FRAME
+  // Formed a cycle ahead from the next state and phase, and registered. It is not gated in a
+  // soft-reset cycle, because the front end drops the classification of that cycle itself.
+  assign expect_nxt  = (state_nxt == SEQ_RUN) & (phase_nxt == '0);
+  assign o_expect    = expect_frame;
 
   // SYNC COPIES
   // A soft reset stops the tiles in the cycle it arrives, wherever they are in the period.
@@ -537,15 +570,16 @@ module rp_sequencer
   assign o_tok_rd = tok_rd;
 
   // TOKEN TABLE
-  token_idx_t write_idx;
-  token_t     new_token;
+  // The front end registers its classification, so a period's token is written at phase 1.
+  // The alarm of phase 0 is carried into it, as a token written at phase 0 would have taken it.
+  token_t new_token;
 
-  assign write_idx                = start ? '0 : period;
+  assign token_write              = counting & (phase == ii_t'(1));
   assign new_token.valid          = i_accept;
   assign new_token.tag            = i_tag;
   assign new_token.flags.selftest = i_accept & i_selftest;
   assign new_token.flags.tag_gap  = i_accept & i_tag_gap;
-  assign new_token.flags.ecc      = 1'b0;
+  assign new_token.flags.ecc      = i_accept & alarm_prev;
   assign new_token.flags.invalid  = 1'b0;
 
   always_comb begin
@@ -560,8 +594,8 @@ module rp_sequencer
     if (start) begin
       tokens_nxt = '0;
     end
-    if (start || boundary) begin
-      tokens_nxt[write_idx] = new_token;
+    if (token_write) begin
+      tokens_nxt[period] = new_token;
     end
 
     // in-frame strobe
@@ -590,7 +624,10 @@ module rp_sequencer
   endfunction
 
   a_token_read_before_rewrite :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) boundary |-> !tokens[period].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) token_write |-> !tokens[period].valid);
+
+  a_accept_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> token_write);
 
   a_read_from_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -599,7 +636,7 @@ module rp_sequencer
 
   a_read_not_write_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (boundary && tok_rd) |-> (read_idx != period));
+      (token_write && tok_rd) |-> (read_idx != period));
 
   a_egress_periods_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -645,19 +682,23 @@ module rp_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(state inside {SEQ_INIT, SEQ_CONFIG}) |-> (phase < i_cfg.ii));
 
-  a_expect_classified :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expect |-> (i_accept | i_missing));
+  a_expect_in_phase_0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_expect == ((state == SEQ_RUN) && (phase == '0)));
 
   a_selftest_with_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_selftest |-> i_accept && o_expect);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_selftest |-> i_accept && $past(
+      o_expect
+  ));
 
   a_soft_reset_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_soft_reset && !o_tmr_mismatch |=> !any_valid && (run_flags == '0));
 
   a_accept_when_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_accept |-> (o_expect || state == SEQ_ARMED));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> $past(
+      o_expect || state == SEQ_ARMED
+  ));
 
   a_cfg_static_outside_config :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
