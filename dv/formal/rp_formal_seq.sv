@@ -28,11 +28,10 @@ module rp_formal_seq
   // DESIGN
   seq_state_e                   state;
   logic                         expect_strobe;
+  logic                         strobe;
   logic                         accept;
   tag_t                         accept_tag;
   logic                         tag_gap;
-  logic                         missing;
-  logic                         offphase;
   logic                         inframe;
   logic                         golden_slot;
   logic                         tok_rd;
@@ -56,17 +55,15 @@ module rp_formal_seq
       .i_expect      (expect_strobe),
       .i_golden_take (i_golden_take),
       .i_link_cfg    (i_link_cfg),
+      .o_strobe      (strobe),
       .o_accept      (accept),
       .o_tag         (accept_tag),
       .o_tag_gap     (tag_gap),
-      .o_missing     (missing),
-      .o_offphase    (offphase),
+      .o_missing     (),
       .o_inframe     (inframe),
       .o_dropped     (),
       .o_golden_slot (golden_slot),
       .o_displaced   (),
-      .o_golden_rd   (),
-      .o_golden_idx  (),
       .i_golden_word (i_golden_word),
       .o_edge_valid  (),
       .o_edge_data   (),
@@ -91,12 +88,11 @@ module rp_formal_seq
       .i_rst_n       (i_rst_n),
       .i_soft_reset  (i_soft_reset),
       .i_cfg         (i_cfg),
+      .i_strobe      (strobe),
       .i_accept      (accept),
       .i_tag         (accept_tag),
       .i_tag_gap     (tag_gap),
       .i_selftest    (golden_slot),
-      .i_missing     (missing),
-      .i_offphase    (offphase),
       .i_inframe     (inframe),
       .i_alarm       (i_alarm),
       .i_mem_req     (i_mem_req),
@@ -182,7 +178,8 @@ module rp_formal_seq
   // SHADOW TOKENS
   // Every accepted frame gets a shadow entry with its tag and age in cycles. A valid read must
   // find its entry at exactly the frame latency and clears it, and no entry may outlive that
-  // latency. This rules out loss, duplication and reordering together.
+  // latency. This rules out loss, duplication and reordering together. The front end presents
+  // an accepted frame a cycle after its classification, so the entry starts at age 2.
   typedef logic [TOKEN_IDX_W-1:0] token_idx_t;
 
   logic       [ LAT_W-1:0]            latency;
@@ -194,6 +191,8 @@ module rp_formal_seq
   tag_t                               own_tag;
   tag_t                               pin_tag_r;
   logic                               pin_strobe_r;
+  tag_t                               pin_tag_2r;
+  logic                               pin_strobe_2r;
   logic       [TOKENS-1:0]            shadow_valid_r;
   logic       [TOKENS-1:0][LAT_W-1:0] shadow_age_r;
   tag_t       [TOKENS-1:0]            shadow_tag_r;
@@ -206,12 +205,14 @@ module rp_formal_seq
   assign running = (state == SEQ_RUN) || (state == SEQ_DRAIN);
   assign read_valid = frame_valid;
   assign read_idx = u_sequencer.read_idx;
-  assign write_idx = (state == SEQ_ARMED) ? '0 : u_sequencer.period;
-  assign own_tag = pin_strobe_r ? pin_tag_r : accept_tag;  // golden slot without a strobe
+  assign write_idx = u_sequencer.period;
+  assign own_tag = pin_strobe_2r ? pin_tag_2r : accept_tag;  // golden slot without a strobe
 
   always_ff @(posedge i_clk) begin
-    pin_tag_r    <= i_fe_tag;
-    pin_strobe_r <= i_fe_strobe;
+    pin_tag_r     <= i_fe_tag;
+    pin_strobe_r  <= i_fe_strobe;
+    pin_tag_2r    <= pin_tag_r;
+    pin_strobe_2r <= pin_strobe_r;
     if (!i_rst_n || i_soft_reset) begin
       shadow_valid_r <= '0;
     end else begin
@@ -221,12 +222,12 @@ module rp_formal_seq
       if (read_valid) begin
         shadow_valid_r[read_idx] <= 1'b0;
       end
-      if (accept && (state == SEQ_ARMED)) begin
+      if (strobe && (state == SEQ_ARMED)) begin
         shadow_valid_r <= '0;
       end
       if (accept) begin
         shadow_valid_r[write_idx] <= 1'b1;
-        shadow_age_r[write_idx]   <= LAT_W'(1);
+        shadow_age_r[write_idx]   <= LAT_W'(2);
         shadow_tag_r[write_idx]   <= own_tag;
       end
     end
@@ -240,7 +241,8 @@ module rp_formal_seq
   logic [TOKENS-1:0] early_mask_r;
   logic [TOKENS-1:0] phase_upset_mask_r;
 
-  assign early       = offphase && (u_sequencer.phase == ii_t'(II - 1));
+  assign early       = strobe && !i_soft_reset && (state == SEQ_RUN) &&
+                       (u_sequencer.phase == ii_t'(II - 1));
   assign phase_upset = (upset_sel != '0) && (upset_sel <= UPSET_W'(PHASE_UPSETS));
 
   always_ff @(posedge i_clk) begin
@@ -312,6 +314,10 @@ module rp_formal_seq
       end
       if (running) begin
         assert (u_sequencer.run_flags[0]);
+      end
+      assert (expect_strobe == ((state == SEQ_RUN) && (u_sequencer.phase == '0)));
+      if (accept) begin
+        assert (counting && (u_sequencer.phase == ii_t'(1)));
       end
       for (int i = 0; i < TOKENS; i++) begin
         assert (u_sequencer.tokens[i].valid == shadow_valid_r[i]);

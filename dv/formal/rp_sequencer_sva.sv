@@ -6,6 +6,7 @@ module rp_sequencer_sva
     input logic                         i_rst_n,
     input logic                         i_soft_reset,
     input cfg_t                         i_cfg,
+    input logic                         i_strobe,
     input logic                         i_accept,
     input tag_t                         i_tag,
     input seq_state_e                   i_state,
@@ -22,22 +23,21 @@ module rp_sequencer_sva
   typedef logic [AGE_W-1:0] age_t;
 
   // SHADOW TOKENS
-  // Each accepted frame gets an entry with its tag and age in cycles, cleared by its read.
-  age_t                    capture;
-  age_t                    latency;
-  logic                    running;
-  logic                    read_valid;
-  token_idx_t              write_idx;
-  logic       [TOKENS-1:0] shadow_valid_r;
-  age_t       [TOKENS-1:0] shadow_age_r;
-  tag_t       [TOKENS-1:0] shadow_tag_r;
+  // Each accepted frame gets an entry with its tag and age in cycles, cleared by its read. The
+  // front end presents an accepted frame a cycle after its classification, at age 2.
+  age_t              capture;
+  age_t              latency;
+  logic              running;
+  logic              read_valid;
+  logic [TOKENS-1:0] shadow_valid_r;
+  age_t [TOKENS-1:0] shadow_age_r;
+  tag_t [TOKENS-1:0] shadow_tag_r;
 
   assign capture    = AGE_W'(i_cfg.ii) * AGE_W'(i_cfg.egress_periods) +
                       AGE_W'(i_cfg.egress_step) + AGE_W'(START_LAT - 1);
   assign latency = capture + AGE_W'(1 + ALARM_LAT);
   assign running = (i_state == SEQ_RUN) || (i_state == SEQ_DRAIN);
   assign read_valid = i_tok_rd && i_token.valid;
-  assign write_idx = (i_state == SEQ_ARMED) ? '0 : i_period;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_reset) begin
@@ -47,11 +47,11 @@ module rp_sequencer_sva
         if (shadow_age_r[i] != '1) shadow_age_r[i] <= shadow_age_r[i] + 1'b1;
       end
       if (read_valid) shadow_valid_r[i_read_idx] <= 1'b0;
-      if (i_accept && (i_state == SEQ_ARMED)) shadow_valid_r <= '0;
+      if (i_strobe && (i_state == SEQ_ARMED)) shadow_valid_r <= '0;
       if (i_accept) begin
-        shadow_valid_r[write_idx] <= 1'b1;
-        shadow_age_r[write_idx]   <= AGE_W'(1);
-        shadow_tag_r[write_idx]   <= i_tag;
+        shadow_valid_r[i_period] <= 1'b1;
+        shadow_age_r[i_period]   <= AGE_W'(2);
+        shadow_tag_r[i_period]   <= i_tag;
       end
     end
   end
@@ -90,6 +90,7 @@ bind rp_sequencer rp_sequencer_sva u_sequencer_sva (
     .i_rst_n     (i_rst_n),
     .i_soft_reset(i_soft_reset),
     .i_cfg       (i_cfg),
+    .i_strobe    (i_strobe),
     .i_accept    (i_accept),
     .i_tag       (i_tag),
     .i_state     (state),

@@ -38,7 +38,7 @@ module tb_fe_seq;
   tag_t                        acc_tag;
   logic                        tag_gap;
   logic                        missing;
-  logic                        offphase;
+  logic                        strobe_seen;
   logic                        inframe;
   logic                        dropped;
   link_mask_t                  edge_valid;
@@ -62,8 +62,6 @@ module tb_fe_seq;
   logic                        seq_mismatch;
   logic                        golden_slot;
   logic                        displaced;
-  logic                        golden_rd;
-  logic       [           1:0] golden_idx;
   logic                        gain_rdone;
   gain_word_t                  gain_rdata;
 
@@ -83,17 +81,15 @@ module tb_fe_seq;
       .i_expect      (expect_frame),
       .i_golden_take (golden_take),
       .i_link_cfg    (link_cfg),
+      .o_strobe      (strobe_seen),
       .o_accept      (accept),
       .o_tag         (acc_tag),
       .o_tag_gap     (tag_gap),
       .o_missing     (missing),
-      .o_offphase    (offphase),
       .o_inframe     (inframe),
       .o_dropped     (dropped),
       .o_golden_slot (golden_slot),
       .o_displaced   (displaced),
-      .o_golden_rd   (golden_rd),
-      .o_golden_idx  (golden_idx),
       .i_golden_word (golden_word),
       .o_edge_valid  (edge_valid),
       .o_edge_data   (edge_data),
@@ -111,24 +107,29 @@ module tb_fe_seq;
       .o_tmr_mismatch(fe_mismatch)
   );
 
-  // The self-test returns a golden word one cycle after the read.
-  logic [1:0] golden_idx_r;
+  // The self-test finds the golden slot from the registered state and expect, as the front end
+  // does, and returns golden word k in the cycle after the slot or after word k-1.
+  int golden_sel = -1;
 
-  always @(posedge clk) golden_idx_r <= golden_idx;
+  always @(posedge clk) begin
+    if (!rst_n || soft_reset) golden_sel <= -1;
+    else if (golden_take && state == SEQ_RUN && expect_frame) golden_sel <= 0;
+    else if (golden_sel >= 0 && golden_sel < FE_WORDS - 1) golden_sel <= golden_sel + 1;
+    else golden_sel <= -1;
+  end
 
-  assign golden_word = golden_tab[golden_idx_r];
+  assign golden_word = (golden_sel >= 0) ? golden_tab[golden_sel] : '0;
 
   rp_sequencer u_seq (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_soft_reset  (soft_reset),
       .i_cfg         (cfg),
+      .i_strobe      (strobe_seen),
       .i_accept      (accept),
       .i_tag         (acc_tag),
       .i_tag_gap     (tag_gap),
       .i_selftest    (golden_slot),
-      .i_missing     (missing),
-      .i_offphase    (offphase),
       .i_inframe     (inframe),
       .i_alarm       (alarm),
       .i_mem_req     (3'b000),
@@ -206,6 +207,18 @@ module tb_fe_seq;
     int idx;
   } raw_t;
 
+  // Classification of one cycle, which the front end presents in the next
+  typedef struct {
+    bit   accept;
+    tag_t tag;
+    bit   gap;
+    bit   missing;
+    bit   inframe;
+    bit   dropped;
+    bit   golden;
+    bit   displaced;
+  } event_t;
+
   int                          cyc;
   int                          errors = 0;
   bit                          checking = 0;
@@ -245,6 +258,7 @@ module tb_fe_seq;
   token_t                      tok_seen            [int];  // last valid token read per tag
   bit                          exit_ok_prev;
   int                          exit_ok_since;
+  event_t                      ev_due;
 
   // coverage of the events the scenarios aim at
   int                          n_accept = 0;
@@ -299,7 +313,7 @@ module tb_fe_seq;
     rd_plan[f.rd_cycle] = frames.size() - 1;
   endfunction
 
-  // Word k of a frame, at the raw tap in cycle c, reaches every link in cycle c + 3
+  // Word k of a frame, at the raw tap in cycle c, reaches every link in cycle c + 2
   function automatic void plan_links(input int c, input cells_t cells, input gain_word_t gains);
     act_t [FE_CELLS-1:0] acts;
     acts = ref_act(cells, gains);
@@ -307,7 +321,7 @@ module tb_fe_seq;
       int q;
       int t;
       q = int'(m_link[l].pair);
-      t = c + 3;
+      t = c + 2;
       if (!edge_mask.exists(t)) begin
         edge_mask[t] = '0;
         edge_plan[t] = '0;
@@ -329,6 +343,22 @@ module tb_fe_seq;
     n_edge += $countones(mask);
   endfunction
 
+  // The classification of the cycle before, from the front end's event register
+  function automatic void check_events();
+    event_t e;
+    e = ev_due;
+    if (accept !== e.accept) fail($sformatf("accept %b, model %b", accept, e.accept));
+    if (e.accept && acc_tag !== e.tag) fail($sformatf("tag %h, model %h", acc_tag, e.tag));
+    if (e.accept && tag_gap !== e.gap) fail($sformatf("tag gap %b, model %b", tag_gap, e.gap));
+    if (missing !== e.missing) fail($sformatf("missing %b, model %b", missing, e.missing));
+    if (inframe !== e.inframe) fail($sformatf("in-frame %b, model %b", inframe, e.inframe));
+    if (dropped !== e.dropped) fail($sformatf("dropped %b, model %b", dropped, e.dropped));
+    if (golden_slot !== e.golden) fail($sformatf("golden slot %b, model %b", golden_slot, e.golden));
+    if (displaced !== e.displaced)
+      fail($sformatf("displaced %b, model %b", displaced, e.displaced));
+    ev_due = '{default: 0};
+  endfunction
+
   function automatic void plan_period(input int c);
     cap0_plan[c+START_LAT-1+m_es] = 1;
     cap1_plan[c+START_LAT+m_es]   = 1;
@@ -343,21 +373,32 @@ module tb_fe_seq;
   // Nothing is classified; the strobe sampled in this cycle is lost, the tiles are stopped if
   // they count, and every frame in flight is dropped. The read and the captures leave
   // registers loaded before the soft reset, so they follow the plan of this cycle, and the
-  // egress drops them.
+  // egress drops them. The expect register and the event register were loaded before it too,
+  // and the raw tap shows the word of the cycle before, which goes no further.
   task automatic soft_step(input int c);
     bit counting;
     bit read_due;
+    bit m_expect;
     counting = m_state inside {SEQ_RUN, SEQ_DRAIN, SEQ_STOPPING};
     read_due = rd_plan.exists(c) && frames.size() > rd_plan[c] && frames[rd_plan[c]].rd_cycle == c;
+    m_expect = (m_state == SEQ_RUN) && (c > m_t0) && ((c - m_t0) % m_ii == 0);
     if (state !== m_state) fail($sformatf("state %s, model %s", state.name(), m_state.name()));
-    if (expect_frame || accept || missing || inframe || offphase || dropped)
-      fail("frame path active in the soft-reset cycle");
+    if (expect_frame !== m_expect) fail($sformatf("expect %b, model %b", expect_frame, m_expect));
+    if (strobe_seen !== (pin_strobe.exists(c - 1) ? pin_strobe[c-1] : 1'b0))
+      fail("sampled strobe in the soft-reset cycle");
+    check_events();
     if (tok_rd && !read_due) fail("token read in the soft-reset cycle outside a read cycle");
     if (read_due && frames[rd_plan[c]].valid && (!tok_rd || !token.valid || token.tag !== frames[rd_plan[c]].tag))
       fail("token due in the soft-reset cycle not presented");
     if (eg_cap !== {cap1_plan.exists(c), cap0_plan.exists(c)})
       fail($sformatf("captures %b in the soft-reset cycle off the plan", eg_cap));
-    if (raw_valid) fail("raw word in the soft-reset cycle");
+    if (raw_plan.exists(c)) begin
+      if (!raw_valid || raw_word !== pin_cells[raw_plan[c].pin_cycle] ||
+          int'(raw_idx) != raw_plan[c].idx)
+        fail("raw word in the soft-reset cycle");
+    end else if (raw_valid) begin
+      fail("raw word in the soft-reset cycle outside an accepted frame");
+    end
     if (sync_plan.exists(c)) begin
       sync_t sy;
       sy = sync_plan[c];
@@ -480,20 +521,23 @@ module tb_fe_seq;
     gap = s && acc && (m_state == SEQ_RUN) && (tg != m_last_tag + 8'd1);
     if (gold && !s) tg = m_last_tag + 8'd1;
 
-    // classification
+    // classification, presented by the front end in the next cycle
     if (state !== m_state) fail($sformatf("state %s, model %s", state.name(), m_state.name()));
     if (expect_frame !== m_expect) fail($sformatf("expect %b, model %b", expect_frame, m_expect));
-    if (accept !== acc) fail($sformatf("accept %b, model %b", accept, acc));
-    if (acc && acc_tag !== tg) fail($sformatf("tag %h, model %h", acc_tag, tg));
-    if (acc && tag_gap !== gap) fail($sformatf("tag gap %b, model %b", tag_gap, gap));
-    if (missing !== miss) fail($sformatf("missing %b, model %b", missing, miss));
-    if (inframe !== infr) fail($sformatf("in-frame %b, model %b", inframe, infr));
-    if (offphase !== off) fail($sformatf("off-phase %b, model %b", offphase, off));
-    if (dropped !== drop) fail($sformatf("dropped %b, model %b", dropped, drop));
+    if (strobe_seen !== s) fail($sformatf("sampled strobe %b, model %b", strobe_seen, s));
     if (mem_allow !== (m_state == SEQ_CONFIG)) fail("mem_allow");
-    if (golden_slot !== gold) fail($sformatf("golden slot %b, model %b", golden_slot, gold));
-    if (displaced !== (gold && s)) fail($sformatf("displaced %b, model %b", displaced, gold && s));
     if (fe_mismatch || seq_mismatch) fail("TMR mismatch without an upset");
+    check_events();
+    ev_due = '{
+        accept: acc,
+        tag: tg,
+        gap: gap,
+        missing: miss,
+        inframe: infr,
+        dropped: drop,
+        golden: gold,
+        displaced: gold && s
+    };
     n_accept += acc;
     n_missing += miss;
     n_gap += gap;
@@ -503,14 +547,14 @@ module tb_fe_seq;
     n_golden += gold;
     n_displaced += gold && s;
 
-    // front-end words of an accepted frame
+    // front-end words of an accepted frame, from the word stage
     if (acc) begin
       for (int k = 0; k < FE_WORDS; k++) begin
         raw_t r;
         r.pin_cycle = c - 1 + k;
         r.idx = k;
-        if (gold) gold_plan[c+k] = k;
-        else raw_plan[c+k] = r;
+        if (gold) gold_plan[c+1+k] = k;
+        else raw_plan[c+1+k] = r;
       end
       m_last_acc = c;
       if (s) m_last_tag = tg;
@@ -613,10 +657,7 @@ module tb_fe_seq;
       fail("raw word outside an accepted frame");
     end
     if (gold_plan.exists(c)) begin
-      if (!golden_rd || int'(golden_idx) != gold_plan[c]) fail("golden word not read");
       plan_links(c, golden_tab[gold_plan[c]], gain_eff[gold_plan[c]]);
-    end else if (golden_rd) begin
-      fail("golden word read outside a golden slot");
     end
     check_links(c);
     n_gain_ce += gain_ce;
@@ -809,6 +850,7 @@ module tb_fe_seq;
     edge_mask.delete();
     raw_plan.delete();
     gold_plan.delete();
+    ev_due = '{default: 0};
     for (int k = 0; k < FE_WORDS; k++) gain_eff[k] = '0;
     wait_cycle(first + length);
     checking = 1;
@@ -1127,6 +1169,28 @@ module tb_fe_seq;
         fail("frame read after a soft reset in the cycle before its read");
     end
     stop_run(200);
+
+    // soft reset in each cycle around an expected strobe, with the strobe and without it: the
+    // strobe at the pins in cycle S+d is classified in cycle S+d+1
+    for (int present = 0; present < 2; present++) begin
+      for (int d = -2; d <= 1; d++) begin
+        int missing_before;
+        int dropped_before;
+        configure(16, 0, 13);
+        c0 = cyc + 3;
+        plan_frames(c0, 16, '{130, 131, present ? 132 : -1, 133, 134});
+        soft_plan[c0+2*16-d] = 1;
+        missing_before = n_missing;
+        dropped_before = n_dropped;
+        wait_cycle(c0 + 2 * 16 + 6);
+        if (n_missing - missing_before != int'(!present && d == -2))
+          fail($sformatf("soft reset at d %0d: %0d missing slots", d, n_missing - missing_before));
+        if (n_dropped != dropped_before)
+          fail($sformatf("soft reset at d %0d: %0d strobes dropped", d, n_dropped - dropped_before));
+        wait_cycle(c0 + 5 * 16 + 40);
+        stop_run(200);
+      end
+    end
 
     // LINK SETTINGS
     // every pair on every link at II 16 and II 64

@@ -19,7 +19,6 @@ module tb_maint;
   logic                   rst_n;
   cfg_t                   cfg;
   logic                   accept;
-  logic                   missing;
   seq_state_e             state;
   logic                   expect_strobe;
   tmr_bit_t               sync_start;
@@ -42,8 +41,6 @@ module tb_maint;
   logic                   seq_mismatch;
   logic                   running;
 
-  assign missing = expect_strobe && !accept;
-
   for (genvar k = 0; k < 3; k++) begin : g_req
     assign mem_req[k] = mem_cmd[k].req;
   end
@@ -54,12 +51,11 @@ module tb_maint;
       .i_rst_n       (rst_n),
       .i_soft_reset  (1'b0),
       .i_cfg         (cfg),
-      .i_accept      (accept),
+      .i_strobe      (accept),
+      .i_accept      (1'b0),
       .i_tag         ('0),
       .i_tag_gap     (1'b0),
       .i_selftest    (1'b0),
-      .i_missing     (missing),
-      .i_offphase    (1'b0),
       .i_inframe     (1'b0),
       .i_alarm       (alarm),
       .i_mem_req     (mem_req),

@@ -52,13 +52,11 @@ module tb_selftest;
   tag_t acc_tag;
   logic tag_gap;
   logic missing;
-  logic offphase;
+  logic strobe;
   logic inframe;
   logic dropped;
   logic golden_slot;
   logic displaced;
-  logic golden_rd;
-  logic [1:0] golden_idx;
   golden_word_t golden_word;
   logic [IN_LINKS-1:0] edge_valid;
   link_t [IN_LINKS-1:0] edge_data;
@@ -109,17 +107,15 @@ module tb_selftest;
       .i_expect      (expect_frame),
       .i_golden_take (take),
       .i_link_cfg    (link_cfg),
+      .o_strobe      (strobe),
       .o_accept      (accept),
       .o_tag         (acc_tag),
       .o_tag_gap     (tag_gap),
       .o_missing     (missing),
-      .o_offphase    (offphase),
       .o_inframe     (inframe),
       .o_dropped     (dropped),
       .o_golden_slot (golden_slot),
       .o_displaced   (displaced),
-      .o_golden_rd   (golden_rd),
-      .o_golden_idx  (golden_idx),
       .i_golden_word (golden_word),
       .o_edge_valid  (edge_valid),
       .o_edge_data   (edge_data),
@@ -142,12 +138,11 @@ module tb_selftest;
       .i_rst_n       (rst_n),
       .i_soft_reset  (soft_reset),
       .i_cfg         (cfg),
+      .i_strobe      (strobe),
       .i_accept      (accept),
       .i_tag         (acc_tag),
       .i_tag_gap     (tag_gap),
       .i_selftest    (golden_slot),
-      .i_missing     (missing),
-      .i_offphase    (offphase),
       .i_inframe     (inframe),
       .i_alarm       (1'b0),
       .i_mem_req     (3'b000),
@@ -171,11 +166,9 @@ module tb_selftest;
       .i_soft_reset    (soft_reset),
       .i_start         (start),
       .i_state         (state),
+      .i_expect        (expect_frame),
       .i_signature     (signature),
       .o_take          (take),
-      .i_slot          (golden_slot),
-      .i_word_rd       (golden_rd),
-      .i_word_idx      (golden_idx),
       .o_word          (golden_word),
       .i_frame_valid   (frame_valid),
       .i_frame_selftest(frame.flags.selftest),
@@ -371,14 +364,15 @@ module tb_selftest;
       if (u_st.u_golden_table.i_frame_rd && u_st.u_golden_table.dec_single &&
           u_fe.u_gain_table.i_frame_rd && u_fe.u_gain_table.dec_single)
         ce_pairs++;
+      // The front end reports the golden slot a cycle after it classifies the slot.
       if (golden_slot) begin
-        slot_cycle  = cyc;
+        slot_cycle  = cyc - 1;
         slot_strobe = displaced;
         for (int k = 0; k < FE_WORDS; k++) begin
-          edge_expect[cyc+3+k] = ref_edge(golden[k], gains[k]);
+          edge_expect[cyc+2+k] = ref_edge(golden[k], gains[k]);
         end
       end
-      if (golden_rd && raw_valid) fail("raw tap driven by a golden word");
+      if (u_st.word_rd_r && raw_valid) fail("raw tap driven by a golden word");
       if (edge_expect.exists(cyc)) begin
         if (edge_valid !== '1 || edge_data !== edge_expect[cyc])
           fail($sformatf(
