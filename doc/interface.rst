@@ -613,7 +613,9 @@ Counters count events of the frame path (``MISSING``, ``DROPPED``, ``TAG_ERRORS`
 reloaded; ``CONTROL_UPSETS`` and ``CONFIG_UPSETS``: cycles in which the copies of a
 triplicated register disagreed; ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``: memory and table
 reads, the golden frame table included). When two events of one counter meet in a cycle, the
-counter counts one. A soft reset clears the frame-path counters only.
+counter counts one. A soft reset clears the frame-path counters only. ``MISSING``,
+``DROPPED``, ``TAG_ERRORS`` and ``DISPLACED`` count the strobe, or the empty expected cycle,
+at the pins in cycle 0 at the end of cycle 2, one cycle after it is classified.
 
 We read a 16-bit counter atomically through a snapshot of its high byte:
 
@@ -841,8 +843,12 @@ At the ports:
 * this includes a frame whose flags are read in ``S`` or ``S+1``. The flag read and the
   egress captures of ``S+1`` are formed from the state after the soft reset, in which no
   frame is in flight, so nothing is read or captured in ``S+1``;
+* the event of a strobe or of an empty expected cycle at the pins in cycle ``S-2`` is
+  classified in ``S-1`` and reaches its counter in ``S``, where the soft reset clears it with
+  the counter;
 * a strobe at the pins in cycle ``S-1`` is classified in ``S``, and is neither accepted nor
-  counted;
+  counted. An expected cycle at the pins in ``S-1`` without a strobe is not counted as
+  missing either;
 * a strobe at the pins in cycle ``S`` or later meets the state after the soft reset. In
   ``ARMED`` the strobe at the pins in cycle ``S`` is accepted, starts the array and is
   period 0. The first frame after a soft reset never carries the tag-gap flag;

@@ -50,11 +50,13 @@ Frame pipeline
      - strobe, tag and word 0 at the pins
      -
    * - 1
-     - input register; strobe classified (accept, missing, off-phase, in-frame)
-     - phase 0 of the period; token written
+     - input register; strobe classified (accept, missing, off-phase, in-frame) into the
+       event register
+     - phase 0 of the period; start or drain decided from the sampled strobe
    * - 2
-     - gain word decoded (SECDED)
-     - start and period sync copies leave the sequencer; SRAM read of step 0
+     - event register out; word stage and raw tap; gain word decoded (SECDED)
+     - token written (phase 1); start and period sync copies leave the sequencer; SRAM read
+       of step 0
    * - 3
      - gain multiply, round, saturate
      - sync copies in the tile input registers (issue cycle of step 0); SRAM data out into
@@ -683,14 +685,6 @@ from the RTL.
      - ``i_token``, ``i_tok_rd``, ``i_soft_reset``
      - ``o_frame``, ``o_frame_valid``
      - RTL fix (egress frame)
-   * - ``rp_sequencer``
-     - ``i_soft_reset``
-     - ``o_expect``
-     - RTL fix (expected frame)
-   * - ``rp_fe_port``
-     - ``i_expect``
-     - ``o_missing``, ``o_offphase``
-     - RTL fix (expected frame), from the RTL
    * - ``rp_fe_port``
      - ``i_link_cfg``
      - ``o_edge_data``
@@ -699,6 +693,10 @@ from the RTL.
      - ``i_addr``, ``i_reg_addr``
      - ``o_rdata``, ``o_rhit``, ``o_reg_rdata``, ``o_reg_rhit``
      - RTL fix (register bus), from the RTL
+   * - ``rp_selftest``
+     - ``i_start``, ``i_state``, ``i_soft_reset``, ``i_signature``
+     - ``o_refused``, ``o_pass``, ``o_fail``
+     - open, from the RTL (the three events can be registered like the front end's)
 
 
 Register bus
@@ -722,13 +720,36 @@ Egress frame
    adds one cycle of latency, 56 cycles for the reference network at II 32 against the limit
    of 80, and 73 cycles to the trigger decision against 96.
 
-Expected frame
-   The sequencer drops ``o_expect`` in a soft-reset cycle, and the front end forms
-   ``o_missing`` and ``o_offphase`` from ``i_expect`` with no register. The state of the
-   sequencer thus reaches its own token table through the front end in one cycle, and
-   ``o_expect`` alone arrives 6.67 ns after the edge at the slow corner. The fix is the one given with the registered token: the front
-   end gates its missing count with the soft reset itself, and the sequencer forms
-   ``o_expect`` a cycle ahead in a register.
+Expected frame (built)
+   The sequencer used to drop ``o_expect`` in a soft-reset cycle, and the front end formed
+   its classification from ``i_expect`` with no register, so the state of the sequencer
+   reached its own token table through the front end in one cycle, and ``o_expect`` alone
+   arrived 6.67 ns after the edge at the slow corner. We cut the loop at both ends:
+
+   * the sequencer loads ``o_expect`` a cycle ahead, from the next state and phase, into the
+     triplicated register ``u_expect``. It is no longer gated by the soft reset, so the front
+     end gates its missing event with ``i_soft_reset`` itself, as it already did the strobe;
+   * the front end registers its classification in the triplicated event register
+     ``u_event`` and presents it in cycle 2. The tag of the frame is then read from the
+     previous-tag register;
+   * the sequencer takes the sampled strobe (``o_strobe``, the voted input register) and
+     decides the start in ``ARMED`` and the drain in ``RUN`` itself, in cycle 1. In ``RUN``
+     the front end's off-phase and in-frame strobes are exactly the strobes outside phase 0,
+     because the in-frame window never reaches phase 0, so both units agree;
+   * the token of a period is written at phase 1 from the registered classification, and
+     the alarm of phase 0 is carried into it by ``u_alarm``. An in-frame strobe marks the
+     token at phase 4 at the latest, and the earliest read is at phase 7, so every token,
+     tag and flag is what it was with the write at phase 0.
+
+   A register on the sequencer's inputs alone would have left the front end's outputs
+   combinational from ``i_expect``, so the register sits at the front end's outputs. The
+   start and the drain could not take a cycle more, because the start sync sets the tile
+   timing (``START_LAT``) and a drain must stop the tiles at the boundary that follows an
+   early strobe, hence the sampled strobe. Two more outputs of the front end were formed from
+   the classification. The raw tap now leaves the word stage, in cycle ``2+k`` for word
+   ``k``. The self-test finds the golden slot itself from ``o_expect``, the state and its own
+   take flag, so the front end no longer sends it a read request. The counters count every
+   frame-path event one cycle later than before, which the interface specification states.
 
 Edge links across the array
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1084,15 +1105,21 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
    * - ``i_expect``
      - in
      - ``logic``
-     - cycle 1 of an expected frame in ``RUN`` (phase 0)
+     - cycle 1 of an expected frame in ``RUN`` (phase 0), not gated by the soft reset
+   * - ``o_strobe``
+     - out
+     - ``logic``
+     - cycle 1: the voted strobe input register, not gated by the soft reset
    * - ``o_accept``, ``o_tag``, ``o_tag_gap``
      - out
      -
-     - cycle 1: the strobe is accepted (``ARMED``, or expected in ``RUN``)
-   * - ``o_missing``, ``o_offphase``, ``o_inframe``, ``o_dropped``
+     - cycle 2: the strobe classified in cycle 1 was accepted (``ARMED``, or expected in
+       ``RUN``), from the event register ``u_event``; ``o_tag`` from the previous-tag register
+   * - ``o_missing``, ``o_inframe``, ``o_dropped``, ``o_golden_slot``, ``o_displaced``
      - out
      - ``logic``
-     - cycle 1 events; ``o_inframe`` and ``o_offphase`` also raise ``o_dropped``
+     - cycle 2 events from ``u_event``; ``o_inframe`` and an off-phase strobe also raise
+       ``o_dropped``, and nothing classified in a soft-reset cycle raises any of them
    * - ``i_link_cfg``
      - in
      - ``link_cfg_t [15:0]``
@@ -1104,7 +1131,7 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
    * - ``o_raw_valid``, ``o_raw_word``, ``o_raw_idx``
      - out
      -
-     - input register of accepted frames, word ``k`` in cycle ``1+k``
+     - word stage of accepted front-end frames, word ``k`` in cycle ``2+k``
    * - ``i_gain_we``, ``i_gain_idx``, ``i_gain_wdata``
      - in
      -
@@ -1119,14 +1146,15 @@ word stage (``word_valid_r``, ``word_idx_r``) and by the host on ``i_gain_rd``. 
 word is registered in ``gain_word_r``, which also returns a host read two cycles after
 ``i_gain_rd``.
 
-The front end requests a golden word in the cycle of its word (``o_golden_rd``,
-``o_golden_idx``). The self-test registers the request (``word_rd_r``, ``word_idx_r``) and
-reads and corrects the word in the next cycle, together with the gain word of the same
-index. The front end puts it in place of the input word at the gain stage
-(``word_golden_r`` selects ``i_golden_word`` into ``gain_cells_r``), so a golden frame has
-the timing of a front-end frame. With the read in the request cycle, the path from the front
-end's word stage through the self-test's corrector and back did not fit between the port
-delays of the two layout units.
+The self-test finds the golden slot from the same registered state, ``o_expect`` and take
+flag that the front end classifies with, and registers its four word reads (``word_rd_r``,
+``word_idx_r``). It reads and corrects golden word ``k`` in cycle ``2+k``, together with the
+gain word of the same index. The front end puts it in place of the input word at the gain
+stage (``word_golden_r`` selects ``i_golden_word`` into ``gain_cells_r``), so a golden frame
+has the timing of a front-end frame. The read request used to come from the front end's
+classification, which put a path from ``i_expect`` to the self-test. With the read in the
+request cycle, the path from the front end's word stage through the self-test's corrector
+and back did not fit between the port delays of the two layout units.
 
 ``rp_cfg_table``
 ^^^^^^^^^^^^^^^^
@@ -1215,11 +1243,16 @@ simulator refuse a ``link`` line with a nonzero delay.
      - in
      - ``cfg_t``
      - voted configuration
-   * - ``i_accept``, ``i_tag``, ``i_tag_gap``, ``i_missing``, ``i_offphase``,
-       ``i_inframe``
+   * - ``i_strobe``
+     - in
+     - ``logic``
+     - sampled strobe of the front end, cycle 1; starts the array in ``ARMED`` and drains it
+       when seen in ``RUN`` outside phase 0
+   * - ``i_accept``, ``i_tag``, ``i_tag_gap``, ``i_selftest``, ``i_inframe``
      - in
      -
-     - from the front end, cycle 1
+     - from the front end's event register, cycle 2: the token written at phase 1, and an
+       in-frame strobe that marks the token of its period invalid
    * - ``i_alarm``
      - in
      - ``logic``
@@ -1239,7 +1272,7 @@ simulator refuse a ``link`` line with a nonzero delay.
    * - ``o_expect``
      - out
      - ``logic``
-     - phase 0 in ``RUN``
+     - phase 0 in ``RUN``, from the voted register ``u_expect``
    * - ``o_sync_start``, ``o_sync_stop``, ``o_sync_period``
      - out
      - ``tmr_bit_t``
@@ -1285,10 +1318,13 @@ UNIT=rp_sequencer``). Three things differ from that read:
   the token leaves invalid. When it is first seen low in the read cycle, the token has
   already been loaded and leaves without the flag.
 
-One path from an input port to an output port is left. ``i_soft_reset`` gates ``o_expect``,
-because the front end reads ``o_expect`` in the soft-reset cycle to count a missing frame,
-and a registered ``o_expect`` would count one there. Removing it needs the front end to gate
-its missing count with the soft reset itself.
+No input port reaches an output port through logic. ``o_expect`` leaves ``u_expect``,
+which is loaded a cycle ahead from the next state and phase, and ``o_state`` and
+``o_mem_allow`` are the voted state and a compare of it. The front end presents its
+classification a cycle after the strobe is classified, so the token of a period is written
+at phase 1 (``token_write``), and ``u_alarm`` carries an alarm of phase 0 into it. The start
+and the drain are taken from ``i_strobe`` in the classification cycle, so the tiles keep
+their timing. The layout notes give the reasons (expected frame).
 
 The sync and maintenance copies (``g_sync[k]``) are each written by a kept process of their
 own. Written from one process, Yosys merged the three copies of each bit into one flop, so

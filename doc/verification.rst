@@ -67,14 +67,17 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        slot
    * - ``fe_seq``
      - front-end port and sequencer
-     - strobe classification, tokens, drain and relock, stopping, alarm at the read
-       boundary, gain arithmetic, gain table correction and write-back, soft reset alone, in
+     - strobe classification (presented a cycle later from the event register), tokens,
+       drain and relock, stopping, alarm at the read boundary, gain arithmetic, gain table
+       correction and write-back, soft reset alone, in
        mid-traffic, in ``DRAIN`` and ``STOPPING``, and a strobe in its first cycle, every
        pair on every input link at II 16 and 64, a soft reset with half of a frame on the
        links, golden frames on the links, reset in mid-frame, timing and
        addresses of the maintenance syncs, an alarm in the cycle before a read (flags the
        frame) and in the read cycle (does not), the registered read and captures in a
-       soft-reset cycle, a soft reset in the cycle before a read cycle (the frame is lost)
+       soft-reset cycle, a soft reset in the cycle before a read cycle (the frame is lost),
+       a soft reset two cycles after, one cycle after, in the cycle of and one cycle before
+       an expected strobe at the pins, with the strobe there and missing
    * - ``cfg``, ``i2c``
      - configuration store, monitor, register file, I2C target
      - range refusals, link settings and their upsets, counters, sticky bits, register access over I2C, atomic counter reads
@@ -143,6 +146,13 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        cuts an uplink packet; self-test at full rate with signature pass and fail and a
        refused command; configuration over I2C (registers, gain table, golden frame, one
        tile's memories; the other tiles by backdoor) with read-back and atomic counters
+   * - ``top_soft_reset_slot``
+     - ``rp_encoder_top``
+     - a soft reset two cycles after, one cycle after, in the cycle of and one cycle before an
+       expected strobe at the pins, with the strobe there and missing: ``ARMED`` after ``S``,
+       ``MISSING``, ``DROPPED`` and ``TAG_ERRORS`` zero after ``S`` and after the restart, no
+       lockstep error counted, frames accepted before ``S`` lost and the first strobe at the
+       pins in ``S`` or later starting period 0 with every later frame bit-exact
    * - ``top_reset_cut_words``
      - ``rp_encoder_top``
      - a hard reset asserted on each of the words 1 to 4 of an uplink packet: the words before the
@@ -436,9 +446,12 @@ from the sequencer.
 
 The frame property is checked against shadow tokens in the harness. Each accepted frame gets
 an entry with its tag and age, a frame leaving must find its entry at exactly its latency and
-clears it, and no entry may grow older than its latency. The induction also asserts that the
-sequencer phase, period, elapsed count, run flags and token table agree with the shadow. These
-hold at II 8 only, because the phase and period are compared with slices of the age.
+clears it, and no entry may grow older than its latency. The front end presents an accepted
+frame a cycle after its classification, so an entry starts at age 2. The induction also
+asserts that the sequencer phase, period, elapsed count, run flags and token table agree with
+the shadow, that ``o_expect`` is high exactly in phase 0 of ``RUN``, and that an accepted frame
+is presented in phase 1. These hold at II 8 only, because the phase and period are compared
+with slices of the age.
 
 The target runs as many tasks at a time as the machine has cores, longest first. On a loaded
 machine the longest were ``seq_cover`` (341 s), ``array`` (92 s) and ``seq`` (71 s). The

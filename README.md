@@ -159,7 +159,7 @@ with backpressure). Its bench runs on the RTL in Verilator first.
 | Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (72 control, 77 configuration, 73 datapath, 89 single SRAM with 19 in the raw store, 86 double SRAM with 27 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted, each tied to a datapath upset; 35 double errors in executed tile words flagged 54 decisions, 24 found by scrub, none missed; 7 packets read from a row with a planted double error, 7 packets flagged uncorrectable | `make test` (`trig_upset_full`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | encoder: 97.3% of lines (917 of 942), 93.7% of branches, 9 of 9 cover points; trigger: 97.6% of lines (1,116 of 1,144), 93.4% of branches, 14 of 14 cover points | `make coverage` |
-| Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset (the sequencer's voted sync copies included): all unbounded (abc pdr, or k-induction of length 8); two covers reached at steps 10 and 73 | `make formal` |
+| Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset (the sequencer's voted sync copies included): all unbounded (abc pdr, or k-induction of length 8); two covers reached at steps 73 and 74 | `make formal` |
 | Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows, 24 in control logic, all run in CI: 44 killed, M25 and M57 waived | `make mutants-ci` |
 | CI time, `.ci/run` from a clean clone with an empty HOME | 120 minutes on a 2-core machine; half an hour aimed at | 8 cores: 21 min 41 s at 14e8caf (lint 26 s, elab 23 s, test 1,072 s, coverage 6 s, formal 54 s, mutants 141 s; 133 passed, 0 failed). 2 cores (`taskset -c 0,1`, nproc 2): 28 min 24 s at 3333fa9, before the RTL changes and new tests of this round were merged (lint 27 s, elab 24 s, test 1,288 s, coverage 4 s, formal 45 s, mutants 338 s; 124 passed, 0 failed). The final tree has not been timed on two cores: its cost table (`dv/tests/costs.tsv`) sums to 4,134 CPU seconds for `make test`, about 35 minutes on two cores before the other stages | `bash .ci/run` |
 
@@ -183,13 +183,17 @@ placement only.
   (with its codeword register), the self-test and the raw-frame pipe have not finished, so
   `make pnr` has not run end to end. Five of the passing units and the scorer were laid out
   with earlier hold margins and have not been run again with the final one.
-- Three paths cross several layout units in one cycle and exceed 10.4 ns when the unit
+- Two paths cross several layout units in one cycle and exceed 10.4 ns when the unit
   figures are summed at the slow corner: the register read bus (I2C target, register file,
-  register owner, about 11.7 ns), the egress frame (sequencer token, egress, uplink
-  formatter, about 10.6 ns) and the expected frame (sequencer `o_expect` through the front
-  end's missing count and back, which also leaves the sequencer's one port-to-port path,
-  `i_soft_reset` to `o_expect`). The registers that would cut them are proposed in the
-  layout notes and not built. The egress register would add one cycle of latency.
+  register owner, about 11.7 ns) and the egress frame (sequencer token, egress, uplink
+  formatter, about 10.6 ns). The registers that would cut them are proposed in the layout
+  notes and not built. The egress register would add one cycle of latency. The third, the
+  expected frame, is cut by registers in the sequencer and the front end; no layout has been
+  run with them.
+- The self-test still has port-to-port paths outside the register bus: `i_start`, `i_state`
+  and `i_soft_reset` reach `o_refused`, and `i_signature` and `i_soft_reset` reach `o_pass`
+  and `o_fail` through the signature compare. They are listed in the layout notes and not
+  yet registered.
 - The hold margin at outputs puts two to four delay cells on most register-driven outputs,
   so they arrive at 4 to 4.7 ns at the slow corner, beyond the 30% that the neighbouring
   unit's input budget assumes, and small units grow (egress from 15,900 to 25,900 um2).
