@@ -910,6 +910,79 @@ module tb_encoder;
     $display("%0d soft reset pulses, %0d packets cut", soft_resets, u_up.cut_packets);
   endtask
 
+  // SOFT RESET AROUND AN EXPECTED STROBE
+  // S falls two cycles after the expected strobe at the pins, one cycle after it, on it and
+  // one cycle before it, with the strobe there or missing. Every event classified before S is
+  // cleared with the counters, the strobe of S-1 is not counted, the block is in ARMED after
+  // S with nothing expected, and the first strobe at the pins in S or later starts period 0.
+  task automatic soft_reset_slot_case(int distance, bit present);
+    longint acted;
+    longint started;
+    longint target;
+    int duration;
+    int pulses;
+    int frames;
+
+    pulses = soft_resets;
+    started = cycle;
+    command(CMD_SOFT_RESET, acted);
+    duration = int'(acted - started);
+    check_pulse(acted, pulses);
+    sb.flush();
+    arm_at(cycle + 3);
+    frames = duration / cfg_ii + 2;
+    target = slot(frames) + distance;
+    fork
+      begin
+        u_fe.run(frames);
+        if (present) u_fe.run(1);
+        else u_fe.missing();
+        u_fe.run(3);
+      end
+      begin
+        pulses = soft_resets;
+        wait_until(target - duration);
+        command(CMD_SOFT_RESET, acted);
+        sb.check(acted == target, $sformatf("S at cycle %0d, aimed at %0d", acted, target));
+        wait_until(acted - 1);
+        u_up.expect_cut = 1;
+        wait_until(acted);
+        @(negedge clk);
+        for (int i = sb.pending.size() - 1; i >= 0; i--) if (sb.pending[i].strobe < acted) sb.pending.delete(i);
+        sb.arm();
+        u_up.flush();
+        u_up.expect_cut = 0;
+        sb.check(bd_state() == SEQ_ARMED, $sformatf("state %0d after S, expected ARMED", bd_state()));
+        check_pulse(acted, pulses);
+        @(negedge clk);
+        check_counter(CNT_MISSING, 0, "MISSING after S");
+        check_counter(CNT_DROPPED, 0, "DROPPED after S");
+        check_counter(CNT_TAG_ERRORS, 0, "TAG_ERRORS after S");
+        repeat (4) @(negedge clk);
+        check_counter(CNT_LOCKSTEP_ERRORS, 0, "LOCKSTEP_ERRORS");
+      end
+    join
+    $display("cycle %0d: soft reset %0d cycles after the expected strobe, strobe %s", acted, distance,
+             present ? "present" : "missing");
+
+    // the restarted run expects every strobe that followed, so nothing has been counted
+    check_counter(CNT_MISSING, 0, "MISSING after the restart");
+    check_counter(CNT_DROPPED, 0, "DROPPED after the restart");
+    check_counter(CNT_TAG_ERRORS, 0, "TAG_ERRORS after the restart");
+    drain();
+  endtask
+
+  task automatic test_soft_reset_slot();
+    u_i2c.half = 8;
+    u_i2c.negedge_drive = 1;
+    bring_up();
+    u_fe.run(4);
+    drain();
+    for (int present = 0; present < 2; present++)
+      for (int distance = 2; distance >= -1; distance--) soft_reset_slot_case(distance, present != 0);
+    $display("%0d soft reset pulses, %0d packets cut", soft_resets, u_up.cut_packets);
+  endtask
+
   task automatic arm_at(longint strobe);
     sb.arm();
     armed_strobe = strobe;
@@ -1162,6 +1235,7 @@ module tb_encoder;
       "upset_pending": test_upset_pending();
       "selftest": test_selftest();
       "soft_reset": test_soft_reset();
+      "soft_reset_slot": test_soft_reset_slot();
       "gate_vectors": test_gate_vectors();
       "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset": run_control_test(test_name);
       default: $fatal(1, "FAIL: unknown test %s", test_name);
