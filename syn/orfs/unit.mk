@@ -52,6 +52,13 @@ endif
 
 include $(ORFS_CONFIG)/synth.mk
 
+# The resizer's rebuffering in timing-driven global placement stops on the egress (RSZ-2008,
+# wire step options empty), so the egress is placed by wire length alone. Its paths run from
+# its inputs to one register stage.
+ifeq ($(UNIT),rp_egress)
+  export GPL_TIMING_DRIVEN = 0
+endif
+
 ifneq ($(filter rp_tile rp_raw_pipe,$(UNIT)),)
   export MACRO_PLACEMENT_TCL = $(ORFS_CONFIG)/unit_macros.tcl
   export MACRO_PLACE_HALO    = 10 10
