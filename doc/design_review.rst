@@ -6,7 +6,9 @@ read only the requirements and the plan. They worked concrete cases through it a
 only faults they could show. A second review of the plan, by reading only, added six cases.
 A third review read the revised reference mapping and area sections against the figures of
 the first build, a fourth read the third-round sections on the II 32 mapping and on area,
-and a fifth read the changes made for the release.
+and a fifth read the changes made for the release. The last table holds the faults in the
+timing between the layout units, found by the first unit layouts and by the port-to-port
+check, with the registers that fix them.
 Every finding below is folded into the design or the specification. The last column names
 the test or run that covers it, or says plainly that nothing covers it yet.
 
@@ -388,9 +390,10 @@ a directed test.
      - The read-ahead and the early slots act on the sync copies and commands in the cycle
        they reach the tile, after crossing the array, where they used to enter registers.
      - medium
-     - The tile's input ports carry the unit SDC's 30 % budget, so the tile layout times
-       these paths inside the tile. The wire across the array is estimated in the layout
-       notes.
+     - The syncs and memory commands leave their units straight from a register and take the
+       broadcast budget (3.7 ns at the tile pins, after a 2.4 ns wire across the array), so
+       the tile layout times these paths inside the tile against it. The voted II is now
+       registered in the tile as it arrives (X6).
      - ``make pnr-unit UNIT=rp_tile``
    * - C7
      - The area table predated the codeword register.
@@ -403,3 +406,96 @@ a directed test.
      - low
      - Kept for a command pair two cycles apart, which only the unit testbench drives.
      - ``tile_mem`` (deferred scrub read followed by a write)
+
+Timing between the layout units
+-------------------------------
+
+The units are laid out one by one against port budgets, and the first layouts showed that
+the budgets did not add up on the chip. These cases were worked from the unit layouts and
+from ``make ports``, which lists every path from an input port to an output port of a
+layout unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - Every output had to hold for 1.04 ns after the edge while a unit's own tree is about
+       0.25 ns deep at the fast corner, so hold repair put two to four delay cells on most
+       register outputs. They then arrived 4 to 4.7 ns after the edge, past the 3.12 ns that
+       the neighbour's input budget assumed.
+     - high
+     - Port delays are relative to a reference register of the unit, the top-level tree
+       balances the registers of all units within 0.1 ns, and inputs carry the hold margin.
+       Every connection class adds output arrival, wire and skew up to the receiving input
+       arrival, and the layout report fails on a late output.
+     - ``make pnr`` (output arrival against its limit in ``syn/pnr_report.py``)
+   * - X2
+     - A register read ran from the I2C target through the register file and the owner's
+       decoder back into the register file in one cycle, about 11.7 ns at the slow corner.
+     - high
+     - The register file registers the request and its ready, every owner registers its
+       read data and hit, and the I2C target takes the byte ``BUS_RD_LAT`` = 3 cycles after
+       the read.
+     - ``i2c``, ``cfg``, ``selftest``, ``scorer``, ``raw_pipe``, ``top_i2c_config`` and the
+       register tests of both variants; ``make ports``
+   * - X3
+     - The token read, the egress mask and the uplink or scorer register made one cycle of
+       about 10.6 ns.
+     - high
+     - The egress registers the frame, at one more cycle of latency (56 cycles for the
+       reference network at II 32, 73 to the trigger decision).
+     - ``uplink``, ``top_refnet_ii32``, ``trig_refnet_ii32``; ``make formal`` (seq)
+   * - X4
+     - The sequencer's ``o_expect`` passed through the front end's classification and back
+       into the token table in one cycle, and ``i_soft_reset`` reached ``o_expect``.
+     - high
+     - The sequencer loads ``o_expect`` a cycle ahead into a triplicated register, the front
+       end registers its classification and gates the missing event with the soft reset,
+       and the token is written at phase 1.
+     - ``fe_seq``, ``top_soft_reset_slot``; ``make formal`` (seq)
+   * - X5
+     - Links 8 to 15 crossed the array from the front end with no register, up to 6.7 mm,
+       about 2.6 ns on the average wire RC, with nothing left for skew.
+     - high
+     - Corner registers (``rp_edge_reg``) at the north-east and south-west corners, and the
+       front end launches these links a cycle earlier from its gain stage. Schedules are
+       unchanged.
+     - ``fe_seq``, ``top_refnet_ii32``, ``top_refnet_ii48``, ``top_refnet_ii64``,
+       ``trig_ii16_derand_full``; the leg table in the layout notes
+   * - X6
+     - In the tile layout the voted II ran from the tile's input through the step rules to
+       the SRAM data and address pins (-0.90 ns at the slow corner), and the OR of every
+       mismatch flag left the tile unregistered (-0.77 ns).
+     - high
+     - The tile registers the II in three copies as it arrives and registers its mismatch
+       event before it leaves. The II changes only while the array is stopped.
+     - ``make pnr-unit UNIT=rp_tile``, ``array`` (mismatch timing), ``tile_mem``
+   * - X7
+     - ``rp_tile_ctrl`` wrote its step rules twice, once on the current state for the
+       assertions and once on the next state for the read-ahead, so a fix to one could miss
+       the other.
+     - low
+     - One function applied to both, with assertions that tie the read-ahead to the issued
+       step and the counter. The rewrite is proved equivalent to the laid-out tile.
+     - ``scripts/unit_eqy.sh``, ``tile_mem``, ``make formal``
+   * - X8
+     - ``make ports`` found further port-to-port paths in the front end (``i_golden_take``,
+       ``i_soft_reset`` and ``i_state`` to the accept, tag and golden outputs) and in the
+       self-test (``i_start``, ``i_state``, ``i_soft_reset`` and ``i_signature`` to the
+       refusal and result pulses).
+     - high
+     - The front end's event register takes the whole classification, the raw tap leaves the
+       word stage, and the self-test finds its golden slot itself and registers its pulses.
+     - ``make ports``, ``fe_seq``, ``selftest``, ``top_selftest``
+   * - X9
+     - Hold repaired to 0.2 ns on the global-route estimate ended at -0.088 ns on the
+       extracted tile (sync input to the SRAM address).
+     - medium
+     - Hold is repaired to 0.4 ns in every unit.
+     - ``make pnr-unit UNIT=rp_tile``

@@ -1048,7 +1048,9 @@ slot. Cell ``j`` of the 640-bit raw frame is bits ``[10j+9:10j]``. Self-test fra
 stored.
 
 Word 0 of a frame arrives in cycle 1 of the frame (one cycle after its strobe at the pins) and
-takes the lowest free slot. A slot is taken from the cycle after the arrival. It is free again
+takes the lowest free slot. Words 1 to 3 are written into the slot of the word 0 before them,
+and a raw word with no word 0 since the last word 3 is not written. A slot is taken from the
+cycle after the arrival. It is free again
 from the cycle of the frame's trigger output when the decision does not queue the frame, and
 otherwise from the cycle in which the trailer of its packet is first presented. A frame that
 arrives when all 32 slots are taken is not stored.

@@ -105,6 +105,7 @@ module tb_raw_pipe;
   int     double_pct = 0;
   int     hdr_pct = 0;
   int     soft_at = -1;
+  int     stray_pct = 0;  // raw words with no word 0 before them, between frames
 
   task automatic fail(input string what);
     errors++;
@@ -481,6 +482,9 @@ module tb_raw_pipe;
       raw_idx   = 2'(e.k);
       raw_word  = frames[e.id].data[160*e.k+:160];
       raw_q_id  = e.id;
+    end else if ($urandom_range(99) < stray_pct) begin
+      raw_valid = 1'b1;
+      raw_idx   = 2'($urandom_range(1, 3));
     end
     if (dec_q.size() > 0 && dec_q[0].cycle == cycle) begin
       event_t e = dec_q.pop_front();
@@ -614,6 +618,17 @@ module tb_raw_pipe;
     end
     check_counters();
     check_status(0, 1'b0);
+
+    // Stray raw words between frames are not written. The front end never sends them, which
+    // the pipe asserts, so assertions are off for this phase.
+    $assertoff;
+    stray_pct = 10;
+    schedule(cycle + 5, 40, 20, 60, 90);
+    run_until_idle();
+    stray_pct = 0;
+    repeat (2) tick();
+    $asserton;
+    check_counters();
 
     // derandomizer full at II 16 with nine frames awaiting decision and the readout held off
     ready_pct = 0;
