@@ -427,7 +427,7 @@ module rp_fe_port
   a_far_first_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       far_valid && (gain_idx_r == '0) |-> $past(
-      o_accept, 2
+      accept, 2
   ));
 
   a_far_next_word :
@@ -455,7 +455,7 @@ module rp_fe_port
   for (genvar f = 0; f < FAR_LINKS; f++) begin : g_sva_far
     a_far_default_timing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
-        o_accept |-> ##2 o_far_valid[f] [* FE_WORDS]);
+        accept |-> ##2 o_far_valid[f] [* FE_WORDS]);
   end
 `endif
 
