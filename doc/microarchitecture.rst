@@ -712,10 +712,10 @@ allowance and the skew bound.
    * - far leg
      - front end to the corner register of links 8 to 15 (``o_far_*`` of ``rp_fe_port``, the
        inputs of ``rp_edge_reg``)
-     - 4.4 mm
-     - 1.7 ns
-     - 6.6 ns
-     - 8.4 ns
+     - 4.6 mm
+     - 1.8 ns
+     - 7.3 ns
+     - 9.2 ns
    * - corner leg
      - corner register to the tiles of column 3 or row 3 (the outputs of ``rp_edge_reg``)
      - 3.3 mm
@@ -727,8 +727,8 @@ The tile uses the syncs and memory commands in the cycle they arrive, so its inp
 an early arrival, and the sequencer and the register file must drive them straight from a
 register. The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which
 registers them at the corner of the array. The corner register has nothing but an input
-buffer and its setup time behind its inputs, so its inputs may arrive as late as 8.4 ns, and
-the front end may launch the far legs late.
+buffer, its hold delay and its setup time behind its inputs, about 1 ns at the slow corner,
+so its inputs may arrive as late as 9.2 ns, and the front end may launch the far legs late.
 
 Two connections have two cycles for setup, and they are the only timing exceptions of the
 SDC:
@@ -946,9 +946,13 @@ the unit constraints (``syn/orfs/unit.sdc``, port budgets):
      - 2.4 ns (6.2 mm)
      - 5.2 ns
    * - far leg
-     - 6.6 ns
-     - 1.7 ns (4.4 mm)
-     - 8.4 ns at the corner register
+     - 7.3 ns
+     - 1.8 ns (4.6 mm)
+     - 9.2 ns at the corner register
+   * - corner leg
+     - 3.8 ns
+     - 1.3 ns (3.3 mm)
+     - 5.2 ns
 
 .. list-table::
    :header-rows: 1
@@ -972,40 +976,41 @@ the unit constraints (``syn/orfs/unit.sdc``, port budgets):
      - 4.37 mm
      - 1.70 ns
      - far leg
-     - 8.40 ns of 8.4 ns
+     - 9.10 ns of 9.2 ns
    * - E links, north-east corner to rows 0, 1, 2 and 3 of column 3
      - 0.33, 0.99, 1.65 and 2.31 mm
      - 0.13, 0.39, 0.64 and 0.90 ns
-     - neighbour
-     - 5.10 ns of 5.2 ns
+     - corner leg
+     - 4.80 ns of 5.2 ns
    * - S links, front end to the south-west corner register
      - 3.41 mm
      - 1.33 ns
      - far leg
-     - 8.03 ns of 8.4 ns
+     - 8.73 ns of 9.2 ns
    * - S links, south-west corner to columns 0, 1, 2 and 3 of row 3
      - 0.45, 1.35, 2.25 and 3.15 mm
      - 0.18, 0.53, 0.88 and 1.23 ns
-     - array
-     - 4.03 ns of 5.2 ns
+     - corner leg
+     - 5.13 ns of 5.2 ns
 
 The W link to row 3, the N links to columns 2 and 3 and the south-west corner's link to
 column 3 are longer than the neighbour allowance. With the neighbour budget they would sum to
-5.40, 5.38, 5.73 and 5.43 ns. They need the array budget, under which they fit with 0.87 ns or
-more to spare. The unit constraints give the array budget to ``o_edge_valid`` and
-``o_edge_data`` of the front end and to the outputs of ``rp_edge_reg``. Each of these ports is
-driven by a register, through a pair multiplexer at most, so the 2.7 ns should hold, but no
-layout has checked it yet.
+5.40, 5.38, 5.73 and 5.43 ns. The unit constraints give the array budget to ``o_edge_valid``
+and ``o_edge_data`` of the front end, under which the W and N links fit with 0.87 ns or more to
+spare, and the corner-leg budget to the outputs of ``rp_edge_reg``, under which the
+south-west corner's link to column 3 fits with 0.07 ns to spare. Each of these ports is driven
+by a register, through a pair multiplexer at most, so their limits should hold, but no layout
+has checked it yet.
 
-The E leg to the north-east corner takes the whole far-leg allowance. At three decimals it is
-1.705 ns, 0.005 ns over, which is below the precision of this estimate but leaves no margin.
-The corner register must therefore sit at the corner itself, and the top-level layout must time
-this leg. The S leg fits with 0.37 ns to spare.
+The E leg to the north-east corner is 1.705 ns at three decimals, 0.095 ns inside the far-leg
+allowance, which leaves little margin for an estimate of this precision. The corner register
+must therefore sit at the corner itself, and the top-level layout must time this leg. The S
+leg fits with 0.47 ns to spare.
 
 The far outputs of the front end are launched from the gain stage's registers through the
 multiplier, rounding, saturation and the pair multiplexer. Mapped by hand with Yosys and ABC on
 the slow library and timed with OpenSTA before placement (ideal clock, no wires, not a make
-target), they arrive at 6.99 ns, 0.39 ns later than their budget. The near outputs arrive at
+target), they arrive at 6.99 ns, 0.31 ns inside their budget. The near outputs arrive at
 0.91 ns on the same run. No layout of the front end has timed either yet.
 
 The 0.39 ns/mm comes from an estimate of the longest link before the corner registers were
