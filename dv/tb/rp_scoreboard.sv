@@ -197,12 +197,6 @@ package rp_scoreboard_pkg;
       golden_to = to;
     endfunction
 
-    function int golden_signature();
-      int latents[LATENTS];
-      foreach (latents[n]) latents[n] = int'(golden_latent[n]);
-      return rp_model_signature(latents);
-    endfunction
-
     // DATAPATH UPSET TOLERANCE
     function longint lifetime_end(rp_frame f);
       return f.strobe + leave_offset + UPLINK_WORDS;

@@ -263,12 +263,6 @@ module tb_encoder;
     return -1;
   endfunction
 
-  task automatic flop_upset(int index, int bit_sel);
-    flop_force(index, bit_sel);
-    #1;
-    flop_release(index);
-  endtask
-
   function automatic string tile_path(int tile);
     return $sformatf("u_core.u_array.g_row[%0d].g_col[%0d].u_tile", tile / COLS, tile % COLS);
   endfunction
