@@ -492,7 +492,9 @@ layout unit.
      - high
      - The front end's event register takes the whole classification, the raw tap leaves the
        word stage, and the self-test finds its golden slot itself and registers its pulses.
-     - ``make ports``, ``fe_seq``, ``selftest``, ``top_selftest``
+       One path is left open: the soft-reset gate of the front end's far valid
+       (``i_soft_reset`` to ``o_far_valid``, added with X5).
+     - ``make ports`` (fails on the open path), ``fe_seq``, ``selftest``, ``top_selftest``
    * - X9
      - Hold repaired to 0.2 ns on the global-route estimate ended at -0.088 ns on the
        extracted tile (sync input to the SRAM address).

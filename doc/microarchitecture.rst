@@ -776,10 +776,17 @@ reference. Hold repair checks the outputs and would pad such a case.
 The delay that hold needs therefore sits on the receiving side. Hold repair pads every input
 that reaches a register by the part of the unit's own tree beyond the reference, the 0.2 ns
 and the register's hold time, where the input budget has room for it. Endpoints are repaired
-to a margin of 0.2 ns (``HOLD_SLACK_MARGIN``). ``syn/orfs/unit_hold.tcl`` moves the port delays to the
+to a margin of 0.4 ns (``HOLD_SLACK_MARGIN``), because the extracted routes lost up to 0.3 ns
+of the global-route estimate (the tile's sync inputs to its SRAM address pins ended at
+-0.088 ns after repair to 0.2 ns). ``syn/orfs/unit_hold.tcl`` moves the port delays to the
 median register before each repair. The egress and the configuration store have more inputs
 than a fifth of their instances, where the resizer stops by default, so repair may insert as
 many buffers as the unit has instances.
+
+In ``make pnr-unit UNIT=rp_regfile`` none of the register file's 457 output bits is driven by
+a delay cell, and its 1,107 delay cells sit on the input side. It measures 113,839 um2 with
+the registered request and strobes, against 118,900 um2 with the delay cells at the outputs
+and 83,100 um2 before them (earlier RTL and budgets).
 
 Port-to-port paths
 ^^^^^^^^^^^^^^^^^^
@@ -789,9 +796,9 @@ budget of the unit in front and the input budget of the unit behind, and the bud
 leave nothing for it. We therefore cut such paths with a register, and only the
 ``LINK_CFG`` exception may keep one. The memory write data exception has no port-to-port
 path, because the data leaves a register of the register file and enters the SRAM of the
-tile. The table lists every path that ``make ports`` found on the RTL before the cuts. The
-two rows marked open were found by it and have no register yet, so ``make ports`` and
-``make pnr`` fail on them.
+tile. The table lists every path that ``make ports`` found on the RTL before the cuts, and
+the one it still finds. The row marked open has no register yet, so ``make ports`` fails on
+it.
 
 .. list-table::
    :header-rows: 1
@@ -830,6 +837,11 @@ two rows marked open were found by it and have no register yet, so ``make ports`
      - ``i_start``, ``i_state``, ``i_soft_reset``, ``i_signature``
      - ``o_refused``, ``o_pass``, ``o_fail``
      - refusal and result registers of the self-test
+   * - ``rp_fe_port``
+     - ``i_soft_reset``
+     - ``o_far_valid``
+     - open (0.47 ns in ``make ports``); the corner register would have to take the soft
+       reset itself
    * - ``rp_fe_port``
      - ``i_link_cfg``
      - ``o_edge_data``, ``o_far_data``

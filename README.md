@@ -57,6 +57,28 @@ The specification is in `doc/interface.rst`, the unit structure in
 findings with their tests in `doc/design_review.rst`. Software sees the register map through
 `sw/rp_regs.h`.
 
+## Release status
+
+This tree is release candidate 1.0-rc1, not 1.0. Both variants have every feature of the
+requirements (listed above), the tests find no data corruption and no hang, and every
+functional target is met. A release also needs `make pnr` clean on every unit, and it is
+not: {{PNR_SHORT}}. The encoder area is missed, and the gate-level runs were not repeated on
+this round's RTL. The figures below are from commit {{COMMIT}} unless a row says otherwise.
+
+| Requirement | Target | Measured | Make target |
+|---|---|---|---|
+| Encoder latency, reference network at II 32 | at most 80 cycles after the last input word, the same on every frame | 56 cycles on every one of 300 random frames, bit-exact against the C model | `make test` (`top_refnet_ii32`) |
+| MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% of 4,096 slots by the requirement's count of 3,200 network MACs; the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
+| Trigger latency | at most 96 cycles after the last input word | 73 cycles (reference network at II 32), 51 cycles (dense 64 -> 16) | `make test` (`trig_refnet_ii32`, `trig_random`) |
+| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | {{CAMPAIGN}} | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
+| Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case | `make test` (`float_check`) |
+| Formal, 2x2 array at II 8 | lockstep, one output per accepted frame at its latency with its tag, no single upset changes schedule or configuration for more than a cycle | all three proved unbounded | `make formal` |
+| Coverage, per variant | 90% of lines and branches, every cover point | {{COVERAGE}} | `make coverage` |
+| Mutants | 30 one-line faults, at most two waived | {{MUTANTS}} | `make mutants-ci` |
+| CI | `.ci/run` within 120 minutes on 2 cores | {{CITIME}} | `bash .ci/run` |
+| Standard-cell area, encoder | under 2.0 mm2 | missed: {{AREA_SHORT}} | `make synth` |
+| Clock | 96 MHz (10.4 ns) at the slow and fast corners, every unit routed with no DRC | {{PNR_ROW}} | `make pnr-unit` |
+
 ## Build and test
 
 The tools are those of the OpenROAD-flow machine image: Verilator 5, slang, Yosys with
@@ -179,38 +201,34 @@ placement only.
 
 ## Known issues
 
-- Area: 3.58 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
-  after three rounds and not worked on in this one. The tile's codeword register and the
-  triplicated response and event flops of this round added 0.26 mm2 (3.32 mm2 before them).
-  One tile is 0.183 mm2 against a share of about 0.105 mm2, and its memory controller 0.074
-  mm2 against the 0.035 mm2 of the plan. A floor from the library's cells puts a lean tile
-  near 0.12 mm2, so 16 tiles and the control periphery alone come to about 2.18 mm2, and the
+- Area: 3.58 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth` on the
+  RTL before this round), missed after three rounds and not worked on in this one. One tile
+  is 0.183 mm2 against a share of about 0.105 mm2, and its memory controller 0.074 mm2
+  against the 0.035 mm2 of the plan. A floor from the library's cells puts a lean tile near
+  0.12 mm2, so 16 tiles and the control periphery alone come to about 2.18 mm2, and the
   target cannot be met with this architecture (`doc/microarchitecture.rst`, area section).
-- Layout, in this round: 8 of the 12 units pass detailed route with no DRC, no unrouted
-  net and no negative slack at either corner (`make pnr-unit`). The front end reached the
-  second detailed-route iteration with 8,437 violations after four starts, and the tile
-  (with its codeword register), the self-test and the raw-frame pipe have not finished, so
-  `make pnr` has not run end to end. Five of the passing units and the scorer were laid out
-  with earlier hold margins and have not been run again with the final one.
-- Two paths cross several layout units in one cycle and exceed 10.4 ns when the unit
-  figures are summed at the slow corner: the register read bus (I2C target, register file,
-  register owner, about 11.7 ns), the expected frame (sequencer `o_expect` through the front
-  end's missing count and back) and the egress frame (about 10.6 ns). They are now cut by the
-  register file's request register and the owners' read registers, by registers in the
-  sequencer and the front end, and by the egress frame register at one cycle of latency.
-- The hold margin at outputs puts two to four delay cells on most register-driven outputs,
-  so they arrive at 4 to 4.7 ns at the slow corner, beyond the 30% that the neighbouring
-  unit's input budget assumes, and small units grow (egress from 15,900 to 25,900 um2).
+  {{AREA_ROUND}}
+- Layout: {{LAYOUT_STATE}}
+- Inputs carry the hold margin of every connection, so hold repair puts delay cells on the
+  inputs instead of the outputs. The register file has none of its 457 output bits behind a
+  delay cell and 1,107 delay cells on its input side, at 113,839 um2 (`make pnr-unit
+  UNIT=rp_regfile`). The budgets assume a top-level clock tree that brings the edge to the
+  registers of any two units within 0.1 ns; the top level is not laid out, so that tree is a
+  requirement on it, not a result.
 - The E and S input links are registered at the array corners (`rp_edge_reg`), and the
   front end launches them a cycle earlier from its gain stage. On the floorplan and the
   flow's average wire RC (a hand estimate, not a make target), the leg from the front end to
-  the north-east corner, 4.37 mm, takes the whole 1.7 ns far-leg wire allowance, so the
-  register must sit at the corner. The far outputs of the front end pass the gain
-  multiplier, rounding, saturation and the pair multiplexer. A hand mapping with Yosys and
-  OpenSTA at the slow corner before placement (not a make target) puts them at 6.99 ns
-  against their 6.6 ns budget. Neither the front end with these outputs nor `rp_edge_reg` has
-  been laid out. The array-crossing syncs that the tile now uses in their arrival cycle are
-  timed only inside the tile layout.
+  the north-east corner, 4.37 mm, takes 1.70 ns of its 1.8 ns wire allowance, so the
+  register must sit at the corner. A hand mapping of the front end with Yosys and OpenSTA
+  at the slow corner before placement (not a make target) puts the far outputs at 6.99 ns
+  against their 7.3 ns budget. The glue that is not laid out (`rp_array`, `rp_core`, the
+  tops) is timed at full size by `make synth`, without the wires between units.
+- `make ports` fails on one path: the front end's `i_soft_reset` reaches `o_far_valid`
+  through the gate that keeps the far links in step with the near ones after a soft reset
+  (0.47 ns, within the far-leg budget, but a port-to-port path that only an SDC exception
+  may keep). The fix is to gate the valid in the corner register, which then needs the soft
+  reset at the array corners; it is not built. Every other layout unit has no
+  port-to-port path in one cycle. `make ports` times cell delays only, no wires.
 - The 75% utilization target is met by the requirement's count of network MACs, which
   includes the padding taps of the convolution. The II 32 schedule does not execute those
   taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
@@ -279,6 +297,17 @@ placement only.
   Icarus 13 writes an output argument of a task to the wrong element of an array indexed by
   an automatic variable after a delay, so the gate benches do not use the I2C master's
   `read_regs`.
+- The self-test's golden word counter (`word_rd_r`, `word_idx_r`) is a pair of single flops,
+  so an upset there can spoil the rest of that golden frame, which the self-test then
+  reports as a signature mismatch. The egress keeps the tag and flags of the leaving frame
+  in single flops, treated as data like the uplink header: an upset there changes only the
+  frame being sent.
+- `a_read_ahead` and `a_no_read_ahead` in the tile control compare one step function
+  applied a cycle apart, so they cannot catch a fault in the rules themselves; the rules are
+  checked against the independent model of the `tile_mem` testbench.
+- The raw-frame pipe asserts that the front end never sends a raw word without a word 0
+  before it; its unit test sends such stray words with assertions off, to check that they
+  are not written.
 - Mutants M25 and M57 are waived, with their reasons in `dv/mutants/mutants.tsv`.
 - The flags that cancel a read held in the tile's codeword register are set only when two
   commands reach a tile two cycles apart. The register file keeps commands at least six
