@@ -74,9 +74,11 @@ task automatic apply_upsets(input int now);
   end
 endtask
 
-// The array registers the mismatch of its own copies and ORs in the tile mismatch, which
-// the tile forms from its copies, so both kinds show one cycle after the upset.
+// The array registers the mismatch of its own copies one cycle after the upset. A tile
+// registers its own mismatch before the array ORs it in, so a tile upset shows a cycle later.
 function automatic bit mismatch_due(input int now);
-  foreach (resp_upsets[i]) if (resp_upsets[i].cycle == now - 1) return 1'b1;
+  foreach (resp_upsets[i]) begin
+    if (resp_upsets[i].cycle == now - ((resp_upsets[i].tile < 0) ? 1 : 2)) return 1'b1;
+  end
   return 1'b0;
 endfunction
