@@ -63,19 +63,19 @@ This tree is release candidate 1.0-rc1, not 1.0. Both variants have every featur
 requirements (listed above), the tests find no data corruption and no hang, and every
 functional target is met. A release also needs `make pnr` clean on every unit, and it is
 not: five of the thirteen layout units pass, the tile misses hold by 0.088 ns at the fast corner, the corner register by 0.044 ns, and six units were not laid out to the end in this round (known issues). The encoder area is missed, and the gate-level runs were not repeated on
-this round's RTL. The figures below are from commit {{COMMIT}} unless a row says otherwise.
+this round's RTL. The figures below are from commit 2cf57e4 and later, whose RTL is unchanged since 57640e3 unless a row says otherwise.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
 | Encoder latency, reference network at II 32 | at most 80 cycles after the last input word, the same on every frame | 56 cycles on every one of 300 random frames, bit-exact against the C model | `make test` (`top_refnet_ii32`) |
 | MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% of 4,096 slots by the requirement's count of 3,200 network MACs; the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
 | Trigger latency | at most 96 cycles after the last input word | 73 cycles (reference network at II 32), 51 cycles (dense 64 -> 16) | `make test` (`trig_refnet_ii32`, `trig_random`) |
-| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | {{CAMPAIGN}} | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
+| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | encoder, dense 64 -> 16: 396 upsets (80 control, 78 configuration, 76 datapath, 80 single and 82 double SRAM), 6,250 frames, 4 corrupted, each by a datapath upset, 49 double errors in executed words flagged, 33 found by scrub, none missed; reference network at II 32: 396 upsets, 16 frames corrupted by datapath upsets, 51 double errors flagged, none missed; trigger: 397 upsets, 9 frames corrupted by datapath upsets, 36 double errors flagged, 6 packets with a planted double store error flagged uncorrectable | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case | `make test` (`float_check`) |
 | Formal, 2x2 array at II 8 | lockstep, one output per accepted frame at its latency with its tag, no single upset changes schedule or configuration for more than a cycle | all three proved unbounded | `make formal` |
-| Coverage, per variant | 90% of lines and branches, every cover point | {{COVERAGE}} | `make coverage` |
-| Mutants | 30 one-line faults, at most two waived | {{MUTANTS}} | `make mutants-ci` |
-| CI | `.ci/run` within 120 minutes on 2 cores | {{CITIME}} | `bash .ci/run` |
+| Coverage, per variant | 90% of lines and branches, every cover point | encoder 97.5% of lines (964 of 989), 94.0% of branches, 9 of 9 cover points; trigger 97.7% (1,177 of 1,205), 93.8%, 14 of 14 | `make coverage` |
+| Mutants | 30 one-line faults, at most two waived | 46 rows, 24 in control logic, all in CI: 43 killed, M25, M57 and M65 waived, one more than the limit (known issues) | `make mutants-ci` |
+| CI | `.ci/run` within 120 minutes on 2 cores | not measured on two cores for this commit; one run at 57640e3 took 63 min 52 s on a machine shared with layout runs (lint 101 s, elab 82 s, test 3,163 s, coverage 9 s, formal 102 s, mutants 453 s), started on 4 cores and moved to 8 after about 30 minutes, and gave 131 passed, 3 failed (the array test, which missed a testbench change, and the coverage and mutant stages that depend on it); the fixes were checked by `array`, `make coverage` and the affected mutant rows | `bash .ci/run` |
 | Standard-cell area, encoder | under 2.0 mm2 | missed: 3.58 mm2 on the RTL before this round (not re-run on this round's RTL) | `make synth` |
 | Clock | 96 MHz (10.4 ns) at the slow and fast corners, every unit routed with no DRC | 5 of 13 units pass; `rp_tile` -0.088 ns hold (fast), `rp_edge_reg` -0.044 ns hold (fast), 6 units not finished | `make pnr-unit` |
 
@@ -189,10 +189,10 @@ with backpressure). Its bench runs on the RTL in Verilator first.
 | Upset campaign, reference network at II 32 | as above | 396 upsets (94 control, 77 configuration, 86 datapath, 67 single and 72 double SRAM) in 200,000 cycles; 6,250 frames, 14 corrupted, each tied to a datapath upset; 46 double errors in executed words flagged 79 frames, 26 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
 | Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (72 control, 77 configuration, 73 datapath, 89 single SRAM with 19 in the raw store, 86 double SRAM with 27 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted, each tied to a datapath upset; 35 double errors in executed tile words flagged 54 decisions, 24 found by scrub, none missed; 7 packets read from a row with a planted double error, 7 packets flagged uncorrectable | `make test` (`trig_upset_full`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
-| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | encoder: 97.3% of lines (917 of 942), 93.7% of branches, 9 of 9 cover points; trigger: 97.6% of lines (1,116 of 1,144), 93.4% of branches, 14 of 14 cover points | `make coverage` |
+| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | encoder: 97.5% of lines (964 of 989), 94.0% of branches, 9 of 9 cover points; trigger: 97.7% of lines (1,177 of 1,205), 93.8% of branches, 14 of 14 cover points | `make coverage` |
 | Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset (the sequencer's voted sync copies included): all unbounded (abc pdr, or k-induction of length 8); two covers reached at steps 73 and 74 | `make formal` |
-| Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows, 24 in control logic, all run in CI: 44 killed, M25 and M57 waived | `make mutants-ci` |
-| CI time, `.ci/run` from a clean clone with an empty HOME | 120 minutes on a 2-core machine; half an hour aimed at | 8 cores: 21 min 41 s at 14e8caf (lint 26 s, elab 23 s, test 1,072 s, coverage 6 s, formal 54 s, mutants 141 s; 133 passed, 0 failed). 2 cores (`taskset -c 0,1`, nproc 2): 28 min 24 s at 3333fa9, before the RTL changes and new tests of this round were merged (lint 27 s, elab 24 s, test 1,288 s, coverage 4 s, formal 45 s, mutants 338 s; 124 passed, 0 failed). The final tree has not been timed on two cores: its cost table (`dv/tests/costs.tsv`) sums to 4,134 CPU seconds for `make test`, about 35 minutes on two cores before the other stages | `bash .ci/run` |
+| Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows, 24 in control logic, all run in CI: 43 killed, M25, M57 and M65 waived | `make mutants-ci` |
+| CI time, `.ci/run` from a clean clone with an empty HOME | 120 minutes on a 2-core machine; half an hour aimed at | not measured on two cores for this commit; one run at 57640e3 took 63 min 52 s on a machine shared with layout runs (lint 101 s, elab 82 s, test 3,163 s, coverage 9 s, formal 102 s, mutants 453 s), started on 4 cores and moved to 8 after about 30 minutes, and gave 131 passed, 3 failed (the array test, which missed a testbench change, and the coverage and mutant stages that depend on it); the fixes were checked by `array`, `make coverage` and the affected mutant rows | `bash .ci/run` |
 
 `make synth`, `make synth-trigger` and `make synth-tile` run the OpenROAD flow's own
 synthesis script (`syn/orfs/synth.mk`: slang front end, area-oriented ABC with its buffering
@@ -326,7 +326,8 @@ placement only.
 - The raw-frame pipe asserts that the front end never sends a raw word without a word 0
   before it; its unit test sends such stray words with assertions off, to check that they
   are not written.
-- Mutants M25 and M57 are waived, with their reasons in `dv/mutants/mutants.tsv`.
+- Mutants M25, M57 and M65 are waived, with their reasons in `dv/mutants/mutants.tsv`, one more than the two that the requirements allow. M65 changes a reset value that acts only while no self-test is in flight; eqy on the whole self-test did not finish in ten minutes.
+- The two-core CI time was not measured on this commit (see the results table).
 - The flags that cancel a read held in the tile's codeword register are set only when two
   commands reach a tile two cycles apart. The register file keeps commands at least six
   cycles apart, so only the `tile_mem` testbench sets them.
