@@ -143,7 +143,7 @@ ns of each other. Inputs arrive 5.2 ns after the edge. Outputs must arrive by 4.
 neighbouring unit and by 2.7 ns from every tile to the array's registers or from the
 configuration to every tile. The syncs and memory commands leave by 1.2 ns and reach the
 tile by 3.7 ns, because the tile uses them in their arrival cycle. Links 8 to 15 leave the
-front end by 6.6 ns for the corner register `rp_edge_reg`, whose inputs arrive at 8.4 ns and
+front end by 7.3 ns for the corner register `rp_edge_reg`, whose inputs arrive at 9.2 ns and
 whose outputs leave by 3.8 ns. The memory write data and the LINK_CFG settings have two
 cycles (reasons in the SDC) and are the only timing exceptions. Outputs may change 0.1 ns
 before their reference edge and need no hold delay, and each unit pads its own inputs for
@@ -185,9 +185,9 @@ with backpressure). Its bench runs on the RTL in Verilator first.
 | Gate level, synthesized trigger variant from X in Icarus | one top-level test passes, control outputs known after reset | 8 frames of dense 64 -> 16 at II 32, configured over I2C: 8 of 8 decisions (bit, tag, score, flags) and 168 of 168 readout words (4 packets, one with the tag-gap flag, under backpressure) as the model expects (28,083 cycles, 656 s); the six control outputs known after reset (RTL before this round; not re-run on it) | `make gate-trigger` |
 | Reset synchronizer upsets in traffic | no frame lost, no configuration changed | each of the six chain flops upset once in traffic on either variant: 28 of 28 frames exact, configuration unchanged, and `i_rst_n` still resets the block | `make test` (`top_reset_sync_upset`, `trig_reset_sync_upset`, `tmr`) |
 | Memory-command response upsets | the host sees exactly the specified answer | every copy bit of the response registers of two tiles and the array upset around a `MEM_CMD` write and with no command in flight (180 commands): `MEM_STATUS` reads done only, data exact | `make test` (`top_mem_response_upset`) |
-| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (79 control, 75 configuration, 81 datapath, 84 single and 77 double SRAM) in 200,000 cycles; 6,250 frames, 7 corrupted, each tied to a datapath upset of a unit that held that frame's data; 49 double errors in executed words flagged 47 frames, 28 found by scrub, none missed | `make test` (`top_upset_full`) |
-| Upset campaign, reference network at II 32 | as above | 396 upsets (94 control, 77 configuration, 86 datapath, 67 single and 72 double SRAM) in 200,000 cycles; 6,250 frames, 14 corrupted, each tied to a datapath upset; 46 double errors in executed words flagged 79 frames, 26 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
-| Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (72 control, 77 configuration, 73 datapath, 89 single SRAM with 19 in the raw store, 86 double SRAM with 27 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 13 frames corrupted, each tied to a datapath upset; 35 double errors in executed tile words flagged 54 decisions, 24 found by scrub, none missed; 7 packets read from a row with a planted double error, 7 packets flagged uncorrectable | `make test` (`trig_upset_full`) |
+| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (80 control, 78 configuration, 76 datapath, 80 single and 82 double SRAM) in 200,000 cycles; 6,250 frames, 4 corrupted, each tied to a datapath upset; 49 double errors in executed words flagged, 33 found by scrub, none missed | `make test` (`top_upset_full`) |
+| Upset campaign, reference network at II 32 | as above | 396 upsets (76 control, 83 configuration, 89 datapath, 67 single and 81 double SRAM) in 200,000 cycles; 6,250 frames, 16 corrupted, each tied to a datapath upset; 51 double errors in executed words flagged, 30 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
+| Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (72 control, 76 configuration, 65 datapath, 95 single SRAM with 21 in the raw store, 89 double SRAM with 29 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 9 frames corrupted, each tied to a datapath upset; 36 double errors in executed tile words flagged, 24 found by scrub, none missed; 6 packets read with a planted double error, 6 flagged uncorrectable | `make test` (`trig_upset_full`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | encoder: 97.5% of lines (964 of 989), 94.0% of branches, 9 of 9 cover points; trigger: 97.7% of lines (1,177 of 1,205), 93.8% of branches, 14 of 14 cover points | `make coverage` |
 | Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset (the sequencer's voted sync copies included): all unbounded (abc pdr, or k-induction of length 8); two covers reached at steps 73 and 74 | `make formal` |
