@@ -16,6 +16,9 @@ case "$top" in
     scopes=tile
     macros=2
     export UNIT=rp_tile
+    # The unit SDC takes its port budgets from the flow's environment, which plain sta lacks.
+    export UNIT_BUDGET_TCL=$root/syn/orfs/unit_budget.tcl
+    export DESIGN_NAME=rp_tile
     ;;
   rp_encoder_top)
     config=$root/syn/orfs/encoder.mk
