@@ -104,6 +104,16 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        correctors at work in the same cycles, edge words against the model), a host write
        racing a scrub write-back to the same word and to another word, a one-cycle reset
        during a host write that clears both tables, and a write in the first cycle after it
+   * - ``cfg_table``
+     - configuration table at the gain and golden widths
+     - scrub period and word order (0, 1, 2, 3, 0) from reset, seen at the ports as the cycle
+       of each correction and the word written back; a scrub held off by frame and host
+       reads (for one cycle and for 36) reads its word in the first free cycle, and the next
+       one still comes 256 cycles after the due cycle; reads between scrubs leave the
+       order alone; a host write taking a scrub's write-back, a double error found by
+       scrub; 16 periods of random reads, writes and errors; every cycle against a model
+       of the table. The specification gives no phase for the scrub after reset, so the
+       model starts the first period in the first cycle out of reset
    * - ``scorer``
      - anomaly scorer
      - random scores signed and unsigned, threshold, prescale sequence with a failing frame

@@ -38,7 +38,7 @@ declare -A unit_test=(
   [rtl/core/rp_raw_readout.sv]=raw_pipe
   [rtl/core/rp_raw_queue.sv]=raw_pipe
   [rtl/core/rp_selftest.sv]=selftest
-  [rtl/core/rp_cfg_table.sv]=selftest
+  [rtl/core/rp_cfg_table.sv]=cfg_table
 )
 
 # OPERATORS, tried in this order on a drawn line
