@@ -326,7 +326,7 @@ placement only.
 - The raw-frame pipe asserts that the front end never sends a raw word without a word 0
   before it; its unit test sends such stray words with assertions off, to check that they
   are not written.
-- Mutants M25, M57 and M65 are waived, with their reasons in `dv/mutants/mutants.tsv`, one more than the two that the requirements allow. M65 changes a reset value that acts only while no self-test is in flight; eqy on the whole self-test did not finish in ten minutes.
+- Mutants M25 and M65 are waived, with their reasons in `dv/mutants/mutants.tsv`. M65 changes a reset value that acts only while no self-test is in flight; eqy on the whole self-test did not finish in ten minutes.
 - The two-core CI time was not measured on this commit (see the results table).
 - The flags that cancel a read held in the tile's codeword register are set only when two
   commands reach a tile two cycles apart. The register file keeps commands at least six
