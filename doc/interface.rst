@@ -763,7 +763,8 @@ golden frame or by the host. After reset every word is zero.
 
 Both tables are scrubbed in the background. Every 256 cycles the next word (0, 1, 2, 3, 0,
 ...) is read when the table is not read for a frame or by the host in that cycle, otherwise
-in the first cycle that is free. A single error found by any read is written back corrected in
+in the first cycle that is free. The first scrub is due 256 cycles after the block runs, word 0
+first, and a delayed scrub does not move the later ones. A single error found by any read is written back corrected in
 the same cycle, unless a host write to the table takes that cycle. A table has one write
 port, so the host write wins. When it is to another word, the error stays until the next
 read or scrub of that word corrects it, and it is counted again then. An uncorrectable word
