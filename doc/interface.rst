@@ -1047,12 +1047,12 @@ into the store as they arrive, one 160-bit input word per row with 9 check bits,
 slot. Cell ``j`` of the 640-bit raw frame is bits ``[10j+9:10j]``. Self-test frames are not
 stored.
 
-Word 0 of a frame arrives in cycle 1 of the frame (one cycle after its strobe at the pins) and
-takes the lowest free slot. Words 1 to 3 are written into the slot of the word 0 before them,
-and a raw word with no word 0 since the last word 3 is not written. A slot is taken from the
-cycle after the arrival. It is free again
-from the cycle of the frame's trigger output when the decision does not queue the frame, and
-otherwise from the cycle in which the trailer of its packet is first presented. A frame that
+Word ``k`` of a frame reaches the store in cycle ``2+k`` of the frame. Word 0 takes the
+lowest free slot, and words 1 to 3 are written into the slot of the word 0 before them. A raw
+word with no word 0 since the last word 3 is not written. A slot is taken from the cycle after
+its word 0 arrives. It is free again from the cycle of the frame's trigger output when the
+decision does not queue the frame, and otherwise from the cycle in which the trailer of its
+packet is first presented, so a word 0 in that cycle can take it. A frame whose word 0
 arrives when all 32 slots are taken is not stored.
 
 In arrival order, the pipeline records for every front-end frame the slot and whether the
