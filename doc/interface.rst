@@ -1157,8 +1157,8 @@ keep their values. In the cycle in which the soft reset acts on the core:
 Clearing ``CTRL.RUN`` does not touch the store. Frames still in flight leave with the invalid
 flag and trigger bit 0, and frames already queued are read out through ``CONFIG``.
 
-Registers
-^^^^^^^^^
+Trigger registers
+^^^^^^^^^^^^^^^^^
 
 The variant registers are configuration held in triplicated flops, except ``RAW_STATUS`` and
 the counters. Every configuration register resets to 0 and can be written in any state. A
