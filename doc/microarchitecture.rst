@@ -134,10 +134,11 @@ word was read at all. The pending correction, rewrite watch and stuck-bit block 
 from it. A read therefore passes the SRAM access, the codeword register (decode) and the
 check stage, and a tag in ``rp_tmr_reg`` travels with it to each (``u_stage``, ``u_word``).
 
-We added the codeword register after a layout of the tile (``make pnr-unit``) missed setup
-by 0.21 ns at the slow corner after global route, on the path from the weight SRAM through
-the decoder into the check stage, with paths into the decode register near -0.24 ns during
-repair. The slow-corner figures of ``make synth-tile``, before placement, are:
+The codeword register is needed for timing. A layout of the tile without it (``make
+pnr-unit``) missed setup by 0.21 ns at the slow corner after global route, on the path from
+the weight SRAM through the decoder into the check stage, with paths into the decode register
+near -0.24 ns during repair. ``make synth-tile`` gave these slow-corner figures before
+placement, on the revision that introduced the register:
 
 .. list-table::
    :header-rows: 1
@@ -158,18 +159,19 @@ repair. The slow-corner figures of ``make synth-tile``, before placement, are:
      - into the check stage, slack 1.08 ns
      - into a capture register, slack 3.42 ns
 
-The row into the check stage includes paths that start at a tile input, and the unit
-constraints take 30 % of the period from every input as input delay. The path from ``i_ii``
-is one of these. The last row is the worst slack of the synthesis report, which covers only
-paths that start at a flop or at a macro clock pin, so it can be larger than the figure into
-the check stage.
+The row into the check stage includes paths that start at a tile input, and the constraints
+of that revision took 30 % of the period from every input as input delay. The path from
+``i_ii`` is one of these. In the design as it stands the II register of ``rp_tile_ctrl`` cuts
+it, and the table was not measured again. The last row is the worst slack of the synthesis
+report, which covers only paths that start at a flop or at a macro clock pin, so it can be
+larger than the figure into the check stage.
 
 A host command read uses the same port. The raw codeword of the read memory is gated onto
 the read-back output and registered in the tile in the cycle after the access, and
 ``rp_array`` ORs the tiles into its read-back register and corrects the word behind it. We
-register the codeword in the tile because the first layout of the tile (``make pnr-unit``),
-with the gating feeding the array register directly, missed setup by 0.48 ns on that path
-after global route. A command read therefore reaches the register file four cycles after
+register the codeword in the tile because a layout of the tile (``make pnr-unit``) with the
+gating feeding the array register directly missed setup by 0.48 ns on that path after global
+route. A command read therefore reaches the register file four cycles after
 the command is at the array input.
 
 Maintenance
@@ -296,13 +298,13 @@ the buffer write of a MAC or requant placed in the last usable step.
 
 We made these choices for area:
 
-* One bank of eight 24-bit lane accumulators behind one clock gate. The second bank, the serial
-  reducer and its bank read mux are gone.
+* One bank of eight 24-bit lane accumulators behind one clock gate, with no second bank and
+  no serial reducer.
 * The group sums borrow the lane adders. A step is either a lane step or a group step, so in
   a group step the four lane adders of a group form a chain, each adding its product to the
   sum of the lanes below it, and the lane accumulators do not load. Only the low 16 bits of
-  the chain are used, which is exact for four 14-bit products. This replaced a separate tree
-  of three adders per group and made the block smaller by 0.009 mm2 (``make synth-tile``).
+  the chain are used, which is exact for four 14-bit products. Against a separate tree of
+  three adders per group this saves 0.009 mm2 (``make synth-tile``).
 * The group sum is sign-extended into the 24-bit capture adder, which the partner add shares
   through a mux. The group accumulate has priority, so a partner add in the same cycle is
   lost.
@@ -324,8 +326,8 @@ We made these choices for area:
 
 ``o_cout`` is a 4:1 mux of the buffer words on ``ob_sel`` and feeds crossbar source 5
 directly, so a word read in ``E`` crosses the mux, the crossbar and the link within the cycle.
-This path has one 4:1 mux more than the old path from the compute output register, and it has
-not been timed yet.
+The path ends at a link output of the tile, so the tile layout (``make pnr-unit UNIT=rp_tile``)
+times it against the neighbour output limit.
 
 Lockstep
 ^^^^^^^^
@@ -511,22 +513,23 @@ The II 32 figures come from ``make test`` (``mapper_refnet_ii32`` for the egress
 utilization on the committed image, ``mapper_sched`` for the solve times). The latency counts
 from the last input word to the last uplink word, which is the egress time plus 11.
 
-Before the template, every full solve at II 32 stopped with status UNKNOWN after 600 to
-1,200 s, with best bounds of 49 to 68 against the egress bound of 70 used then. Relaxations
-showed the binding resources: the ring holds the vertical registers of every tile of a block
-for 16 steps, and with eight input links on the W and N edges the next frame's words could
-reach the corner tiles (0,3), (3,0) and (3,3) only through those registers.
+The template exists because the full model does not finish at II 32. Every full solve
+stopped with status UNKNOWN after 600 to 1,200 s, with best bounds of 49 to 68 against an
+egress bound of 70. Relaxations showed the binding resources. The ring holds the vertical
+registers of every tile of a block for 16 steps, and with input links on the W and N edges
+only, the next frame's words can reach the corner tiles (0,3), (3,0) and (3,3) only through
+those registers.
 
 Area
 ----
 
 ``make synth`` gives 3.58 mm2 of standard cells for the encoder, with the 32 SRAM macros
-(1.62 mm2) reported apart. The target is 2.0 mm2. The figures below are from ``make synth``
-(typical library areas) on the tree as it stands. The tile's registered command response
-took the encoder from 3.29 to 3.32 mm2. The codeword register in front of the decoders
-(128 flops per tile) and the triplicated response and event flops then took tile memory
-from 0.060 to 0.074 mm2 and the encoder to 3.58 mm2. These were timing and upset fixes, and
-the area was not worked on in this round.
+(1.62 mm2) reported apart. The target is 2.0 mm2, and it is missed. The figures below are
+from ``make synth`` (typical library areas) on an earlier revision of the RTL, and
+``make synth`` has not been run on the RTL as it stands. They leave out the registers that cut
+the port-to-port paths (register bus, egress frame, front-end event register), the two corner
+registers (136 flops) and the II register of every tile (21 flops), so the encoder is larger
+than the table shows.
 
 .. list-table::
    :header-rows: 1
@@ -597,22 +600,26 @@ the area was not worked on in this round.
      - 0.030
      - 98
 
-The cuts of this round, each measured with ``make synth`` or ``make synth-tile``:
+Each of the choices below was measured with ``make synth`` or ``make synth-tile`` against
+the design without it:
 
 * Compute: the four lane adders of a group are chained to form the group sum in place of a
   separate adder tree, and the two largest requant shift steps run in the multiply stage, so
-  the stage register holds a 17-bit window. Compute went from 0.103 to 0.093 mm2 per tile.
-  The stage control registers already held only the fields that act in their stage, and
-  every operand pair and requant source is used by a committed mapping, so none was cut.
+  the stage register holds a 17-bit window. Compute is 0.093 mm2 per tile with both and
+  0.103 mm2 without. The stage control registers hold only the fields that act in their
+  stage, and every operand pair and requant source is used by a committed mapping, so none
+  is left out.
 * Tables: the gain and golden tables are latches behind one SECDED table module per table.
-  The front end went from 0.223 to 0.216 mm2 and the self-test from 0.125 to 0.119 mm2.
-* Maintenance: the scrub pointer, slot timing and zeroing walk moved into the sequencer. Tile
-  memory went from 0.062 to 0.058 mm2, but the maintenance syncs added 0.003 mm2 to tile
-  control, and the encoder went from 3.28 to 3.29 mm2.
-* Input links: the 16 links with a word delay each cost 0.13 mm2 more than planned, because
-  every link needed a 32:1 select of 16 bits. The II 32 mapping uses no delay, so only the
-  pair select was kept, and the front end is 0.243 mm2 with 16 links against 0.216 mm2 with
-  eight.
+  The front end is 0.216 mm2 with them against 0.223 mm2 with flops, and the self-test 0.119
+  against 0.125 mm2.
+* Maintenance: the scrub pointer, slot timing and zeroing walk are kept once, in the
+  sequencer. Tile memory is 0.058 mm2 against 0.062 mm2 with them in every tile, but the
+  maintenance syncs add 0.003 mm2 to tile control, and the encoder measured 3.29 mm2 against
+  3.28 mm2, so this choice saves no area.
+* Input links: a word delay on each of the 16 links would cost 0.13 mm2 more than planned,
+  because every link would need a 32:1 select of 16 bits. The II 32 mapping uses no delay,
+  so only the pair select is built, and the front end measured 0.243 mm2 with 16 links
+  against 0.216 mm2 with eight.
 
 A floor from the library's cells shows why the target is out of reach. A flop is 49 um2, a
 two-input XOR 14.5 um2 and a NAND2 7.3 um2, so a full adder is about 50 um2. The compute
@@ -784,9 +791,10 @@ than a fifth of their instances, where the resizer stops by default, so repair m
 many buffers as the unit has instances.
 
 In ``make pnr-unit UNIT=rp_regfile`` none of the register file's 457 output bits is driven by
-a delay cell, and its 1,107 delay cells sit on the input side. It measures 113,839 um2 with
-the registered request and strobes, against 118,900 um2 with the delay cells at the outputs
-and 83,100 um2 before them (earlier RTL and budgets).
+a delay cell, and its 1,107 delay cells sit on the input side. It measures 113,839 um2. An
+earlier revision of its RTL, without the registered request and strobes and under earlier
+budgets, measured 118,900 um2 with the hold delay cells at its outputs and 83,100 um2 without
+them.
 
 Port-to-port paths
 ^^^^^^^^^^^^^^^^^^
@@ -796,8 +804,8 @@ budget of the unit in front and the input budget of the unit behind, and the bud
 leave nothing for it. We therefore cut such paths with a register, and only the
 ``LINK_CFG`` exception may keep one. The memory write data exception has no port-to-port
 path, because the data leaves a register of the register file and enters the SRAM of the
-tile. The table lists every path that ``make ports`` found on the RTL before the cuts, and
-the one it still finds. The row marked open has no register yet, so ``make ports`` fails on
+tile. The table lists every path from an input to an output that a unit would have without
+the register that cuts it. The row marked open has no register, so ``make ports`` fails on
 it.
 
 .. list-table::
@@ -830,9 +838,8 @@ it.
    * - ``rp_fe_port``
      - ``i_expect``, ``i_golden_take``, ``i_soft_reset``, ``i_state``
      - ``o_accept``, ``o_tag``, ``o_tag_gap``, ``o_inframe``, ``o_dropped``, ``o_missing``,
-       ``o_offphase``, ``o_golden_slot``, ``o_golden_rd``, ``o_displaced``, ``o_raw_valid``
-     - event register of the front end (expected frame); ``o_offphase`` and ``o_golden_rd``
-       are gone, and the raw tap leaves the word stage
+       ``o_golden_slot``, ``o_displaced``, ``o_raw_valid``
+     - event register of the front end (expected frame), and the word stage for the raw tap
    * - ``rp_selftest``
      - ``i_start``, ``i_state``, ``i_soft_reset``, ``i_signature``
      - ``o_refused``, ``o_pass``, ``o_fail``
@@ -848,50 +855,48 @@ it.
      - not cut, two cycles (``LINK_CFG``)
 
 Register bus
-   A register read ran in one cycle from the address register of the I2C target through the
-   register file (``o_reg_addr``), the decoder and read multiplexer of the unit that owns the
-   register, and back into the read register of the register file. At the slow corner the
-   layouts gave 4.34 ns to the I2C target's pin, 1.63 ns through the register file, 3.90 ns
-   through the upset monitor and 1.80 ns to the read register, 11.7 ns before any wire
-   between the units. Register writes and the status clears took the same route into the
-   register file. A register at both ends of the owner cuts it. The register file
-   registers the request of the I2C target and its own ``o_ready`` before it decodes or passes them on (``u_req``, ``u_req_data``), and drives ``o_reg_wr``,
-   ``o_reg_rd``, ``o_reg_addr`` and ``o_reg_wdata`` from these registers. The strobes it
-   decodes from them (status clears, command pulses, the read of the owners' answers) and the
-   table strobes are registered again (``u_strobe``, ``u_ctl``). Every owner registers
-   ``o_rdata`` and ``o_rhit`` in the cycle after ``o_reg_rd`` (``rp_cfg_store``,
+   Without registers, a register read would run in one cycle from the address register of
+   the I2C target through the register file (``o_reg_addr``), the decoder and read
+   multiplexer of the unit that owns the register, and back into the read register of the
+   register file. At the slow corner the layouts gave 4.34 ns to the I2C target's pin,
+   1.63 ns through the register file, 3.90 ns through the upset monitor and 1.80 ns to the
+   read register, 11.7 ns before any wire between the units. Register writes and the status
+   clears take the same route into the register file. A register at both ends of the owner
+   cuts it. The register file registers the request of the I2C target and its own
+   ``o_ready`` before it decodes or passes them on (``u_req``, ``u_req_data``), and drives
+   ``o_reg_wr``, ``o_reg_rd``, ``o_reg_addr`` and ``o_reg_wdata`` from these registers. The
+   strobes it decodes from them (status clears, command pulses, the read of the owners'
+   answers) and the table strobes are registered again (``u_strobe``, ``u_ctl``). Every owner
+   registers ``o_rdata`` and ``o_rhit`` in the cycle after ``o_reg_rd`` (``rp_cfg_store``,
    ``rp_upset_mon``, ``rp_selftest``, ``rp_scorer``, ``rp_raw_pipe``), and the register file
    answers for its own registers through a read register of the same timing. In the cycle
    after that it takes the byte of the owner that hit into ``rdata_r``. A read answers
-   ``BUS_RD_LAT`` = 3 cycles after ``o_bus_rd`` of the I2C target, two cycles later than
-   before, which the target absorbs in the SCL phase before the byte's first bit. Writes and
-   the command pulses act one cycle later than before. The variant's strobes
-   (``o_var_wr``, ``o_var_rd``) remain a decode of the registered address in ``rp_core``, an
-   8-bit compare and an AND. The self-test's refusal and result pulses, which came from its
-   inputs through logic, are registered as well and are counted one cycle later.
+   ``BUS_RD_LAT`` = 3 cycles after ``o_bus_rd`` of the I2C target, which the target absorbs
+   in the SCL phase before the byte's first bit. The variant's strobes (``o_var_wr``,
+   ``o_var_rd``) are a decode of the registered address in ``rp_core``, an 8-bit compare and
+   an AND. The self-test registers its refusal and result pulses as well, so no input
+   reaches them through logic.
 
 Egress frame
-   The egress used to mask the latents with the token from the sequencer's read register,
-   and the uplink formatter or the scorer registered the frame in the same cycle. At the slow
-   corner the layouts gave 4.67 ns to the sequencer's ``o_token`` pin, 3.47 ns from
-   ``i_token`` to ``o_frame`` in the egress and 2.47 ns from ``i_frame`` to the register of
-   the uplink formatter, 10.6 ns before the two wires. The egress now registers
-   ``o_frame_valid`` and ``o_frame``, so the path ends at its own registers. This added one
-   cycle of latency, 56 cycles for the reference network at II 32 against the limit of 80
-   (``top_refnet_ii32``) and 73 cycles to the trigger decision against 96
-   (``trig_refnet_ii32``).
+   The egress registers ``o_frame_valid`` and ``o_frame``. Without that register, the
+   sequencer's read register, the egress mask and the register of the uplink formatter or the
+   scorer would form one cycle. At the slow corner the layouts gave 4.67 ns to the
+   sequencer's ``o_token`` pin, 3.47 ns from ``i_token`` to ``o_frame`` in the egress and
+   2.47 ns from ``i_frame`` to the register of the uplink formatter, 10.6 ns before the two
+   wires. The register costs one cycle of latency, which leaves 56 cycles for the reference
+   network at II 32 against the limit of 80 (``top_refnet_ii32``) and 73 cycles to the
+   trigger decision against 96 (``trig_refnet_ii32``).
 
 Expected frame
-   The sequencer used to drop ``o_expect`` in a soft-reset cycle, and the front end formed
-   its classification from ``i_expect`` with no register, so the state of the sequencer
-   reached its own token table through the front end in one cycle, and ``o_expect`` alone
+   Without registers, the state of the sequencer would reach its own token table through the
+   front end's classification in one cycle, and ``o_expect`` alone, gated by the soft reset,
    arrived 6.67 ns after the edge at the slow corner. We cut the loop at both ends:
 
    * the sequencer loads ``o_expect`` a cycle ahead, from the next state and phase, into the
-     triplicated register ``u_expect``. It is no longer gated by the soft reset, so the front
-     end gates its missing event with ``i_soft_reset`` itself, as it already did the strobe;
+     triplicated register ``u_expect``. It is not gated by the soft reset, so the front end
+     gates its missing event with ``i_soft_reset`` itself, as it does the strobe;
    * the front end registers its classification in the triplicated event register
-     ``u_event`` and presents it in cycle 2. The tag of the frame is then read from the
+     ``u_event`` and presents it in cycle 2, so the tag of the frame is read from the
      previous-tag register;
    * the sequencer takes the sampled strobe (``o_strobe``, the voted input register) and
      decides the start in ``ARMED`` and the drain in ``RUN`` itself, in cycle 1. In ``RUN``
@@ -900,17 +905,17 @@ Expected frame
    * the token of a period is written at phase 1 from the registered classification, and
      the alarm of phase 0 is carried into it by ``u_alarm``. An in-frame strobe marks the
      token at phase 4 at the latest, and the earliest read is at phase 7, so every token,
-     tag and flag is what it was with the write at phase 0.
+     tag and flag is the same as with a write at phase 0.
 
-   A register on the sequencer's inputs alone would have left the front end's outputs
+   A register on the sequencer's inputs alone would leave the front end's outputs
    combinational from ``i_expect``, so the register sits at the front end's outputs. The
-   start and the drain could not take a cycle more, because the start sync sets the tile
-   timing (``START_LAT``) and a drain must stop the tiles at the boundary that follows an
-   early strobe, hence the sampled strobe. Two more outputs of the front end were formed from
-   the classification. The raw tap now leaves the word stage, in cycle ``2+k`` for word
-   ``k``. The self-test finds the golden slot itself from ``o_expect``, the state and its own
-   take flag, so the front end no longer sends it a read request. The counters count every
-   frame-path event one cycle later than before, which the interface specification states.
+   start and the drain cannot take a cycle more, because the start sync sets the tile timing
+   (``START_LAT``) and a drain must stop the tiles at the boundary that follows an early
+   strobe, hence the sampled strobe. The raw tap leaves the word stage, in cycle ``2+k`` for
+   word ``k``, and the self-test finds the golden slot itself from ``o_expect``, the state
+   and its own take flag, so neither waits for the classification of its own cycle. The
+   counters count every frame-path event at the end of cycle 2, one cycle after it is
+   classified, as the interface specification states.
 
 Edge links across the array
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1229,15 +1234,15 @@ triplicated register.
      - out
      - ``tmr_bit_t``
      - the three copies of the armed flag of the pending correction
-   * - ``o_scrub_ce``, ``o_scrub_ue``, ``o_tmr_mismatch``
+   * - ``o_scrub_ce``, ``o_scrub_ue``, ``o_stuck``, ``o_tmr_mismatch``
      - out
      - ``logic``
      - event pulses
 
 The memory controller measures 0.0744 mm2 and 656 flops in ``make synth-tile`` against a
 target of 0.035 mm2, and the maintenance sync copies take 0.0026 mm2 of ``rp_tile_ctrl``.
-What the controller must hold already exceeded the target at 0.0586 mm2, before the codeword
-register was added:
+Without the codeword register, what the controller must hold already exceeds the target at
+0.0586 mm2:
 
 .. list-table::
    :header-rows: 1
@@ -1265,8 +1270,9 @@ register was added:
      - 3
 
 The codeword register (128 flops), its tag in ``rp_tmr_reg`` and the triplicated response
-and event flags take the controller from 0.0603 mm2 and 482 flops to its present size, and
-the read-ahead takes ``rp_tile_ctrl`` from 0.0058 to 0.0070 mm2 (both ``make synth-tile``).
+and event flags add 0.0141 mm2 and 174 flops to the 0.0603 mm2 and 482 flops of the
+controller without them, and the read-ahead makes ``rp_tile_ctrl`` 0.0070 mm2 against
+0.0058 mm2 (both ``make synth-tile``).
 
 ``rp_array``
 ^^^^^^^^^^^^
@@ -1314,7 +1320,7 @@ the read-ahead takes ``rp_tile_ctrl`` from 0.0058 to 0.0070 mm2 (both ``make syn
      - ``logic``
      - registered OR of ``o_exec_ue`` (triplicated): high in ``E+1`` for a step executed in
        ``E``
-   * - ``o_exec_ce``, ``o_scrub_ce``, ``o_scrub_ue``, ``o_lockstep_err``,
+   * - ``o_exec_ce``, ``o_scrub_ce``, ``o_scrub_ue``, ``o_stuck``, ``o_lockstep_err``,
        ``o_tmr_mismatch``
      - out
      - ``logic``
@@ -1345,6 +1351,10 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
      - in
      -
      - pins
+   * - ``i_soft_reset``
+     - in
+     - ``logic``
+     - soft reset from the register file
    * - ``i_state``
      - in
      - ``seq_state_e``
@@ -1367,6 +1377,15 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
      - ``logic``
      - cycle 2 events from ``u_event``; ``o_inframe`` and an off-phase strobe also raise
        ``o_dropped``, and nothing classified in a soft-reset cycle raises any of them
+   * - ``i_golden_take``
+     - in
+     - ``logic``
+     - a self-test is pending, so the next expected frame of ``RUN`` is the golden slot
+   * - ``i_golden_word``
+     - in
+     - ``logic [159:0]``
+     - corrected golden word ``k`` from the self-test in cycle ``2+k``, taken in place of the
+       input word at the gain stage
    * - ``i_link_cfg``
      - in
      - ``link_cfg_t [15:0]``
@@ -1383,10 +1402,14 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
      - out
      -
      - word stage of accepted front-end frames, word ``k`` in cycle ``2+k``
-   * - ``i_gain_we``, ``i_gain_idx``, ``i_gain_wdata``
+   * - ``i_gain_we``, ``i_gain_rd``, ``i_gain_idx``, ``i_gain_wdata``
      - in
      -
-     - write of one 144-bit table word (encoded inside)
+     - host write (encoded inside) or read of one 144-bit table word
+   * - ``o_gain_rdone``, ``o_gain_rdata``
+     - out
+     - ``logic``, ``logic [143:0]``
+     - the word of a host read, two cycles after ``i_gain_rd``
    * - ``o_gain_ce``, ``o_gain_ue``, ``o_tmr_mismatch``
      - out
      - ``logic``
@@ -1402,10 +1425,10 @@ flag that the front end classifies with, and registers its four word reads (``wo
 ``word_idx_r``). It reads and corrects golden word ``k`` in cycle ``2+k``, together with the
 gain word of the same index. The front end puts it in place of the input word at the gain
 stage (``word_golden_r`` selects ``i_golden_word`` into ``gain_cells_r``), so a golden frame
-has the timing of a front-end frame. The read request used to come from the front end's
-classification, which put a path from ``i_expect`` to the self-test. With the read in the
-request cycle, the path from the front end's word stage through the self-test's corrector
-and back did not fit between the port delays of the two layout units.
+has the timing of a front-end frame. A read request from the front end's classification
+would put a path from ``i_expect`` into the self-test, and with the read in the request cycle
+the path from the front end's word stage through the self-test's corrector and back does not
+fit between the port delays of the two layout units.
 
 ``rp_edge_reg``
 ^^^^^^^^^^^^^^^
@@ -1506,7 +1529,7 @@ of the frame is presented after the soft-reset cycle.
 
 We modelled a per-link word delay (0 to 15) in the mapper and did not build it, because the
 II 32 mapping uses none. With the delay, the frame buffer and a 16-bit 32-to-1 word select
-on every link took ``rp_fe_port`` from 0.173 to 0.315 mm2. Synthesized alone with Yosys
+on every link take ``rp_fe_port`` from 0.173 to 0.315 mm2. Synthesized alone with Yosys
 and ABC on the typical library, the block with the shared link register is 0.182 mm2, against
 0.303 mm2 for the delay version with the latch gain table. The checker and the array
 simulator refuse a ``link`` line with a nonzero delay.
@@ -1521,6 +1544,10 @@ simulator refuse a ``link`` line with a nonzero delay.
      - Dir
      - Type
      - Description
+   * - ``i_soft_reset``
+     - in
+     - ``logic``
+     - soft reset from the register file
    * - ``i_cfg``
      - in
      - ``cfg_t``
@@ -1585,11 +1612,12 @@ simulator refuse a ``link`` line with a nonzero delay.
 The read register ``u_read`` (the read flag, the token index and the token) and the capture
 register ``u_eg_cap`` are both triplicated in ``rp_tmr_reg``. They are loaded one cycle
 ahead from the next state, phase, run flags, period and token table, so no input port
-reaches ``o_token``, ``o_tok_rd`` or ``o_eg_cap`` through logic. They replaced a combinational read from ``i_cfg`` that missed
-setup by 0.01 ns and hold by 0.30 ns in the layout of the sequencer (``make pnr-unit
-UNIT=rp_sequencer``). Three things differ from that read:
+reaches ``o_token``, ``o_tok_rd`` or ``o_eg_cap`` through logic. A combinational read from
+``i_cfg`` missed setup by 0.01 ns and hold by 0.30 ns in a layout of the sequencer
+(``make pnr-unit UNIT=rp_sequencer``), hence the registers. Loading them a cycle ahead has
+three consequences:
 
-* an alarm in the read cycle no longer reaches the token, so the last alarm that flags a
+* an alarm in the read cycle does not reach the token, so the last alarm that flags a
   frame is the one caused by its last egress step;
 * ``o_tok_rd`` and ``o_eg_cap`` are not gated in a soft-reset cycle. The egress does not load
   a read of that cycle into its frame register and clears its captures, so nothing reaches
@@ -1744,8 +1772,8 @@ register) and loads a constant 1 once it is released, so a chain hit by
 an upset is back in step two cycles later without a refresh from the vote. The vote is
 combinational, which keeps the edges of the Reset section of the interface specification.
 
-With a single synchronizer, an upset of its second flop reset the whole block in traffic:
-frames in flight were lost and every configuration register took its reset value. With the
-vote, one upset chain changes nothing at the output. The chains report no mismatch, because a
+With a single synchronizer, an upset of its second flop would reset the whole block in
+traffic, so frames in flight would be lost and every configuration register would take its
+reset value. With the vote, one upset chain changes nothing at the output. The chains report no mismatch, because a
 chain that resolves the released input one edge after the others would count an upset after
 every reset.
