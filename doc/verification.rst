@@ -67,7 +67,7 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        slot
    * - ``fe_seq``
      - front-end port and sequencer
-     - strobe classification (presented a cycle later from the event register), tokens,
+     - strobe classification (presented in cycle 2 from the event register), tokens,
        drain and relock, stopping, alarm at the read boundary, gain arithmetic, gain table
        correction and write-back, soft reset alone, in
        mid-traffic, in ``DRAIN`` and ``STOPPING``, and a strobe in its first cycle, every
@@ -700,9 +700,10 @@ their sources by relative paths. Each row prints its CPU seconds beside its resu
 Two benches are written with their build in mind. Verilator inlines a task at every call,
 and a task with delays cannot be kept out of line. ``tb_i2c`` therefore hands every I2C
 transfer to one process that calls the master model, and compares golden words at full
-width in a task of their own. This took its generated C++ from 49 MB to 3.4 MB, and its
-build with coverage now takes under a minute of CPU time. ``tile_mem`` is converted with ``--unroll-count 1`` (in
-its file list), because unrolling its loops took Verilator over two minutes.
+width in a task of their own. Its generated C++ is 3.4 MB, against 49 MB with every call
+inlined, and its build with coverage takes under a minute of CPU time. ``tile_mem`` is
+converted with ``--unroll-count 1`` (in its file list), because unrolling its loops takes
+Verilator over two minutes.
 
 Not covered
 -----------
