@@ -64,8 +64,9 @@ First review
        counted.
      - ``raw_pipe`` (derandomizer full at II 16 with the readout held off, frames left
        without a slot), ``trig_derand_full`` and ``trig_ii16_derand_full`` (II 16 at the top
-       level, every overflow flag predicted exactly by the model); the top-level II 16 case
-       egresses at 25 cycles, because no mapping with ``EGRESS_PERIODS`` 6 at II 16 exists
+       level, every overflow flag predicted exactly by the model), and
+       ``trig_ii16_late_derand_full`` at ``EGRESS_PERIODS`` 6 and ``EGRESS_STEP`` 13 on a held
+       case of eight activations per frame, because no full network is mapped at that offset
    * - DR5
      - A scrub read of word X finds a single error, a configuration write to X follows, and
        the pending write-back later restores the old word over the new one.
@@ -117,12 +118,12 @@ First review
        written back.
      - ``fe_seq`` (gain table correction, write-back and background scrub), ``selftest``
        (golden table single and double errors, scrub write-back)
-       (golden table single and double errors, scrub write-back)
    * - DR11
      - A count from IHP cell areas gives 2.6 mm2 for the encoder against 2.0 mm2.
      - high
-     - Clock-gated banks and link registers, a serial group reducer, a 12-bit requant
-       multiplier, bit-mask corrections, triplication only where control is used.
+     - Clock-gated lane accumulators, link registers and output buffer, group sums on the
+       lane adders, a 12-bit requant multiplier, bit-mask corrections, triplication only where
+       control is used.
      - ``make synth`` and ``make synth-tile`` (see RV1); the target is missed and listed
        in the known issues
    * - DR12
@@ -172,8 +173,8 @@ Second review
        store. The raw pipe keeps the slot and a stored bit of every accepted front-end frame in
        arrival order, and each front-end decision takes the oldest record, so a frame that was
        not stored still consumes its own record.
-     - ``raw_pipe`` and ``scorer`` (self-test and invalid frames among front-end frames); a
-       self-test slot is not exercised at the top level of the trigger variant
+     - ``raw_pipe`` and ``scorer`` (self-test and invalid frames among front-end frames),
+       ``trig_selftest`` (a self-test slot at full rate)
    * - R4
      - A bit of the I2C staging registers flips during a slow load, the encoder computes
        correct check bits for the wrong data, and the wrong weight is never flagged.
@@ -392,7 +393,7 @@ a directed test.
      - medium
      - The syncs and memory commands leave their units straight from a register and take the
        broadcast budget (3.7 ns at the tile pins, after a 2.4 ns wire across the array), so
-       the tile layout times these paths inside the tile against it. The voted II is now
+       the tile layout times these paths inside the tile against it. The voted II is
        registered in the tile as it arrives (X6).
      - ``make pnr-unit UNIT=rp_tile``
    * - C7
