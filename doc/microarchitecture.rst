@@ -1748,13 +1748,14 @@ one answer at most.
 ``rp_cfg_store`` and ``rp_upset_mon``
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``rp_cfg_store`` holds ``CTRL``, ``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP`` and the
-16 ``LINK_CFG`` settings in ``rp_tmr_reg`` instances ``u_ctrl``, ``u_ii``,
-``u_egress_periods``, ``u_egress_step`` and ``u_link_cfg`` (one 112-bit register, link ``l``
-in bits ``7l+6:7l``), with a byte write port (``i_wr``, ``i_addr``, ``i_wdata``, ``i_state``)
-that refuses datapath writes outside ``CONFIG`` and out-of-range values
-(``o_refused``), a read port (``i_addr``, and ``o_rdata`` and ``o_rhit`` registered one
-cycle later), the voted ``o_cfg`` and ``o_link_cfg``, and ``o_tmr_mismatch``.
+``rp_cfg_store`` holds ``CTRL``, ``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP``, ``SIGNATURE``
+and the 16 ``LINK_CFG`` settings in ``rp_tmr_reg`` instances ``u_ctrl``, ``u_ii``,
+``u_egress_periods``, ``u_egress_step``, ``u_signature`` and ``u_link_cfg`` (one 48-bit
+register, link ``l`` in bits ``3l+2:3l``), with a byte write port (``i_wr``, ``i_addr``,
+``i_wdata``, ``i_state``) that refuses datapath writes outside ``CONFIG`` and out-of-range
+values (``o_refused``), a read port (``i_addr``, and ``o_rdata`` and ``o_rhit`` registered one
+cycle later), the voted ``o_cfg``, ``o_link_cfg`` and ``o_signature``, and
+``o_tmr_mismatch``.
 
 ``rp_upset_mon`` keeps the eight 16-bit saturating counters of the register map in
 triplicated registers, from event pulses, and the sticky alarm. Its read port answers one
