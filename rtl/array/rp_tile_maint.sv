@@ -167,7 +167,7 @@ module rp_tile_maint
   end
 
   // The bit index and value of both memories are formed before the selection, because the
-  // select depends on the schedule decode and the path from the SRAM failed setup in layout.
+  // select waits for the schedule decode and would otherwise lengthen the path to the check.
   for (genvar m = 0; m < 2; m++) begin : g_chk_mem
     assign mem_bit_idx[m] = one_hot_index(i_fix_mask[m]);
     assign mem_value[m]   = |(i_fix_mask[m] & ~i_code[m]);

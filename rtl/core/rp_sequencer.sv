@@ -8,7 +8,7 @@ module rp_sequencer
     input logic i_rst_n,
     input logic i_soft_reset,
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t i_cfg,  // latent_signed is read by the egress only
+    input cfg_t i_cfg,  // latent_signed is read by the scorer only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_strobe,  // front-end input register, cycle 1
     input logic i_accept,  // registered classification, cycle 2
@@ -546,7 +546,7 @@ module rp_sequencer
   // TOKEN READ
   // The read is formed a cycle ahead from the next state and token table and leaves from a
   // register, so no input port reaches o_token or o_tok_rd. The frame is in flight up to the
-  // cycle before its read, so an alarm or a stop in the read cycle no longer reaches the
+  // cycle before its read, so an alarm or a stop in the read cycle does not reach the
   // token. A stop seen in the cycle before does, through the next state.
   logic       counting_nxt;
   token_idx_t read_idx;
@@ -571,7 +571,7 @@ module rp_sequencer
 
   // TOKEN TABLE
   // The front end registers its classification, so a period's token is written at phase 1.
-  // The alarm of phase 0 is carried into it, as a token written at phase 0 would have taken it.
+  // The frame is in flight from phase 0, so the alarm of phase 0 is carried into it.
   token_t new_token;
 
   assign token_write              = counting & (phase == ii_t'(1));

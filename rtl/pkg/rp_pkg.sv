@@ -62,7 +62,7 @@ package rp_pkg;
   localparam int II_MIN_DEFAULT = 16;
   localparam int START_LAT = 5;  // strobe at the pins to execution of step 0
   localparam int ALARM_LAT = 2;  // execution of a step to its alarm on the tokens
-  localparam int RQ_LAT = 2;  // requant issue to result in the forward source
+  localparam int RQ_LAT = 2;  // requant execution to its byte readable in the output buffer
   localparam int LATENTS = 16;
   localparam int EGRESS_PERIODS_MAX = 6;
 
