@@ -505,15 +505,16 @@ static long long release_of(const record_t *r) {
   return r->queued ? trailer_of(r) : r->decide;
 }
 
-/* No slot for record G: every slot taken in its arrival cycle, one after the strobe */
+/* No slot for record G: every slot taken in the cycle its word 0 reaches the store, two after
+   the strobe */
 static int no_slot(const record_t *g) {
-  long long arrive = g->arrive + 1;
+  long long arrive = g->arrive + 2;
   int held = 0;
 
   for (int i = 0; i < raw.decided; i++) {
     const record_t *f = &raw.record[i];
 
-    if (f->stored && f->arrive + 1 < arrive && release_of(f) > arrive) held++;
+    if (f->stored && f->arrive + 2 < arrive && release_of(f) > arrive) held++;
   }
   return held >= RP_MODEL_RAW_SLOTS;
 }
@@ -693,7 +694,8 @@ int rp_model_self_check(void) {
     }
   }
 
-  /* A trailer in the arrival cycle frees the slot for that frame, one a cycle later does not */
+  /* A trailer in the cycle word 0 reaches the store frees the slot for that frame, one a cycle
+     later does not */
   for (int late = 0; late < 2; late++) {
     rp_model_trig_reset();
     for (int f = 0; f < 32; f++) {
@@ -702,7 +704,7 @@ int rp_model_self_check(void) {
       rp_model_raw_header(100 + 32 * f + 3);
     }
     rp_model_raw_arrive(32, 32 * 32, cells);
-    rp_model_raw_trailer(32 * 32 + 1 + late);
+    rp_model_raw_trailer(32 * 32 + 2 + late);
     failures += expect(rp_model_raw_overflow(100 + 32 * 32, 0) == late, "trailer next to the arrival");
   }
 
