@@ -1757,8 +1757,9 @@ values (``o_refused``), a read port (``i_addr``, and ``o_rdata`` and ``o_rhit`` 
 cycle later), the voted ``o_cfg``, ``o_link_cfg`` and ``o_signature``, and
 ``o_tmr_mismatch``.
 
-``rp_upset_mon`` keeps the eight 16-bit saturating counters of the register map in
-triplicated registers, from event pulses, and the sticky alarm. Its read port answers one
+``rp_upset_mon`` keeps the eleven 16-bit saturating counters of the core's register map
+(the eight at ``0x0010`` and the three at ``0x0050``) in triplicated registers, from event
+pulses, and the four sticky bits of ``STATUS``. Its read port answers one
 cycle after ``i_rd`` and ``i_addr``, and the high-byte snapshot of a low-byte read is taken
 at the edge that registers the low byte.
 
