@@ -1776,6 +1776,6 @@ combinational, which keeps the edges of the Reset section of the interface speci
 
 With a single synchronizer, an upset of its second flop would reset the whole block in
 traffic, so frames in flight would be lost and every configuration register would take its
-reset value. With the vote, one upset chain changes nothing at the output. The chains report no mismatch, because a
-chain that resolves the released input one edge after the others would count an upset after
-every reset.
+reset value. With the vote, one upset chain changes nothing at the output. The chains report
+no mismatch, because a chain that resolves the released input one edge after the others would
+count an upset after every reset.
