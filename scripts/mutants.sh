@@ -3,7 +3,8 @@
 #   mutants.sh draw N SEED [RE] add N rows drawn with shuf over the unit files
 #                              (only those matching the regular expression RE)
 #   mutants.sh run all|ci OUT [JOBS]  apply each row to a copy of the tree and run its test
-#                              (a row whose test is "eqy" needs a proof of equivalence)
+#                              (a row whose test is "eqy" or "eqy_reset" needs a proof of
+#                              equivalence, and one whose bench has a dut.f runs in Icarus)
 set -uo pipefail
 table=dv/mutants/mutants.tsv
 costs=dv/tests/costs.tsv
@@ -126,14 +127,36 @@ one() {
     line=$hits
   fi
   sed -i "${line}${op}" "$target"
-  if [ "$test" = eqy ]; then
+  if [ "$test" = eqy ] || [ "$test" = eqy_reset ]; then
     # An equivalent mutant is closed by a proof against the unmutated unit instead of a test.
-    local top
+    # An eqy_reset row is proved from the reset state, with the rules in its own file.
+    local top rules=()
     top=$(basename "$file" .sv)
-    if bash scripts/mutant_eqy.sh "$top" "$file" "$target" "$out/$id.eqy" >"$log" 2>&1; then
-      echo "EQUIVALENT $id proved by eqy" >"$result"
+    [ "$test" = eqy_reset ] && rules=("dv/mutants/eqy/$id.eqy")
+    if bash scripts/mutant_eqy.sh "$top" "$file" "$target" "$out/$id.eqy" "${rules[@]}" \
+        >"$log" 2>&1; then
+      echo "EQUIVALENT $id proved by $test" >"$result"
     else
       echo "SURVIVED $id $file:$line (no equivalence proof)" >"$result"
+    fi
+    rm -rf "$tree"
+    return
+  fi
+  if [ -f "dv/unit/$test/dut.f" ]; then
+    # A four-state bench is built and run in Icarus. A build that fails is no kill.
+    if ! (cd "$tree" && bash scripts/icarus_unit.sh "$test" obj build >"$log" 2>&1); then
+      echo "NOBUILD $id $file:$line" >"$result"
+      rm -rf "$tree"
+      return
+    fi
+    (cd "$tree" && timeout 600 bash scripts/icarus_unit.sh "$test" obj run >>"$log" 2>&1)
+    local code=$?
+    if [ "$code" -eq 124 ]; then
+      echo "SURVIVED $id $file:$line (a wall-clock time-out is no kill)" >"$result"
+    elif [ "$code" -eq 0 ]; then
+      echo "SURVIVED $id $file:$line ($test)" >"$result"
+    else
+      echo "KILLED $id by $test" >"$result"
     fi
     rm -rf "$tree"
     return
