@@ -41,6 +41,11 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        ties, every shift, and saturation both ways with and without ReLU, buffer byte and
        word writes and their collision, a read of one buffer word while another is written,
        reset, single-copy upsets of the pipeline control; against an independent model
+   * - ``tile_compute_fourstate``
+     - ``rp_tile_compute`` in Icarus, four-state
+     - every ``mac_mode`` with every ``mac_sel`` code, each lane and both halves of both
+       captures read out, then random legal steps; no x or z on an output after reset;
+       against a model of its own
    * - ``tile_mem``
      - tile control and memory controller
      - zeroing, read-ahead timing, wrap at II 16, 32, 64, reserved step, correction on
@@ -645,6 +650,58 @@ What the gate-level runs leave out:
 * Soft and hard resets in traffic, upsets, memory errors, the self-test, readout overflow and
   prescale are not run at gate level. Every decision in the trigger run is queued or freed
   with no slot or derandomizer limit reached.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults drawn by ``scripts/mutants.sh``, each with
+the test that must catch it. ``make mutants`` applies every row to a copy of the tree and
+runs its test there. The test column selects how a row is run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test column
+     - Run
+     - Closed when
+   * - a unit bench
+     - Verilator build of the bench, ``-O0``, one core
+     - the bench fails (killed)
+   * - a unit bench with a ``dut.f``
+     - ``scripts/icarus_unit.sh``, four-state in Icarus
+     - the bench fails (killed)
+   * - ``eqy``
+     - ``scripts/mutant_eqy.sh``, registers paired by name, SAT induction to depth 5
+     - every partition is proved (equivalent)
+   * - ``eqy_reset``
+     - ``scripts/mutant_eqy.sh`` with the rules in ``dv/mutants/eqy/ID.eqy``, from the reset
+       state, SAT induction and then PDR
+     - every partition is proved (equivalent)
+   * - ``waived``
+     - not run
+     - never; at most two rows, each with its reason in the table
+
+A bench or proof that does not build is reported as not built, never as a kill. A failed,
+undecided or timed-out proof (600 s) leaves the row survived.
+
+The four-state bench ``tile_compute_fourstate`` exists because Verilator returns a defined
+value for an out-of-range read, which a four-state simulator gives as x. Icarus 13 takes
+neither the unit's constant arrays nor its assertions, so the bench simulates the netlist
+that ``read_slang`` and ``proc`` write with ``SYNTHESIS`` defined, before any optimisation.
+Every flop starts at x there, and an out-of-range read stays x. The bench clears the lanes,
+captures, partner and buffer after reset, so from then on the word on ``o_cout`` is known and
+compared in every cycle.
+
+An ``eqy_reset`` row covers a fault in a reset value, which register pairing cannot prove
+because the two reset states differ. One simulated cycle with ``i_rst_n`` low writes every
+flop's reset value as its initial value in both designs, and flops without a reset stay
+unknown. The row's rules leave the changed register and the state it acts through unpaired,
+so the partitions that hold them are proved from reset over every reachable state, which
+PDR settles where induction stays open. An unpaired net is followed inside its partition
+instead of being cut, and every paired net is still proved, so the rules set the size of the
+partitions but do not weaken the proof. M65 is proved this way in 55 CPU seconds
+(``MUTANTS=M65 make mutants``). As a control we ran the same proof with the test register
+reset to a test in flight, and it fails on ``finish``.
 
 Continuous integration
 ----------------------

@@ -326,7 +326,12 @@ placement only.
 - The raw-frame pipe asserts that the front end never sends a raw word without a word 0
   before it; its unit test sends such stray words with assertions off, to check that they
   are not written.
-- Mutants M25, M57 and M65 are waived, with their reasons in `dv/mutants/mutants.tsv`, one more than the two that the requirements allow. M65 changes a reset value that acts only while no self-test is in flight; eqy on the whole self-test did not finish in ten minutes.
+- Mutant M57 is waived, with its reason in `dv/mutants/mutants.tsv`. M25 is killed by the
+  four-state bench `tile_compute_fourstate`, and M65 is proved equivalent from reset by eqy.
+- `tile_compute_fourstate` simulates the netlist that yosys elaborates from the unit, not the
+  source, because Icarus 13 does not take the unit's constant arrays. Where that netlist
+  handles x differently from the source (a case statement becomes a mux tree), the bench
+  sees the netlist's behaviour.
 - The two-core CI time was not measured on this commit (see the results table).
 - The flags that cancel a read held in the tile's codeword register are set only when two
   commands reach a tile two cycles apart. The register file keeps commands at least six
