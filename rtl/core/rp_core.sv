@@ -385,6 +385,7 @@ module rp_core
   ) u_edge_east (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_soft_reset(soft_reset),
       .i_link_valid(far_valid[FAR_S_FIRST-1:0]),
       .i_link_data (far_data[FAR_S_FIRST-1:0]),
       .o_link_valid(edge_valid[LINK_S_FIRST-1:LINK_E_FIRST]),
@@ -396,6 +397,7 @@ module rp_core
   ) u_edge_south (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_soft_reset(soft_reset),
       .i_link_valid(far_valid[FAR_LINKS-1:FAR_S_FIRST]),
       .i_link_data (far_data[FAR_LINKS-1:FAR_S_FIRST]),
       .o_link_valid(edge_valid[IN_LINKS-1:LINK_S_FIRST]),
@@ -527,6 +529,10 @@ module rp_core
 
   a_no_frame_after_soft_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_reset |=> !o_frame_valid);
+
+  // Every tile input takes the same word in the same cycle, the E and S links included
+  a_links_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) edge_valid == '0 || edge_valid == '1);
 `endif
 
 endmodule

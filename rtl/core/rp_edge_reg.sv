@@ -6,6 +6,7 @@ module rp_edge_reg
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
+    input  logic              i_soft_reset,
     input  logic  [LINKS-1:0] i_link_valid,
     input  link_t [LINKS-1:0] i_link_data,
     output logic  [LINKS-1:0] o_link_valid,
@@ -14,7 +15,9 @@ module rp_edge_reg
 
   // LINK REGISTERS
   // The data is loaded in every cycle and not reset, as the front end's link register, because
-  // the tile input register takes it only with valid.
+  // the tile input register takes it only with valid. The soft reset gates the valid here, as
+  // the front end gates its link register, so that the front end's far valid leaves its gain
+  // stage register with no path from its own soft-reset input.
   logic  [LINKS-1:0] valid_r;
   link_t [LINKS-1:0] data_r;
 
@@ -22,7 +25,7 @@ module rp_edge_reg
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= i_link_valid;
+      valid_r <= i_link_valid & ~{LINKS{i_soft_reset}};
     end
   end
 
@@ -40,7 +43,7 @@ module rp_edge_reg
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_rst_n
     ) |-> o_link_valid[l] == $past(
-        i_link_valid[l]
+        i_link_valid[l] & ~i_soft_reset
     ));
 
     a_data_with_valid :

@@ -335,10 +335,10 @@ module rp_fe_port
   // LINK OUTPUTS
   // Every link presents the same word in the same step, so the W and N links share one
   // activation register. The E and S links are registered at the array corners instead, so they
-  // leave a cycle earlier, straight from the gain stage.
+  // leave a cycle earlier, straight from the gain stage. The corner register applies the soft
+  // reset to the far valid itself.
   logic                edge_valid_r;
   act_t [FE_CELLS-1:0] edge_act_r;
-  logic                far_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -352,8 +352,6 @@ module rp_fe_port
     edge_act_r <= act;
   end
 
-  assign far_valid = gain_valid_r & live;
-
   for (genvar l = 0; l < NEAR_LINKS; l++) begin : g_link
     act_t [1:0] pair_act;
 
@@ -366,7 +364,7 @@ module rp_fe_port
     act_t [1:0] pair_act;
 
     assign pair_act       = act[2*i_link_cfg[NEAR_LINKS+f].pair+:2];
-    assign o_far_valid[f] = far_valid;
+    assign o_far_valid[f] = gain_valid_r;
     assign o_far_data[f]  = {pair_act[1], pair_act[0]};
   end
 
@@ -426,24 +424,24 @@ module rp_fe_port
 
   a_far_first_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      far_valid && (gain_idx_r == '0) |-> $past(
+      o_far_valid[0] && (gain_idx_r == '0) |-> $past(
       accept, 2
   ));
 
   a_far_next_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      far_valid && (gain_idx_r != '0) |-> $past(
-      far_valid
+      o_far_valid[0] && (gain_idx_r != '0) |-> $past(
+      o_far_valid[0]
   ) && ($past(
       gain_idx_r
   ) == gain_idx_r - 1'b1));
 
-  // The corner register must see the same valid sequence as the link register, a cycle earlier
+  // The corner register must gate the far valid with the soft reset to match the link register
   a_far_one_cycle_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) |-> edge_valid_r == $past(
-      far_valid
+      o_far_valid[0] && !i_soft_reset
   ));
 
   for (genvar l = 0; l < NEAR_LINKS; l++) begin : g_sva_link

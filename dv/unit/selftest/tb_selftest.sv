@@ -144,6 +144,7 @@ module tb_selftest;
   ) u_far (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
+      .i_soft_reset(soft_reset),
       .i_link_valid(far_valid),
       .i_link_data (far_data),
       .o_link_valid(edge_valid[IN_LINKS-1:NEAR_LINKS]),
