@@ -23,15 +23,30 @@ set ::input_early   [expr {$::skew_bound + $::output_early}]
 #   array       2.4 ns  6.2 mm  every tile to the array's registers, configuration to every
 #                               tile (half the array's perimeter)
 #   broadcast   2.4 ns  6.2 mm  syncs and memory commands to every tile, which the tile uses
-#                               in their arrival cycle, so they leave straight from a register
+#                               in their arrival cycle, so they leave straight from a register,
+#                               and the soft reset to the corner registers
 #   far leg     1.8 ns  4.6 mm  front end to the corner register of links 8 to 15
 #   corner leg  1.3 ns  3.3 mm  corner register to the tiles of column 3 or row 3
 # The corner register has only an input buffer, its hold delay and its setup time behind its
-# inputs, about 1 ns at the slow corner, so its inputs may arrive late. That leaves the front
-# end's far outputs the gain multiplier of the cycle before.
+# inputs, about 1 ns at the slow corner, so its link inputs may arrive late. That leaves the
+# front end's far outputs the gain multiplier of the cycle before. Its reset arrives as at any
+# other unit, and its soft reset in the broadcast class.
 set ::input_arrival           5.2
 set ::input_arrival_broadcast 3.7
 set ::input_arrival_corner    9.2
+
+# FAR LEG HOLD
+# Behind a link input that arrives at 9.2 ns the corner register has room for one delay cell,
+# about 0.58 ns at the slow corner and 0.25 ns at the fast one, so an input that may change
+# 0.2 ns before the edge keeps little hold margin. The far leg's wire is therefore counted at
+# its least delay. The front end sits off the north-west corner of the array and the corner
+# registers at the north-east and south-west corners, so a far leg is at least the array's
+# height, 2.64 mm. On Metal5 alone, the layer of least RC in the platform data, driven by a
+# sg13g2_buf_16 with no repeater, that length takes 0.164 ns at the fast corner from the
+# driver's output to the receiving pin (OpenSTA, 20 RC segments). We take 0.15 ns, and the
+# top level must not route a far leg faster.
+set ::wire_far_leg_min   0.15
+set ::input_early_corner [expr {$::input_early - $::wire_far_leg_min}]
 
 set ::wire_neighbour  1.0
 set ::wire_broadcast  2.4
@@ -58,7 +73,7 @@ proc unit_port_classes { design } {
       return [dict create broadcast_out {o_sync_*}]
     }
     rp_regfile {
-      return [dict create broadcast_out {o_mem_cmd*}]
+      return [dict create broadcast_out {o_mem_cmd* o_soft_reset}]
     }
     rp_cfg_store {
       return [dict create array_out {o_cfg*}]
@@ -67,7 +82,7 @@ proc unit_port_classes { design } {
       return [dict create array_out {o_edge_*} far_out {o_far_*}]
     }
     rp_edge_reg {
-      return [dict create corner_in {i_*} corner_out {o_*}]
+      return [dict create broadcast_in {i_soft_reset} corner_in {i_link_*} corner_out {o_*}]
     }
     default {
       return [dict create]
@@ -98,6 +113,7 @@ proc unit_port_budgets { design period ref_pin } {
   set corner_in [unit_class_ports $classes corner_in]
   if { [llength $corner_in] > 0 } {
     set_input_delay -max $::input_arrival_corner {*}$ref $corner_in
+    set_input_delay -min [expr {-$::input_early_corner}] {*}$ref $corner_in
   }
 
   set_output_delay -max [expr {$period - $::output_neighbour}] {*}$ref $outputs
