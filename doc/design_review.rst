@@ -492,12 +492,23 @@ layout unit.
      - high
      - The front end's event register takes the whole classification, the raw tap leaves the
        word stage, and the self-test finds its golden slot itself and registers its pulses.
-       One path is left open: the soft-reset gate of the front end's far valid
-       (``i_soft_reset`` to ``o_far_valid``, added with X5).
-     - ``make ports`` (fails on the open path), ``fe_seq``, ``selftest``, ``top_selftest``
+       The soft-reset gate of the front end's far valid (``i_soft_reset`` to
+       ``o_far_valid``, added with X5) moved into the corner registers, which take the soft
+       reset themselves.
+     - ``make ports``, ``fe_seq``, ``selftest``, ``top_selftest``, ``top_soft_reset``,
+       ``top_soft_reset_slot``
    * - X9
      - Hold repaired to 0.2 ns on the global-route estimate ended at -0.088 ns on the
        extracted tile (sync input to the SRAM address).
      - medium
      - Hold is repaired to 0.4 ns in every unit.
      - ``make pnr-unit UNIT=rp_tile``
+   * - X10
+     - ``rp_edge_reg`` missed hold by 0.044 ns at the fast corner on ``i_rst_n``, which the
+       corner class (every input) let arrive as late as 9.2 ns, so no delay cell fitted. The
+       link inputs kept 0.053 ns of setup behind their delay cells.
+     - medium
+     - The corner class takes the link inputs only, so the reset arrives as at any unit and
+       the soft reset in the broadcast class. The far leg's least wire delay, 0.15 ns at the
+       fast corner, enters the minimum input delay of the link inputs.
+     - ``make pnr-unit UNIT=rp_edge_reg``

@@ -704,14 +704,16 @@ allowance and the skew bound.
      - 5.2 ns
    * - broadcast
      - syncs and memory commands to every tile (``o_sync_*`` of the sequencer, ``o_mem_cmd``
-       of the register file, ``i_sync_*`` and ``i_mem_cmd`` of the tile)
+       of the register file, ``i_sync_*`` and ``i_mem_cmd`` of the tile), soft reset to the
+       corner registers (``o_soft_reset`` of the register file, ``i_soft_reset`` of
+       ``rp_edge_reg``)
      - 6.2 mm
      - 2.4 ns
      - 1.2 ns
      - 3.7 ns
    * - far leg
-     - front end to the corner register of links 8 to 15 (``o_far_*`` of ``rp_fe_port``, the
-       inputs of ``rp_edge_reg``)
+     - front end to the corner register of links 8 to 15 (``o_far_*`` of ``rp_fe_port``,
+       ``i_link_*`` of ``rp_edge_reg``)
      - 4.6 mm
      - 1.8 ns
      - 7.3 ns
@@ -725,10 +727,12 @@ allowance and the skew bound.
 
 The tile uses the syncs and memory commands in the cycle they arrive, so its inputs assume
 an early arrival, and the sequencer and the register file must drive them straight from a
-register. The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which
-registers them at the corner of the array. The corner register has nothing but an input
-buffer, its hold delay and its setup time behind its inputs, about 1 ns at the slow corner,
-so its inputs may arrive as late as 9.2 ns, and the front end may launch the far legs late.
+register. The soft reset travels as far to reach the corner registers and takes the same
+class. The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which registers them at
+the corner of the array. The corner register has nothing but an input buffer, its hold delay,
+the valid gate and its setup time behind its link inputs, about 1 ns at the slow corner, so
+they may arrive as late as 9.2 ns, and the front end may launch the far legs late. Its reset
+arrives as at any other unit.
 
 Two connections have two cycles for setup, and they are the only timing exceptions of the
 SDC:
@@ -783,6 +787,21 @@ median register before each repair. The egress and the configuration store have 
 than a fifth of their instances, where the resizer stops by default, so repair may insert as
 many buffers as the unit has instances.
 
+The far legs are the one connection whose wire counts for hold. Behind a link input that
+arrives at 9.2 ns the corner register has room for one delay cell, about 0.58 ns at the slow
+corner and 0.25 ns at the fast one, which leaves little hold margin for an input that may
+change 0.2 ns before the edge. A far leg runs from the front end, off the north-west corner of
+the array, to the north-east or the south-west corner, so it is at least the array's height of
+2.64 mm. On Metal5 alone, the layer of least RC in the platform data, with a
+``sg13g2_buf_16`` driver and no repeater, that length takes 0.164 ns at the fast corner from
+the driver's output to the receiving pin. We timed it with OpenSTA on 20 RC segments, a hand
+estimate and not a make target. The link inputs of ``rp_edge_reg`` therefore take a minimum
+input delay of -0.05 ns, with 0.15 ns for the wire, and the top-level layout must not route a
+far leg faster than that. Its reset and soft reset keep the 0.2 ns of every other input and
+arrive early enough to take the delay cells they need. In ``make pnr-unit UNIT=rp_edge_reg``
+the unit met setup by 0.113 ns at the slow corner and hold by 0.244 ns at the fast corner,
+so repair stopped short of its 0.4 ns target behind one delay cell per input.
+
 In ``make pnr-unit UNIT=rp_regfile`` none of the register file's 457 output bits is driven by
 a delay cell, and its 1,107 delay cells sit on the input side. It measures 113,839 um2 with
 the registered request and strobes, against 118,900 um2 with the delay cells at the outputs
@@ -796,9 +815,7 @@ budget of the unit in front and the input budget of the unit behind, and the bud
 leave nothing for it. We therefore cut such paths with a register, and only the
 ``LINK_CFG`` exception may keep one. The memory write data exception has no port-to-port
 path, because the data leaves a register of the register file and enters the SRAM of the
-tile. The table lists every path that ``make ports`` found on the RTL before the cuts, and
-the one it still finds. The row marked open has no register yet, so ``make ports`` fails on
-it.
+tile. The table lists every path that ``make ports`` found on the RTL before the cuts.
 
 .. list-table::
    :header-rows: 1
@@ -840,8 +857,8 @@ it.
    * - ``rp_fe_port``
      - ``i_soft_reset``
      - ``o_far_valid``
-     - open (0.47 ns in ``make ports``); the corner register would have to take the soft
-       reset itself
+     - valid register of the corner registers, which take the soft reset themselves
+       (`Edge links across the array`_)
    * - ``rp_fe_port``
      - ``i_link_cfg``
      - ``o_edge_data``, ``o_far_data``
@@ -926,9 +943,13 @@ floorplan). The front end drives these eight links one cycle earlier, from the a
 before, and no schedule changes.
 
 The valid bits of the corner registers are reset and their data is not, as in the front end's
-link register. The front end gates the far valid with the soft reset exactly as it gates the
-input of ``edge_valid_r``, so every tile input sees the same valid sequence after a reset or a
-soft reset as it did with the link register alone.
+link register. The front end drives the far valid straight from ``gain_valid_r``, and each
+corner register gates it with the soft reset as the front end gates the input of
+``edge_valid_r``. Every tile input therefore sees the same valid sequence after a reset or a
+soft reset as it did with the link register alone, and ``rp_core`` asserts that all sixteen
+link valids agree in every cycle. The front end used to apply the gate itself, which left a
+path from ``i_soft_reset`` to ``o_far_valid`` (0.47 ns in ``make ports``). The soft reset
+reaches the corners from the register file in the broadcast class.
 
 The array is 3,600 x 2,640 um (tiles of 900 x 660 um), and the front end is 771 um square at
 45 % utilization, off the north-west corner of the array. Every leg to a tile ends at the
@@ -1378,7 +1399,8 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
    * - ``o_far_valid``, ``o_far_data``
      - out
      - ``logic [7:0]``, ``link_t [7:0]``
-     - links 8 to 15 (E and S) to the corner registers, word ``k`` in cycle ``3+k``
+     - links 8 to 15 (E and S) to the corner registers, word ``k`` in cycle ``3+k``; the
+       valid is ``gain_valid_r`` and is not gated by the soft reset
    * - ``o_raw_valid``, ``o_raw_word``, ``o_raw_idx``
      - out
      -
@@ -1424,6 +1446,10 @@ One register stage for a group of input links at an array corner. ``rp_core`` ho
      - parameter
      - ``int``
      - links in the group (``ROWS`` for E, ``COLS`` for S)
+   * - ``i_soft_reset``
+     - in
+     - ``logic``
+     - soft reset pulse of the register file, clears the valid that is loaded with it
    * - ``i_link_valid``, ``i_link_data``
      - in
      - ``logic [LINKS-1:0]``, ``link_t [LINKS-1:0]``
@@ -1434,7 +1460,8 @@ One register stage for a group of input links at an array corner. ``rp_core`` ho
      - straight from ``valid_r`` and ``data_r`` to the tile inputs, word ``k`` in cycle
        ``4+k``
 
-``valid_r`` is reset. ``data_r`` loads in every cycle and is not reset, as ``edge_act_r``,
+``valid_r`` is reset and loads ``i_link_valid`` gated by ``i_soft_reset``, as the front end
+loads ``edge_valid_r``. ``data_r`` loads in every cycle and is not reset, as ``edge_act_r``,
 because the tile's ``in_r`` takes it only with valid.
 
 ``rp_cfg_table``
@@ -1501,8 +1528,8 @@ to 7 has only a static 8-to-1 pair multiplexer of 16 bits between it and the til
 registers. Links 8 to 15 take their pair multiplexers from ``act`` instead, and the corner
 registers take the word at the end of the same cycle ``3+k``
 (see `Edge links across the array`_). No link has a position counter. A soft reset clears the valid bits of the word and
-gain stages, and the far valid is gated with it like the input of ``edge_valid_r``, so nothing
-of the frame is presented after the soft-reset cycle.
+gain stages, and the corner registers gate the far valid with it like the input of
+``edge_valid_r``, so nothing of the frame is presented after the soft-reset cycle.
 
 We modelled a per-link word delay (0 to 15) in the mapper and did not build it, because the
 II 32 mapping uses none. With the delay, the frame buffer and a 16-bit 32-to-1 word select

@@ -62,7 +62,7 @@ findings with their tests in `doc/design_review.rst`. Software sees the register
 This tree is release candidate 1.0-rc1, not 1.0. Both variants have every feature of the
 requirements (listed above), the tests find no data corruption and no hang, and every
 functional target is met. A release also needs `make pnr` clean on every unit, and it is
-not: five of the thirteen layout units pass, the tile misses hold by 0.088 ns at the fast corner, the corner register by 0.044 ns, and six units were not laid out to the end in this round (known issues). The encoder area is missed, and the gate-level runs were not repeated on
+not: six of the thirteen layout units pass, the tile misses hold by 0.088 ns at the fast corner, and six units were not laid out to the end in this round (known issues). The encoder area is missed, and the gate-level runs were not repeated on
 this round's RTL. The figures below are from commit 2cf57e4 and later, whose RTL is unchanged since 57640e3 unless a row says otherwise.
 
 | Requirement | Target | Measured | Make target |
@@ -77,7 +77,7 @@ this round's RTL. The figures below are from commit 2cf57e4 and later, whose RTL
 | Mutants | 30 one-line faults, at most two waived | 46 rows, 24 in control logic, all in CI: 43 killed, M25, M57 and M65 waived, one more than the limit (known issues) | `make mutants-ci` |
 | CI | `.ci/run` within 120 minutes on 2 cores | not measured on two cores for this commit; one run at 57640e3 took 63 min 52 s on a machine shared with layout runs (lint 101 s, elab 82 s, test 3,163 s, coverage 9 s, formal 102 s, mutants 453 s), started on 4 cores and moved to 8 after about 30 minutes, and gave 131 passed, 3 failed (the array test, which missed a testbench change, and the coverage and mutant stages that depend on it); the fixes were checked by `array`, `make coverage` and the affected mutant rows | `bash .ci/run` |
 | Standard-cell area, encoder | under 2.0 mm2 | missed: 3.58 mm2 on the RTL before this round (not re-run on this round's RTL) | `make synth` |
-| Clock | 96 MHz (10.4 ns) at the slow and fast corners, every unit routed with no DRC | 5 of 13 units pass; `rp_tile` -0.088 ns hold (fast), `rp_edge_reg` -0.044 ns hold (fast), 6 units not finished | `make pnr-unit` |
+| Clock | 96 MHz (10.4 ns) at the slow and fast corners, every unit routed with no DRC | 6 of 13 units pass; `rp_tile` -0.088 ns hold (fast), 6 units not finished | `make pnr-unit` |
 
 ## Build and test
 
@@ -142,9 +142,11 @@ that the top-level clock tree brings the edge to the registers of any two units 
 ns of each other. Inputs arrive 5.2 ns after the edge. Outputs must arrive by 4.1 ns for a
 neighbouring unit and by 2.7 ns from every tile to the array's registers or from the
 configuration to every tile. The syncs and memory commands leave by 1.2 ns and reach the
-tile by 3.7 ns, because the tile uses them in their arrival cycle. Links 8 to 15 leave the
-front end by 7.3 ns for the corner register `rp_edge_reg`, whose inputs arrive at 9.2 ns and
-whose outputs leave by 3.8 ns. The memory write data and the LINK_CFG settings have two
+tile by 3.7 ns, because the tile uses them in their arrival cycle, and the soft reset reaches
+the corner registers in the same class. Links 8 to 15 leave the front end by 7.3 ns for the
+corner register `rp_edge_reg`, whose link inputs arrive at 9.2 ns and whose outputs leave by
+3.8 ns. For hold, the far leg's wire is counted at its least delay, so these link inputs
+change no earlier than 0.05 ns before the edge. The memory write data and the LINK_CFG settings have two
 cycles (reasons in the SDC) and are the only timing exceptions. Outputs may change 0.1 ns
 before their reference edge and need no hold delay, and each unit pads its own inputs for
 hold. `syn/pnr_report.py` prints a row per unit, with the output bus of least margin against
@@ -180,7 +182,7 @@ with backpressure). Its bench runs on the RTL in Verilator first.
 | Trigger variant, standard cells | | 3.84 mm2; 35 SRAM macros, 1.87 mm2; scorer 0.118, raw-frame pipeline 0.178; 355 TMR registers, 3,495 flops in each copy; worst register-to-register path +2.763 ns before placement | `make synth-trigger` | (RTL before this round; not re-run on it)
 | Worst register-to-register path, slow corner, before placement | 10.4 ns | +2.869 ns (configuration register II to a tile's rewrite-watch register) (RTL before this round; not re-run on it) | `make synth` |
 | TMR copies kept through synthesis | three per register | 278 registers, 2,854 flops in each copy (RTL before this round; not re-run on it) | `make synth` |
-| Layout, this round, each unit to the end of detailed route under the new port budgets | every net routed, no DRC, no negative slack at either corner, no late output | 5 units pass with 0 DRC and 0 unrouted nets: `rp_regfile` (113,839 um2, setup +0.141 ns slow, hold +0.274 ns fast, worst output `o_mem_cmd` at 1.059 ns of 1.2), `rp_uplink_fmt` (30,756 um2, +0.356, +0.378, 2.632 of 4.1), `rp_cfg_store` (32,572 um2, +0.175, +0.306, `o_cfg` 2.525 of 2.7), `rp_upset_mon` (72,249 um2, +0.270, +0.325, 3.177 of 4.1) and `rp_i2c_target` (19,606 um2, +1.704, +0.263, 2.396 of 4.1). `rp_tile` (316,723 um2) routes clean with setup +0.789 ns but hold -0.088 ns fast; `rp_edge_reg` (7,555 um2) hold -0.044 ns fast; `rp_egress` stopped in placement; `rp_fe_port`, `rp_sequencer`, `rp_selftest`, `rp_raw_pipe` and `rp_scorer` not finished (known issues) | `make pnr-unit` |
+| Layout, this round, each unit to the end of detailed route under the new port budgets | every net routed, no DRC, no negative slack at either corner, no late output | 6 units pass with 0 DRC and 0 unrouted nets: `rp_regfile` (113,839 um2, setup +0.141 ns slow, hold +0.274 ns fast, worst output `o_mem_cmd` at 1.059 ns of 1.2), `rp_uplink_fmt` (30,756 um2, +0.356, +0.378, 2.632 of 4.1), `rp_cfg_store` (32,572 um2, +0.175, +0.306, `o_cfg` 2.525 of 2.7), `rp_upset_mon` (72,249 um2, +0.270, +0.325, 3.177 of 4.1), `rp_i2c_target` (19,606 um2, +1.704, +0.263, 2.396 of 4.1) and `rp_edge_reg` (7,628 um2, +0.113, +0.244, `o_link_data` 1.015 of 3.8; with the soft-reset gate and the far-leg hold budget of this round). `rp_tile` (316,723 um2) routes clean with setup +0.789 ns but hold -0.088 ns fast; `rp_egress` stopped in placement; `rp_fe_port`, `rp_sequencer`, `rp_selftest`, `rp_raw_pipe` and `rp_scorer` not finished (known issues) | `make pnr-unit` |
 | Gate level, synthesized encoder from X in Icarus | one top-level test passes, control outputs known after reset | 4 frames of dense 64 -> 16 at II 32: 20 of 20 uplink words as the model expects (20,800 cycles, 630 s); `o_up_valid`, `o_up_first`, `o_sda_oe` and `o_alarm` known after reset (RTL before this round; not re-run on it) | `make gate` |
 | Gate level, synthesized trigger variant from X in Icarus | one top-level test passes, control outputs known after reset | 8 frames of dense 64 -> 16 at II 32, configured over I2C: 8 of 8 decisions (bit, tag, score, flags) and 168 of 168 readout words (4 packets, one with the tag-gap flag, under backpressure) as the model expects (28,083 cycles, 656 s); the six control outputs known after reset (RTL before this round; not re-run on it) | `make gate-trigger` |
 | Reset synchronizer upsets in traffic | no frame lost, no configuration changed | each of the six chain flops upset once in traffic on either variant: 28 of 28 frames exact, configuration unchanged, and `i_rst_n` still resets the block | `make test` (`top_reset_sync_upset`, `trig_reset_sync_upset`, `tmr`) |
@@ -210,18 +212,13 @@ placement only.
   `make synth` was not run on this round's RTL: the run was stopped to give the CI run the machine. This round adds the register file's request and strobe registers, the owners' read registers, the egress frame register, the front end's event register, the two corner registers (136 flops) and the tiles' II registers (21 flops in each tile), so the figure will grow.
 - Layout: in this round's second attempt, under the new port budgets, six units finish
   detailed route with no DRC, no unrouted net, no negative slack at either corner and no
-  late output: `rp_regfile`, `rp_uplink_fmt`, `rp_cfg_store`, `rp_upset_mon` and
-  `rp_i2c_target` (`make pnr-unit`; figures in the results table) and the scorer if its run
-  ends (see the results table). Three fail or stopped:
+  late output: `rp_regfile`, `rp_uplink_fmt`, `rp_cfg_store`, `rp_upset_mon`,
+  `rp_i2c_target` and `rp_edge_reg` (`make pnr-unit`; figures in the results table) and the
+  scorer if its run ends (see the results table). Two fail or stopped:
   - `rp_tile` routes with 0 DRC and 0 unrouted nets, setup +0.789 ns slow and +2.066 ns
     fast, hold +0.004 ns slow and -0.088 ns fast, on `i_sync_maint` to the SRAM address pin
     (hold repaired to 0.2 ns on the global-route estimate). The run with the 0.4 ns margin was
     stopped in detailed route for time.
-  - `rp_edge_reg` routes clean with setup +0.053 ns slow and hold -0.044 ns fast: its
-    inputs may change from 0.2 ns before the edge to 9.2 ns after it, which leaves too
-    narrow a window for the hold delay at the fast corner and the setup time at the slow
-    one. The far leg's hold margin belongs on the front end's far outputs, which have the
-    delay to spare on their short paths; not built.
   - `rp_egress` stopped in timing-driven global placement in the resizer (RSZ-2008, wire
     step options empty). The unit now places by wire length alone; not run again.
   `rp_fe_port` reached clock tree synthesis with no setup violation (far outputs within
@@ -241,12 +238,20 @@ placement only.
   at the slow corner before placement (not a make target) puts the far outputs at 6.99 ns
   against their 7.3 ns budget. The glue that is not laid out (`rp_array`, `rp_core`, the
   tops) is timed at full size by `make synth`, without the wires between units.
-- `make ports` fails on one path: the front end's `i_soft_reset` reaches `o_far_valid`
-  through the gate that keeps the far links in step with the near ones after a soft reset
-  (0.47 ns, within the far-leg budget, but a port-to-port path that only an SDC exception
-  may keep). The fix is to gate the valid in the corner register, which then needs the soft
-  reset at the array corners; it is not built. Every other layout unit has no
-  port-to-port path in one cycle. `make ports` times cell delays only, no wires.
+- The corner registers gate the far valid with the soft reset, so the front end has no
+  port-to-port path left in one cycle (`make ports-unit UNIT=rp_fe_port` and
+  `UNIT=rp_edge_reg`; `make ports` over every unit was not run again, and the other units'
+  RTL is unchanged). `make ports` times cell delays only, no wires. The soft reset now
+  reaches the corners in the broadcast class, so the register file's `o_soft_reset` must
+  leave by 1.2 ns. The register file has not been laid out again under that limit. On its
+  last layout the pin, a voted register output, arrived 0.71 ns after the edge at the slow
+  corner, read from the routed database with OpenSTA.
+- The corner register's link inputs assume that a far leg takes at least 0.15 ns at the fast
+  corner: 2.64 mm, the array's height, on Metal5 alone with a strong driver takes 0.164 ns
+  (a hand estimate with OpenSTA, not a make target). The top level is not laid out, so this
+  is a requirement on its route of the far legs. Hold repair in `make pnr-unit
+  UNIT=rp_edge_reg` still stops short of its 0.4 ns target, at 0.244 ns, because one delay
+  cell fills the setup room behind a 9.2 ns arrival.
 - The 75% utilization target is met by the requirement's count of network MACs, which
   includes the padding taps of the convolution. The II 32 schedule does not execute those
   taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
