@@ -523,13 +523,9 @@ those registers.
 Area
 ----
 
-``make synth`` gives 3.58 mm2 of standard cells for the encoder, with the 32 SRAM macros
-(1.62 mm2) reported apart. The target is 2.0 mm2, and it is missed. The figures below are
-from ``make synth`` (typical library areas) on an earlier revision of the RTL, and
-``make synth`` has not been run on the RTL as it stands. They leave out the registers that cut
-the port-to-port paths (register bus, egress frame, front-end event register), the two corner
-registers (136 flops) and the II register of every tile (21 flops), so the encoder is larger
-than the table shows.
+``make synth`` gives 3.65 mm2 of standard cells for the encoder (typical library areas),
+with the 32 SRAM macros (1.62 mm2) reported apart. The target is 2.0 mm2, and it is missed.
+The table is the unit breakdown of the same run.
 
 .. list-table::
    :header-rows: 1
@@ -541,13 +537,13 @@ than the table shows.
      - Flops
    * - tile compute
      - 16
-     - 0.0927
-     - 1.484
+     - 0.0928
+     - 1.485
      - 7,648
    * - tile memory
      - 16
-     - 0.0737
-     - 1.179
+     - 0.0752
+     - 1.204
      - 10,496
    * - tile switch
      - 16
@@ -556,49 +552,54 @@ than the table shows.
      - 1,280
    * - tile control
      - 16
-     - 0.0070
-     - 0.113
-     - 960
+     - 0.0086
+     - 0.138
+     - 1,296
    * - front end
      - 1
-     - 0.2448
-     - 0.245
-     - 1,584
+     - 0.2540
+     - 0.254
+     - 1,605
+   * - corner link registers
+     - 2
+     - 0.0034
+     - 0.007
+     - 136
    * - self-test
      - 1
-     - 0.1237
-     - 0.124
-     - 1,220
+     - 0.1226
+     - 0.123
+     - 1,238
    * - register file and I2C
      - 2
      -
-     - 0.086
-     - 838
+     - 0.095
+     - 956
    * - upset monitor
      - 1
-     - 0.0552
-     - 0.055
-     - 580
+     - 0.0558
+     - 0.056
+     - 589
    * - sequencer
      - 1
-     - 0.0507
+     - 0.0514
      - 0.051
-     - 501
+     - 507
    * - egress and uplink
      - 2
      -
-     - 0.030
-     - 303
+     - 0.029
+     - 318
    * - configuration store
      - 1
-     - 0.0230
+     - 0.0234
      - 0.023
-     - 247
+     - 256
    * - other logic
      -
      -
-     - 0.030
-     - 98
+     - 0.032
+     - 114
 
 Each of the choices below was measured with ``make synth`` or ``make synth-tile`` against
 the design without it:
