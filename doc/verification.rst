@@ -713,6 +713,11 @@ partitions but do not weaken the proof. M65 is proved this way in 55 CPU seconds
 (``MUTANTS=M65 make mutants``). As a control we ran the same proof with the test register
 reset to a test in flight, and it fails on ``finish``.
 
+The table has 47 rows and CI runs every one. M01, a fault in the scrub pointer that was
+waived, left the table when the table logic moved into ``rp_cfg_table``, and it is back as its
+own row on the line that now keeps that pointer. It is the same fault as M57, and the
+``cfg_table`` bench kills both by checking the scrub order and period. No row is waived.
+
 Continuous integration
 ----------------------
 
