@@ -513,3 +513,12 @@ layout unit.
        the soft reset in the broadcast class. The far leg's least wire delay, 0.15 ns at the
        fast corner, enters the minimum input delay of the link inputs.
      - ``make pnr-unit UNIT=rp_edge_reg``
+   * - X11
+     - The golden word leaves ``rp_selftest`` through the golden table's read multiplexer and
+       its SECDED corrector with no register, and reaches ``o_word`` about 5.8 ns after the
+       edge at the slow corner, against the 4.1 ns that the front end's input budget leaves.
+       Repair after CTS stays near -1.7 ns.
+     - high
+     - Not built. The golden word should be read a cycle ahead and registered in the
+       self-test, which needs the golden slot a cycle earlier from the sequencer.
+     - ``make pnr-unit UNIT=rp_selftest`` (fails)
