@@ -517,7 +517,7 @@ layout unit.
      - The golden word leaves ``rp_selftest`` through the golden table's read multiplexer and
        its SECDED corrector with no register, and reaches ``o_word`` about 5.8 ns after the
        edge at the slow corner, against the 4.1 ns that the front end's input budget leaves.
-       Repair after CTS stays near -1.7 ns.
+       Repair after CTS stays near -1.6 ns.
      - high
      - Not built. The golden word should be read a cycle ahead and registered in the
        self-test, which needs the golden slot a cycle earlier from the sequencer.

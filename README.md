@@ -52,38 +52,53 @@ reads accepted raw frames out on a 16-bit port.
   SECDED raw-frame store, a 16-frame derandomizer and a 16-bit valid/ready readout with
   first and last markers. Overflow is flagged and counted.
 
-The specification is in `doc/interface.rst`, the unit structure in
-`doc/microarchitecture.rst`, the test plan in `doc/verification.rst`, and the review
-findings with their tests in `doc/design_review.rst`. Software sees the register map through
-`sw/rp_regs.h`.
+The documents are in `doc/`: the interface specification (ports, registers and timing, written
+to verify from), the microarchitecture notes, the verification plan and the design review
+table. Software sees the register map through `sw/rp_regs.h`.
 
-## Release status
+## Release 1.0-rc2
 
-This tree is release candidate 1.0-rc1, not 1.0. Both variants have every feature of the
-requirements (listed above), the tests find no data corruption and no hang, and every
-functional target is met. A release also needs `make pnr` clean on every unit, and it is
-not: six of the thirteen layout units pass, the tile misses hold by 0.088 ns at the fast corner, and six units were not laid out to the end in this round (known issues). The encoder area is missed, and the gate-level runs were not repeated on
-this round's RTL. The figures below are from commit 2cf57e4 and later, whose RTL is unchanged since 57640e3 unless a row says otherwise.
+This tree is release candidate 1.0-rc2, not 1.0. Both variants have every feature of the
+requirements, and the tests find no hang and no data corruption beyond what the requirement
+allows a datapath upset. A release also needs `make pnr` clean, and it is not: 11 of the 13
+layout units pass, `rp_fe_port` did not finish detailed route in time, and `rp_selftest`
+misses setup at the slow corner by 1.6 ns on its golden word output (known issues). The
+encoder area target is missed as well.
+
+The figures are from commit 7d26e64, which holds the RTL, tests and scripts of this tree
+(later commits change documents only), except where a row names another run.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
 | Encoder latency, reference network at II 32 | at most 80 cycles after the last input word, the same on every frame | 56 cycles on every one of 300 random frames, bit-exact against the C model | `make test` (`top_refnet_ii32`) |
-| MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% of 4,096 slots by the requirement's count of 3,200 network MACs; the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
-| Trigger latency | at most 96 cycles after the last input word | 73 cycles (reference network at II 32), 51 cycles (dense 64 -> 16) | `make test` (`trig_refnet_ii32`, `trig_random`) |
-| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | encoder, dense 64 -> 16: 396 upsets (80 control, 78 configuration, 76 datapath, 80 single and 82 double SRAM), 6,250 frames, 4 corrupted, each by a datapath upset, 49 double errors in executed words flagged, 33 found by scrub, none missed; reference network at II 32: 396 upsets, 16 frames corrupted by datapath upsets, 51 double errors flagged, none missed; trigger: 397 upsets, 9 frames corrupted by datapath upsets, 36 double errors flagged, 6 packets with a planted double store error flagged uncorrectable | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
+| MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs in 4,096 slots); the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
+| Trigger latency | at most 96 cycles after the last input word | 73 cycles on the reference network at II 32, 51 cycles on dense 64 -> 16 | `make test` (`trig_refnet_ii32`, `trig_random`) |
+| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | encoder, dense 64 -> 16: 396 upsets (80 control, 78 configuration, 76 datapath, 80 single and 82 double SRAM), 6,250 frames, 4 corrupted, each by a datapath upset, 49 double errors in executed words flagged, 33 found by scrub, none missed; reference network at II 32: 396 upsets, 16 frames corrupted, each by a datapath upset, 51 double errors flagged, none missed; trigger variant: 397 upsets, 9 frames corrupted, each by a datapath upset, 36 double errors flagged, none missed, and 6 packets with a planted double store error flagged uncorrectable | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: 3.65 mm2, with 32 SRAM macros of 1.62 mm2 (known issues) | `make synth` |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case | `make test` (`float_check`) |
-| Formal, 2x2 array at II 8 | lockstep, one output per accepted frame at its latency with its tag, no single upset changes schedule or configuration for more than a cycle | all three proved unbounded | `make formal` |
-| Coverage, per variant | 90% of lines and branches, every cover point | encoder 97.5% of lines (964 of 989), 94.0% of branches, 9 of 9 cover points; trigger 97.7% (1,177 of 1,205), 93.8%, 14 of 14 | `make coverage` |
-| Mutants | 30 one-line faults, at most two waived | 46 rows, 24 in control logic, all in CI: 43 killed, M25, M57 and M65 waived, one more than the limit (known issues) | `make mutants-ci` |
-| CI | `.ci/run` within 120 minutes on 2 cores | not measured on two cores for this commit; one run at 57640e3 took 63 min 52 s on a machine shared with layout runs (lint 101 s, elab 82 s, test 3,163 s, coverage 9 s, formal 102 s, mutants 453 s), started on 4 cores and moved to 8 after about 30 minutes, and gave 131 passed, 3 failed (the array test, which missed a testbench change, and the coverage and mutant stages that depend on it); the fixes were checked by `array`, `make coverage` and the affected mutant rows | `bash .ci/run` |
-| Standard-cell area, encoder | under 2.0 mm2 | missed: 3.58 mm2 on the RTL before this round (not re-run on this round's RTL) | `make synth` |
-| Clock | 96 MHz (10.4 ns) at the slow and fast corners, every unit routed with no DRC | 6 of 13 units pass; `rp_tile` -0.088 ns hold (fast), 6 units not finished | `make pnr-unit` |
+| Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | all three proved unbounded | `make formal` |
+| Coverage, per variant | 90% of lines and branches, every cover point | encoder 97.5% of lines (964 of 989), 94.1% of branches, 9 of 9 cover points; trigger 97.7% of lines (1,177 of 1,205), 93.9% of branches, 14 of 14 cover points | `make coverage` |
+| Mutants | 30 one-line faults, half in control logic, at most two waived | 47 rows (26 in control logic), all run in CI: 46 killed, 1 proved equivalent by eqy, none waived | `make mutants-ci` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 11 of 13 units pass (layout table below); `rp_selftest` fails setup on `o_word`, and `rp_fe_port` did not finish (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
+| Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | encoder +3.349 ns, trigger variant +2.891 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
+| Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 678 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 1,044 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
+| Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | 139 passed, 0 failed in 82 min 33 s from a clean clone with an empty HOME, held to 2 cores (lint 73 s, elab 80 s, test 3,742 s, coverage 10 s, formal 114 s, mutants 1,002 s); layout runs used the other cores of the machine meanwhile | `bash .ci/run` |
+
+A release needs every feature, no known data corruption or hang, and `make pnr` clean.
+
+| Release condition | State |
+|---|---|
+| Every feature of both variants | built and tested at the top level (features above) |
+| No known data corruption or hang | none is known; no item of the known-issues list is one, and the frames that the campaigns find corrupted are each tied to a datapath upset, as the requirement allows |
+| `make pnr` clean | not clean: `rp_selftest` fails and `rp_fe_port` did not finish (known issues); the other 11 units pass |
 
 ## Build and test
 
 The tools are those of the OpenROAD-flow machine image: Verilator 5, slang, Yosys with
-`read_slang`, SymbiYosys with Yices, Icarus Verilog, Python 3 with NumPy, and gcc. The test
-mapper's scheduler imports OR-tools (CP-SAT) from PyPI; `.ci/run` installs it and ccache.
+`read_slang`, SymbiYosys and eqy with Yices, Icarus Verilog, Python 3 with NumPy, and gcc.
+The test mapper's scheduler imports OR-tools (CP-SAT) from PyPI; `.ci/run` installs it,
+ccache and any missing apt package.
 
 ```
 make lint        # Verilator -Wall and slang on the array and both tops
@@ -97,7 +112,7 @@ make schedules   # solve the reference-network cases again (outside CI, minutes 
 make synth       # the encoder in SG13G2 standard cells with the flow's synthesis script
 make synth-trigger  # the trigger variant, the same way
 make synth-tile  # one tile, the same way
-make ports       # every layout unit through synthesis, failing on a port-to-port path (outside CI, minutes)
+make ports       # every layout unit through synthesis, failing on a port-to-port path (outside CI)
 make pnr         # every layout unit through the OpenROAD flow, then the report (outside CI, hours)
 make pnr-unit UNIT=rp_tile  # one layout unit
 make gate        # after make synth: a top-level test replayed on the netlist in Icarus
@@ -107,151 +122,123 @@ make gate-trigger  # after make synth-trigger: the trigger netlist from X agains
 CI runs `bash .ci/run`, which installs and checks the tools, runs `make lint` and
 `make elab` side by side, then `make test`, `make coverage`, `make formal` and
 `make mutants-ci`, prints each stage's wall seconds and ends with a line
-`N passed, N failed`. Every stage takes its job count from `nproc`, so the same script runs
-on a two-core machine. The simulation builds of `make test` carry coverage, so
-`make coverage` only merges and reports their databases. Each mutant builds only the unit
-testbench named in its row, at -O0 on one core, and later rows of the same test take the
-unchanged part of the bench from ccache under `build/ccache`.
+`N passed, N failed`. Every stage takes its job count from `nproc`. The simulation builds of
+`make test` carry coverage, so `make coverage` only merges and reports their databases.
 
 Test schedules come from the mapper in `dv/mapper/` (test scaffolding). One-layer networks
 (`local64`, `dense64`) are mapped by structured patterns. The reference network is mapped
-at II 48 and 64 by an exact modulo scheduler written with CP-SAT (`rp_sched.py`), which
-models the tile resources modulo II and bounds the egress time. At II 32 a ring template
-(`rp_template.py`) fixes the rings, the partner exchange and the egress, and CP-SAT places
-only the input words and the taps. The II 32 image reads the N links with their pairs set
-to the even image rows and the S links at their reset pairs. Every mapping passes the
-booking checker and runs bit-exact on a cycle-level array simulator written from the
-specification before it is committed. `dv/mapper/gen_cases.py` writes the committed cases in
-`dv/tests/cases/`. Expected latents, scores, decisions and readout contents come from the C
-reference model in `dv/model/`.
+at II 48 and 64 by an exact modulo scheduler written with CP-SAT (`rp_sched.py`), and at
+II 32 by a ring template (`rp_template.py`) in which CP-SAT places only the input words and
+the taps. Every mapping passes the booking checker and runs bit-exact on a cycle-level array
+simulator written from the specification before it is committed. Expected latents, scores,
+decisions and readout contents come from the C reference model in `dv/model/`.
 
 ### Layout
 
 The encoder is too large for one flow run, so `make pnr` lays it out unit by unit from one
-config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`), one
-unit at a time on every core of the machine. The units are the tile (`rp_tile`, with its two
-64x64 SRAMs) and `rp_fe_port`, `rp_selftest`, `rp_sequencer`, `rp_upset_mon`, `rp_regfile`,
-`rp_i2c_target`, `rp_cfg_store`, `rp_egress` and `rp_uplink_fmt`. The trigger variant adds
-`rp_scorer` and `rp_raw_pipe` with its three SRAMs. Together they hold every cell of both
-variants except the glue in `rp_array` (read-back register and its decoders), `rp_core` and
-the tops (reset synchronizer), which `make synth` times at full size and which is not laid
-out. Units are timed at 10.4 ns with propagated clocks at the slow and fast corners, with
-port delays relative to a reference register of each unit (the one with the median clock
-insertion delay after CTS). The port budgets of connected units add up to the period, given
-that the top-level clock tree brings the edge to the registers of any two units within 0.1
-ns of each other. Inputs arrive 5.2 ns after the edge. Outputs must arrive by 4.1 ns for a
-neighbouring unit and by 2.7 ns from every tile to the array's registers or from the
-configuration to every tile. The syncs and memory commands leave by 1.2 ns and reach the
-tile by 3.7 ns, because the tile uses them in their arrival cycle, and the soft reset reaches
-the corner registers in the same class. Links 8 to 15 leave the front end by 7.3 ns for the
-corner register `rp_edge_reg`, whose link inputs arrive at 9.2 ns and whose outputs leave by
-3.8 ns. For hold, the far leg's wire is counted at its least delay, so these link inputs
-change no earlier than 0.05 ns before the edge. The memory write data and the LINK_CFG settings have two
-cycles (reasons in the SDC) and are the only timing exceptions. Outputs may change 0.1 ns
-before their reference edge and need no hold delay, and each unit pads its own inputs for
-hold. `syn/pnr_report.py` prints a row per unit, with the output bus of least margin against
-its limit, and fails on a missed figure, a late output, a port-to-port path in one cycle, a
-missing report or an unparsed line. `make ports` runs the same port-to-port check after
-synthesis alone, in minutes. The Layout section of the microarchitecture notes gives the
-budgets, the port-to-port paths and an estimate of the input links that cross the array.
+config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`). The
+units are the tile (`rp_tile`, with its two 64x64 SRAMs), `rp_fe_port`, `rp_edge_reg`,
+`rp_selftest`, `rp_sequencer`, `rp_upset_mon`, `rp_regfile`, `rp_i2c_target`,
+`rp_cfg_store`, `rp_egress` and `rp_uplink_fmt`, and for the trigger variant `rp_scorer` and
+`rp_raw_pipe` with its three SRAMs. Together they hold every cell of both variants except
+the glue in `rp_array`, `rp_core` and the tops, which `make synth` times at full size. Units
+are timed at 10.4 ns with propagated clocks at the slow and fast corners, with minimum and
+maximum delays on every port relative to a reference register of the unit. The port budgets
+of connected units add up to the period under a stated bound of 0.1 ns on the clock skew
+between any two units, which the top-level clock tree must meet. The memory write data and
+the `LINK_CFG` settings have two cycles and are the only timing exceptions.
+`syn/pnr_report.py` prints a row per unit and fails on a missed figure, a late output, a
+port-to-port path in one cycle, a missing report or an unparsed line. The Layout section of
+the microarchitecture notes gives the budgets and the lengths of the links that cross the
+array.
 
 `make gate` replays the top-level test `top_gate_vectors` on the synthesized encoder netlist
-in Icarus, from X, with the tile memories loaded as in the RTL test, and compares every
-uplink word with the words the C model expects. It runs four frames of dense64 at II 32,
-because a full test is too slow at gate level. `make gate-trigger` runs the trigger
-netlist the same way from X, configured over I2C, and checks every trigger output and every
-readout word against the C model (eight frames of dense64 at II 32, four packets read out
-with backpressure). Its bench runs on the RTL in Verilator first.
+in Icarus, from X, and compares every uplink word with the words the C model expects (four
+frames of dense64 at II 32, because a full test is too slow at gate level). `make
+gate-trigger` runs the trigger netlist the same way, configured over I2C, and checks every
+trigger output and readout word against the C model. Its bench runs on the RTL in Verilator
+first.
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| Latency, reference network at II 32 | at most 80 cycles, constant | 56 cycles on every one of 300 random frames, bit-exact against the model (egress at time 45) | `make test` (`top_refnet_ii32`; `mapper_refnet_ii32` gives the same 56 cycles) |
-| MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs, padding taps included, in 4,096 slots). The loaded schedule enables 3,016 MAC lanes (73.6%), which hold all 2,959 non-zero products of the network | `make test` (`top_refnet_ii32`, `mapper_refnet_ii32`) |
-| Reference network at II 48 | | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
-| Reference network at II 64 | | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
-| Scheduler solve time | | II 32 ring template: 1.7 s to build, 3.3 s for CP-SAT (1 worker, optimal); II 48: 264 s, II 64: about 420 s (3 workers, optimal for the model) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
-| Latency, dense 64 -> 16 at II 32 | | 34 cycles on every frame | `make test` (`top_dense_random`) |
-| Trigger latency, reference network at II 32 | at most 96 cycles | 73 cycles on every frame | `make test` (`trig_refnet_ii32`) |
-| Trigger latency, dense 64 -> 16 at II 32 | at most 96 cycles | 51 cycles on every frame | `make test` (`trig_random`) |
-| Derandomizer full at II 16, largest egress offset (held case, `EGRESS_PERIODS` 6, `EGRESS_STEP` 13) | every overflow flag as the model | 248 decisions, 192 overflows and 56 packets as the model; trigger latency 137 cycles on every frame, as the specification gives for that offset | `make test` (`trig_ii16_late_derand_full`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | 3.58 mm2 (3.32 mm2 before the tile's codeword register and triplicated response flops of this round); 32 SRAM macros, 1.62 mm2 (RTL before this round; not re-run on it) | `make synth` |
-| Encoder area by unit | | tiles 16 x 0.183 = 2.93 mm2 (compute 0.093, memory 0.074, switch 0.010, control 0.007), front end 0.245, self-test 0.124, register file and I2C 0.086, upset monitor 0.055, sequencer 0.051, egress and uplink 0.030, configuration store 0.023, other 0.030 | `make synth` | (RTL before this round; not re-run on it)
-| One tile, standard cells | about 0.105 mm2 (share of the target) | 0.184 mm2: compute 0.093, memory 0.074, switch 0.010, control 0.007; worst register-to-register path +3.42 ns, and the SRAM data pins reach the codeword register with +4.73 ns of slack (+1.08 ns before it) (RTL before this round; not re-run on it) | `make synth-tile` |
-| Trigger variant, standard cells | | 3.84 mm2; 35 SRAM macros, 1.87 mm2; scorer 0.118, raw-frame pipeline 0.178; 355 TMR registers, 3,495 flops in each copy; worst register-to-register path +2.763 ns before placement | `make synth-trigger` | (RTL before this round; not re-run on it)
-| Worst register-to-register path, slow corner, before placement | 10.4 ns | +2.869 ns (configuration register II to a tile's rewrite-watch register) (RTL before this round; not re-run on it) | `make synth` |
-| TMR copies kept through synthesis | three per register | 278 registers, 2,854 flops in each copy (RTL before this round; not re-run on it) | `make synth` |
-| Layout, this round, each unit to the end of detailed route under the new port budgets | every net routed, no DRC, no negative slack at either corner, no late output | 6 units pass with 0 DRC and 0 unrouted nets: `rp_regfile` (113,839 um2, setup +0.141 ns slow, hold +0.274 ns fast, worst output `o_mem_cmd` at 1.059 ns of 1.2), `rp_uplink_fmt` (30,756 um2, +0.356, +0.378, 2.632 of 4.1), `rp_cfg_store` (32,572 um2, +0.175, +0.306, `o_cfg` 2.525 of 2.7), `rp_upset_mon` (72,249 um2, +0.270, +0.325, 3.177 of 4.1), `rp_i2c_target` (19,606 um2, +1.704, +0.263, 2.396 of 4.1) and `rp_edge_reg` (7,628 um2, +0.113, +0.244, `o_link_data` 1.015 of 3.8; with the soft-reset gate and the far-leg hold budget of this round). `rp_tile` (316,723 um2) routes clean with setup +0.789 ns but hold -0.088 ns fast; `rp_egress` stopped in placement; `rp_fe_port`, `rp_sequencer`, `rp_selftest`, `rp_raw_pipe` and `rp_scorer` not finished (known issues) | `make pnr-unit` |
-| Gate level, synthesized encoder from X in Icarus | one top-level test passes, control outputs known after reset | 4 frames of dense 64 -> 16 at II 32: 20 of 20 uplink words as the model expects (20,800 cycles, 630 s); `o_up_valid`, `o_up_first`, `o_sda_oe` and `o_alarm` known after reset (RTL before this round; not re-run on it) | `make gate` |
-| Gate level, synthesized trigger variant from X in Icarus | one top-level test passes, control outputs known after reset | 8 frames of dense 64 -> 16 at II 32, configured over I2C: 8 of 8 decisions (bit, tag, score, flags) and 168 of 168 readout words (4 packets, one with the tag-gap flag, under backpressure) as the model expects (28,083 cycles, 656 s); the six control outputs known after reset (RTL before this round; not re-run on it) | `make gate-trigger` |
-| Reset synchronizer upsets in traffic | no frame lost, no configuration changed | each of the six chain flops upset once in traffic on either variant: 28 of 28 frames exact, configuration unchanged, and `i_rst_n` still resets the block | `make test` (`top_reset_sync_upset`, `trig_reset_sync_upset`, `tmr`) |
-| Memory-command response upsets | the host sees exactly the specified answer | every copy bit of the response registers of two tiles and the array upset around a `MEM_CMD` write and with no command in flight (180 commands): `MEM_STATUS` reads done only, data exact | `make test` (`top_mem_response_upset`) |
-| Upset campaign, one upset every 500 cycles in any flop or SRAM bit (dense 64 -> 16 at II 32) | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | 396 upsets (80 control, 78 configuration, 76 datapath, 80 single and 82 double SRAM) in 200,000 cycles; 6,250 frames, 4 corrupted, each tied to a datapath upset; 49 double errors in executed words flagged, 33 found by scrub, none missed | `make test` (`top_upset_full`) |
-| Upset campaign, reference network at II 32 | as above | 396 upsets (76 control, 83 configuration, 89 datapath, 67 single and 81 double SRAM) in 200,000 cycles; 6,250 frames, 16 corrupted, each tied to a datapath upset; 51 double errors in executed words flagged, 30 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
-| Upset campaign, trigger variant, every flop and SRAM bit (reference network at II 32) | as above | 397 upsets (72 control, 76 configuration, 65 datapath, 95 single SRAM with 21 in the raw store, 89 double SRAM with 29 in the raw store) in 200,000 cycles; 6,250 decisions and 2,880 packets, 9 frames corrupted, each tied to a datapath upset; 36 double errors in executed tile words flagged, 24 found by scrub, none missed; 6 packets read with a planted double error, 6 flagged uncorrectable | `make test` (`trig_upset_full`) |
-| Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | as above | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
-| Line and branch coverage, per variant | 90% of lines and 90% of branches, every cover point hit | encoder: 97.5% of lines (964 of 989), 94.0% of branches, 9 of 9 cover points; trigger: 97.7% of lines (1,177 of 1,205), 93.8% of branches, 14 of 14 cover points | `make coverage` |
-| Formal, 2x2 array and sequencer path at II 8 | three invariants proved | lockstep, one output per accepted frame at its latency with its tag, and TMR voting under any single upset (the sequencer's voted sync copies included): all unbounded (abc pdr, or k-induction of length 8); two covers reached at steps 73 and 74 | `make formal` |
-| Mutants (deliberate one-line faults) | 30, at most two waived | 46 rows, 24 in control logic, all run in CI: 43 killed, M25, M57 and M65 waived | `make mutants-ci` |
-| CI time, `.ci/run` from a clean clone with an empty HOME | 120 minutes on a 2-core machine; half an hour aimed at | not measured on two cores for this commit; one run at 57640e3 took 63 min 52 s on a machine shared with layout runs (lint 101 s, elab 82 s, test 3,163 s, coverage 9 s, formal 102 s, mutants 453 s), started on 4 cores and moved to 8 after about 30 minutes, and gave 131 passed, 3 failed (the array test, which missed a testbench change, and the coverage and mutant stages that depend on it); the fixes were checked by `array`, `make coverage` and the affected mutant rows | `bash .ci/run` |
+| Figure | Measured | Make target |
+|---|---|---|
+| Reference network at II 48 | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
+| Reference network at II 64 | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
+| Latency, dense 64 -> 16 at II 32 | 34 cycles on every frame | `make test` (`top_dense_random`) |
+| Scheduler solve time | II 32 ring template: 1.7 s to build, 3.3 s for CP-SAT (1 worker, optimal); II 48: 264 s, II 64: about 420 s (3 workers) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
+| Derandomizer full at II 16, largest egress offset (held case) | 248 decisions, 192 overflows and 56 packets as the model; trigger latency 137 cycles, as the specification gives for that offset | `make test` (`trig_ii16_late_derand_full`) |
+| Encoder area by unit (typical library) | tiles 16 x 0.186 = 2.98 mm2 (compute 0.093, memory 0.075, switch 0.010, control 0.009), front end 0.254, self-test 0.123, register file and I2C 0.095, upset monitor 0.056, sequencer 0.051, egress and uplink 0.029, configuration store 0.023, corner registers 0.007, other 0.032 | `make synth` |
+| TMR registers kept through synthesis, encoder | 301 registers, 3,015 flops in each copy, none left without a flop | `make synth` |
+| Trigger variant | 3.90 mm2 of standard cells, 35 SRAM macros of 1.87 mm2; scorer 0.119, raw-frame pipeline 0.178; 378 TMR registers, 3,656 flops in each copy | `make synth-trigger` |
+| One tile | 0.186 mm2 of standard cells, 2 SRAM macros of 0.101 mm2; worst register-to-register path +3.420 ns before placement | `make synth-tile` |
+| Reset synchronizer upsets in traffic | each of the six chain flops upset once in traffic on either variant: 28 of 28 frames exact, configuration unchanged, and `i_rst_n` still resets the block | `make test` (`top_reset_sync_upset`, `trig_reset_sync_upset`, `tmr`) |
+| Memory-command response upsets | every copy bit of the response registers of two tiles and the array upset around a `MEM_CMD` write and with no command in flight (180 commands): `MEM_STATUS` reads done only, data exact | `make test` (`top_mem_response_upset`) |
+| Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
+| Upset campaign, reference network at II 32, by class | 396 upsets (76 control, 83 configuration, 89 datapath, 67 single and 81 double SRAM); 6,250 frames, 16 corrupted, each tied to a datapath upset; 51 double errors in executed words flagged, 30 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
+| Upset campaign, trigger variant, by class (reference network at II 32) | 397 upsets (72 control, 76 configuration, 65 datapath, 95 single SRAM with 21 in the raw store, 89 double SRAM with 29 in the raw store); 6,250 decisions and 2,880 packets, 9 frames corrupted, each tied to a datapath upset; 36 double errors in executed tile words flagged, 24 found by scrub, none missed | `make test` (`trig_upset_full`) |
 
-`make synth`, `make synth-trigger` and `make synth-tile` run the OpenROAD flow's own
-synthesis script (`syn/orfs/synth.mk`: slang front end, area-oriented ABC with its buffering
-and sizing steps, radix-4 Booth multipliers), so their timing report is a figure before
-placement only.
+### Layout by unit
+
+| Unit | Area um2 | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted | Latest output / limit (ns) | Layout run on |
+|---|---|---|---|---|---|---|---|---|
+| `rp_tile` | 330,846 | 62% | 0.687 / 2.069 | 0.242 / 0.003 | 0 | 0 | 1.568 / 2.700 (`o_lockstep_err`) | 0c2f1a7 |
+| `rp_fe_port` | not finished: global route with setup met, detailed route running |  |  |  |  |  |  | 50781ee |
+| `rp_edge_reg` | 7,628 | 54% | 0.113 / 0.751 | 0.658 / 0.244 | 0 | 0 | 1.015 / 3.800 (`o_link_data`) | 50781ee |
+| `rp_selftest` | fails: setup -1.601 ns slow on `o_word` after CTS repair, stopped there |  |  |  |  |  |  | 0c2f1a7 |
+| `rp_sequencer` | 60,441 | 54% | 0.185 / 0.780 | 0.721 / 0.314 | 0 | 0 | 1.015 / 1.200 (`o_sync_maint`) | 0c2f1a7 |
+| `rp_upset_mon` | 72,249 | 60% | 0.270 / 2.829 | 0.774 / 0.325 | 0 | 0 | 3.177 / 4.100 (`o_tmr_mismatch`) | 4c87628 |
+| `rp_regfile` | 113,839 | 65% | 0.141 / 0.747 | 0.696 / 0.274 | 0 | 0 | 1.059 / 1.200 (`o_mem_cmd`) | 4c87628 |
+| `rp_i2c_target` | 19,606 | 61% | 1.704 / 3.090 | 0.643 / 0.263 | 0 | 0 | 2.396 / 4.100 (`o_bus_rd`) | 4c87628 |
+| `rp_cfg_store` | 32,572 | 64% | 0.175 / 1.643 | 0.675 / 0.306 | 0 | 0 | 2.525 / 2.700 (`o_cfg`) | 4c87628 |
+| `rp_egress` | 23,888 | 89% | 0.445 / 3.247 | 1.056 / 0.440 | 0 | 0 | 2.001 / 4.100 (`o_tmr_mismatch`) | 0c2f1a7 |
+| `rp_uplink_fmt` | 30,756 | 87% | 0.356 / 3.006 | 0.766 / 0.378 | 0 | 0 | 2.632 / 4.100 (`o_tmr_mismatch`) | 4c87628 |
+| `rp_scorer` | 156,490 | 60% | 0.485 / 2.726 | 0.688 / 0.225 | 0 | 0 | 3.420 / 4.100 (`o_tmr_mismatch`) | 4c87628 |
+| `rp_raw_pipe` | 489,846 | 57% | 0.217 / 2.619 | 0.189 / 0.064 | 0 | 0 | 3.648 / 4.100 (`o_tmr_mismatch`) | 4c87628 |
+
+The figures are those of `syn/pnr_report.py` on each unit's `make pnr-unit` run. Setup and hold are the worst slack at each corner after detailed route, and the latest output is the worst arrival of any output at the slow corner against its budget.
+
+The synthesis targets run the OpenROAD flow's own synthesis script (`syn/orfs/synth.mk`), so
+their timing is a figure before placement only.
 
 ## Known issues
 
-- Area: 3.58 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth` on the
-  RTL before this round), missed after three rounds and not worked on in this one. One tile
-  is 0.183 mm2 against a share of about 0.105 mm2, and its memory controller 0.074 mm2
-  against the 0.035 mm2 of the plan. A floor from the library's cells puts a lean tile near
-  0.12 mm2, so 16 tiles and the control periphery alone come to about 2.18 mm2, and the
-  target cannot be met with this architecture (`doc/microarchitecture.rst`, area section).
-  `make synth` was not run on this round's RTL: the run was stopped to give the CI run the machine. This round adds the register file's request and strobe registers, the owners' read registers, the egress frame register, the front end's event register, the two corner registers (136 flops) and the tiles' II registers (21 flops in each tile), so the figure will grow.
-- Layout: in this round's second attempt, under the new port budgets, six units finish
-  detailed route with no DRC, no unrouted net, no negative slack at either corner and no
-  late output: `rp_regfile`, `rp_uplink_fmt`, `rp_cfg_store`, `rp_upset_mon`,
-  `rp_i2c_target` and `rp_edge_reg` (`make pnr-unit`; figures in the results table) and the
-  scorer if its run ends (see the results table). Two fail or stopped:
-  - `rp_tile` routes with 0 DRC and 0 unrouted nets, setup +0.789 ns slow and +2.066 ns
-    fast, hold +0.004 ns slow and -0.088 ns fast, on `i_sync_maint` to the SRAM address pin
-    (hold repaired to 0.2 ns on the global-route estimate). The run with the 0.4 ns margin was
-    stopped in detailed route for time.
-  - `rp_egress` stopped in timing-driven global placement in the resizer (RSZ-2008, wire
-    step options empty). The unit now places by wire length alone; not run again.
-  `rp_fe_port` reached clock tree synthesis with no setup violation (far outputs within
-  their 7.3 ns budget) and was stopped for machine time. `rp_sequencer`, `rp_selftest` and
-  `rp_raw_pipe` were not laid out on this round's RTL. `make pnr` has not run end to end.
-- Inputs carry the hold margin of every connection, so hold repair puts delay cells on the
-  inputs instead of the outputs. The register file has none of its 457 output bits behind a
-  delay cell and 1,107 delay cells on its input side, at 113,839 um2 (`make pnr-unit
-  UNIT=rp_regfile`). The budgets assume a top-level clock tree that brings the edge to the
-  registers of any two units within 0.1 ns; the top level is not laid out, so that tree is a
-  requirement on it, not a result.
-- The E and S input links are registered at the array corners (`rp_edge_reg`), and the
-  front end launches them a cycle earlier from its gain stage. On the floorplan and the
-  flow's average wire RC (a hand estimate, not a make target), the leg from the front end to
-  the north-east corner, 4.37 mm, takes 1.70 ns of its 1.8 ns wire allowance, so the
-  register must sit at the corner. A hand mapping of the front end with Yosys and OpenSTA
-  at the slow corner before placement (not a make target) puts the far outputs at 6.99 ns
-  against their 7.3 ns budget. The glue that is not laid out (`rp_array`, `rp_core`, the
-  tops) is timed at full size by `make synth`, without the wires between units.
-- The corner registers gate the far valid with the soft reset, so the front end has no
-  port-to-port path left in one cycle (`make ports-unit UNIT=rp_fe_port` and
-  `UNIT=rp_edge_reg`; `make ports` over every unit was not run again, and the other units'
-  RTL is unchanged). `make ports` times cell delays only, no wires. The soft reset now
-  reaches the corners in the broadcast class, so the register file's `o_soft_reset` must
-  leave by 1.2 ns. The register file has not been laid out again under that limit. On its
-  last layout the pin, a voted register output, arrived 0.71 ns after the edge at the slow
-  corner, read from the routed database with OpenSTA.
-- The corner register's link inputs assume that a far leg takes at least 0.15 ns at the fast
-  corner: 2.64 mm, the array's height, on Metal5 alone with a strong driver takes 0.164 ns
-  (a hand estimate with OpenSTA, not a make target). The top level is not laid out, so this
-  is a requirement on its route of the far legs. Hold repair in `make pnr-unit
-  UNIT=rp_edge_reg` still stops short of its 0.4 ns target, at 0.244 ns, because one delay
-  cell fills the setup room behind a 9.2 ns arrival.
+- Area: 3.65 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
+  after three rounds and not worked on in this release. One tile is 0.186 mm2 against a
+  share of about 0.105 mm2. A floor from the library's cells puts a lean tile near 0.12 mm2,
+  so 16 tiles and the control periphery alone come to about 2.18 mm2, and the target cannot
+  be met with this architecture (microarchitecture notes, Area).
+- Layout: `rp_selftest` does not close. The golden word leaves the self-test through the
+  golden table's read multiplexer and its SECDED corrector with no register, and reaches
+  `o_word` about 5.8 ns after the edge at the slow corner, against the 4.1 ns that the front
+  end's input budget leaves. The flow's repair after clock tree synthesis stays near -1.6 ns
+  (-1.601 ns on `o_word[31]`, with all 160 bits of `o_word` failing, when the run was
+  stopped after 100 minutes of repair). The fix is to read the golden word a cycle ahead and
+  register it in the self-test, which needs the golden slot a cycle earlier from the
+  sequencer; it is not built.
+- `rp_fe_port` did not finish in this round: under the constraints of this tree it was
+  placed, its clock tree built and globally routed, with setup met after repair, and
+  detailed route was still running when this section was written. Its previous run stopped at
+  clock tree synthesis for machine time.
+- The register file's row is from its run on 4c87628, whose RTL is this tree's. The
+  constraints later put its `o_soft_reset` in the broadcast class (1.2 ns); OpenSTA on that
+  layout gives 0.71 ns at the slow corner (read by hand, not a make target), and its run
+  under the new class had not finished.
+- `make pnr` was not run as one command on one commit. Each unit ran `make pnr-unit` on one
+  of three commits (layout table) whose RTL of that unit is this tree's apart from comments,
+  and whose constraints are this tree's except for the register file (above), and
+  `syn/pnr_report.py` read the results together. Most units
+  ran one at a time on four cores; the last ones ran beside the self-test on other cores.
+- The port budgets assume a top-level clock tree that brings the edge to the registers of any
+  two units within 0.1 ns, and far-leg wires of at least 0.15 ns at the fast corner (a
+  leg is at least the array's height, 2.64 mm). The top level is not laid out, so both are
+  requirements on it, not results. The far-leg and corner-leg wire delays are hand estimates
+  with OpenSTA on the flow's average wire RC, not a make target; the leg to the north-east
+  corner takes 1.70 ns of its 1.8 ns allowance, so the corner register must sit at the corner.
+- Two units pass hold with little margin at the fast corner. In the corner register
+  (`rp_edge_reg`) repair reaches 0.244 ns of its 0.4 ns target, because one delay cell fills
+  the setup room behind the 9.2 ns arrival of the far legs. The tile ends at +0.003 ns after
+  detailed route, against the 0.4 ns to which it was repaired on the global-route estimate.
 - The 75% utilization target is met by the requirement's count of network MACs, which
   includes the padding taps of the convolution. The II 32 schedule does not execute those
   taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
@@ -272,8 +259,9 @@ placement only.
 - `scripts/flop_list.py` classes a flop by its unit, so a few control flops inside
   datapath units are drawn as datapath and a corrupted frame after their upset is accepted
   (for example the front end's `word_valid_r` and `word_idx_r`, the table modules' scrub
-  and host-read control, and the self-test's `check_valid_r`).
-- Single flops that stay single are listed with their reasons in `doc/verification.rst`
+  and host-read control, the self-test's `check_valid_r` and the corner registers' valid
+  bits).
+- Single flops that stay single are listed with their reasons in the verification plan
   (I2C input synchronizer and filter history, the register file's write codeword and read
   byte, the upset monitor's delayed mismatch). The campaigns upset them only between host
   transfers, and no test upsets them during one. The read-back memory select of a command
@@ -296,6 +284,10 @@ placement only.
   watched, so the second one is rewritten each time it is found until the pass ends. When
   both words of a step have a single error, only the schedule error is recorded from that
   read; the weight error is found by a later read.
+- The gain and golden tables keep one pending scrub. A scrub that is still waiting when the
+  next one comes due would be merged with it, and one word would miss that pass. Frame reads
+  take at most four cycles of every II and host reads are single, so a table cannot stay busy
+  for 256 cycles; this is reasoned, not tested.
 - Soft reset stops the tiles in mid-period and masks the one lockstep report this causes;
   a real lockstep error in that same cycle is not counted.
 - Trigger variant: the largest egress offset at II 16 runs on a held case of eight
@@ -305,13 +297,15 @@ placement only.
   The scorer relies on frames at least 16 cycles apart, checked by an assertion only. The
   core and the trigger variant snapshot the high byte of a 16-bit counter by slightly
   different rules, both specified.
+- No top-level test fills all 32 raw-store slots, so the model's timing of a frame that finds
+  no free slot is checked by the model's own self-check and the raw-pipe unit test only.
 - The gain and golden table words are latches. Their simulation model takes the word when
   the gate closes, so the transparent phase is not simulated, and latch hold is not part of
   `make synth`. The golden slot with an error in both tables is tested at unit level
   (`selftest`), not at the top level.
 - Formal: the proofs run at II 8 only, with the tile SRAMs free, the zeroing walk held off
-  in the array harness, and upsets in triplicated registers and sync copies only
-  (`doc/verification.rst` lists what is left out).
+  in the array harness, and upsets in triplicated registers and sync copies only (the
+  verification plan lists what is left out).
 - `top_drain_stop` reads the DRAIN and STOPPING states by backdoor, because one I2C read
   lasts longer than either state. `top_mem_response_upset` does not observe which of its
   upset cycles hit a response in flight.
@@ -331,13 +325,14 @@ placement only.
 - The raw-frame pipe asserts that the front end never sends a raw word without a word 0
   before it; its unit test sends such stray words with assertions off, to check that they
   are not written.
-- No mutant is waived. M57 and M01 are killed by the `cfg_table` bench, M25 by the
-  four-state bench `tile_compute_fourstate`, and M65 is proved equivalent from reset by eqy.
+- The flags that cancel a read held in the tile's codeword register are set only when two
+  commands reach a tile two cycles apart. The register file keeps commands at least six
+  cycles apart, so only the `tile_mem` testbench sets them.
 - `tile_compute_fourstate` simulates the netlist that yosys elaborates from the unit, not the
   source, because Icarus 13 does not take the unit's constant arrays. Where that netlist
   handles x differently from the source (a case statement becomes a mux tree), the bench
   sees the netlist's behaviour.
-- The two-core CI time was not measured on this commit (see the results table).
-- The flags that cancel a read held in the tile's codeword register are set only when two
-  commands reach a tile two cycles apart. The register file keeps commands at least six
-  cycles apart, so only the `tile_mem` testbench sets them.
+- Seven testbenches are past 600 lines of logic (`tb_tile_compute`, `tb_tile_mem`,
+  `tb_fe_seq`, `tb_encoder`, `tb_selftest`, `tb_i2c`, `tb_cfg`), and the registered read
+  answer of the register owners repeats the same few lines in six units. Neither was
+  refactored, because the units were laid out on this RTL and the benches pass as they are.
