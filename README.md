@@ -188,7 +188,7 @@ first.
 | `rp_selftest` | fails: setup -1.601 ns slow on `o_word` after CTS repair, stopped there |  |  |  |  |  |  | 0c2f1a7 |
 | `rp_sequencer` | 60,441 | 54% | 0.185 / 0.780 | 0.721 / 0.314 | 0 | 0 | 1.015 / 1.200 (`o_sync_maint`) | 0c2f1a7 |
 | `rp_upset_mon` | 72,249 | 60% | 0.270 / 2.829 | 0.774 / 0.325 | 0 | 0 | 3.177 / 4.100 (`o_tmr_mismatch`) | 4c87628 |
-| `rp_regfile` | 113,839 | 65% | 0.141 / 0.747 | 0.696 / 0.274 | 0 | 0 | 1.059 / 1.200 (`o_mem_cmd`) | 4c87628 |
+| `rp_regfile` | 113,583 | 65% | 0.140 / 0.751 | 0.689 / 0.307 | 0 | 0 | 1.060 / 1.200 (`o_mem_cmd`) | 50781ee |
 | `rp_i2c_target` | 19,606 | 61% | 1.704 / 3.090 | 0.643 / 0.263 | 0 | 0 | 2.396 / 4.100 (`o_bus_rd`) | 4c87628 |
 | `rp_cfg_store` | 32,572 | 64% | 0.175 / 1.643 | 0.675 / 0.306 | 0 | 0 | 2.525 / 2.700 (`o_cfg`) | 4c87628 |
 | `rp_egress` | 23,888 | 89% | 0.445 / 3.247 | 1.056 / 0.440 | 0 | 0 | 2.001 / 4.100 (`o_tmr_mismatch`) | 0c2f1a7 |
@@ -220,14 +220,9 @@ their timing is a figure before placement only.
   placed, its clock tree built and globally routed, with setup met after repair, and
   detailed route was still running when this section was written. Its previous run stopped at
   clock tree synthesis for machine time.
-- The register file's row is from its run on 4c87628, whose RTL is this tree's. The
-  constraints later put its `o_soft_reset` in the broadcast class (1.2 ns); OpenSTA on that
-  layout gives 0.71 ns at the slow corner (read by hand, not a make target), and its run
-  under the new class had not finished.
 - `make pnr` was not run as one command on one commit. Each unit ran `make pnr-unit` on one
-  of three commits (layout table) whose RTL of that unit is this tree's apart from comments,
-  and whose constraints are this tree's except for the register file (above), and
-  `syn/pnr_report.py` read the results together. Most units
+  of three commits (layout table) whose RTL and constraints of that unit are this tree's
+  apart from comments, and `syn/pnr_report.py` read the results together. Most units
   ran one at a time on four cores; the last ones ran beside the self-test on other cores.
 - The port budgets assume a top-level clock tree that brings the edge to the registers of any
   two units within 0.1 ns, and far-leg wires of at least 0.15 ns at the fast corner (a
