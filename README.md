@@ -204,7 +204,7 @@ their timing is a figure before placement only.
 ## Known issues
 
 - Area: 3.65 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
-  after three rounds and not worked on in this release. One tile is 0.186 mm2 against a
+  after three attempts and not worked on for this release. One tile is 0.186 mm2 against a
   share of about 0.105 mm2. A floor from the library's cells puts a lean tile near 0.12 mm2,
   so 16 tiles and the control periphery alone come to about 2.18 mm2, and the target cannot
   be met with this architecture (microarchitecture notes, Area).
@@ -216,7 +216,7 @@ their timing is a figure before placement only.
   stopped after 100 minutes of repair). The fix is to read the golden word a cycle ahead and
   register it in the self-test, which needs the golden slot a cycle earlier from the
   sequencer; it is not built.
-- `rp_fe_port` did not finish in this round: under the constraints of this tree it was
+- `rp_fe_port` did not finish its layout for this release: under the constraints of this tree it was
   placed, its clock tree built and globally routed, with setup met after repair, and
   detailed route was still running when this section was written. Its previous run stopped at
   clock tree synthesis for machine time.
