@@ -85,6 +85,8 @@ pnr:
 
 pnr-unit:
 	@mkdir -p $(BUILD)/pnr
+	{ echo "hash $$(python3 syn/unit_sources.py $(UNIT))"; echo "commit $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo -modified)"; } \
+	  >$(BUILD)/pnr/$(UNIT).source
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
 	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) >$(BUILD)/pnr/$(UNIT).log 2>&1
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \

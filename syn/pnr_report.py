@@ -4,6 +4,8 @@ import re
 import sys
 from pathlib import Path
 
+from unit_sources import SourceError, source_hash
+
 CORNERS = ("slow", "fast")
 SLACK = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)\s*$")
 
@@ -75,10 +77,28 @@ def slack(found, name, path):
     return values[0]
 
 
+def run_source(build, unit):
+    # A result counts for this tree only if the unit was laid out from the sources it has now.
+    path = build / f"{unit}.source"
+    fields = {}
+    for line in read(path):
+        key, _, value = line.partition(" ")
+        fields[key] = value.strip()
+    if not fields.get("hash") or not fields.get("commit"):
+        raise ReportError(f"{path} lacks the hash or the commit of the run")
+    try:
+        current = source_hash(unit)
+    except SourceError as error:
+        raise ReportError(str(error)) from error
+    if fields["hash"] != current:
+        raise ReportError(f"laid out from other sources (run on {fields['commit']}), lay it out again")
+    return fields["commit"]
+
+
 def unit_result(build, unit):
     base = Path("ihp-sg13g2") / unit / "base"
     logs = build / unit / "logs" / base
-    result = {"unit": unit}
+    result = {"unit": unit, "commit": run_source(build, unit)}
     result["area"], result["utilization"] = routed_area(logs)
     result["drc"] = route_violations(logs)
 
@@ -135,8 +155,8 @@ def main():
     args = parser.parse_args()
 
     header = ("unit", "area um2", "util %", "setup slow", "setup fast", "hold slow", "hold fast", "DRC", "unrouted",
-              "output", "limit", "output bus")
-    print("{:<16} {:>10} {:>7} {:>11} {:>11} {:>10} {:>10} {:>5} {:>9} {:>7} {:>6}  {}".format(*header))
+              "output", "limit", "run on", "output bus")
+    print("{:<16} {:>10} {:>7} {:>11} {:>11} {:>10} {:>10} {:>5} {:>9} {:>7} {:>6} {:>9}  {}".format(*header))
     failed = []
     notes = []
     for unit in args.units:
@@ -149,7 +169,7 @@ def main():
         bus, arrival, limit = min(r["outputs"], key=lambda output: output[2] - output[1])
         print(f"{unit:<16} {r['area']:>10.0f} {r['utilization']:>7.1f} {r['setup slow']:>11.3f} "
               f"{r['setup fast']:>11.3f} {r['hold slow']:>10.3f} {r['hold fast']:>10.3f} {r['drc']:>5} "
-              f"{r['unrouted']:>9} {arrival:>7.3f} {limit:>6.3f}  {bus}")
+              f"{r['unrouted']:>9} {arrival:>7.3f} {limit:>6.3f} {r['commit']:>9}  {bus}")
         late = [f"{unit}: {bus} arrives at {arrival:.3f} ns, limit {limit:.3f} ns"
                 for bus, arrival, limit in r["outputs"] if arrival > limit]
         single = any(cycles == 1 for *_, cycles in r["port paths"])
@@ -166,7 +186,8 @@ def main():
     if failed:
         print("pnr: FAIL " + " ".join(failed))
         return 1
-    print("pnr: every unit routed and met timing, with no late output and no port-to-port path in one cycle")
+    print("pnr: every unit routed from the sources of this tree and met timing, with no late output and no "
+          "port-to-port path in one cycle")
     return 0
 
 
