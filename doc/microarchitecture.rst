@@ -766,6 +766,14 @@ time of the timed path, so it is the one the SDC set. A unit fails on any of the
 * an output bus that arrives at the slow corner later than its limit
 * a port-to-port path that the SDC times in one cycle
 * a missing report or section, or a line that the script cannot parse
+* a result laid out from other sources than the tree that runs the report
+
+``make pnr-unit`` records, beside each unit's run, the commit and a SHA-256 hash of what the
+run was built from (``syn/unit_sources.py``). The hash covers the unit's RTL files, which slang
+finds by elaborating the unit from the file lists, and every file of the flow config in
+``syn/orfs`` that a unit run reads. ``syn/pnr_report.py`` recomputes the hash from its own tree,
+so a unit must be laid out again after any change to its sources or to the shared config, and a
+result of an unchanged unit can be kept from an earlier commit.
 
 ``make ports`` checks the port-to-port paths before layout, in minutes per unit. It takes
 every unit of ``PNR_UNITS`` through the flow's synthesis step alone, lists each path from an
