@@ -81,27 +81,35 @@ module rp_selftest
   } test_state_t;
 
   // GOLDEN TABLE
-  // The golden slot is found here from the same registered state, expect and take as in the
-  // front end, and the four reads are registered before the table, so no input port reaches
-  // o_word. The front end takes the word at its gain stage, so golden word k and gain word k
-  // are read in the same cycle, each by its own corrector.
+  // o_word leaves a register. Words 1 to 3 are read a cycle ahead, from the slot on. The slot
+  // is found only in its own cycle, so word 0 is read in the first cycle of a pending test and
+  // held until the slot. The host cannot write the table in RUN, so the held word stays current.
   logic            slot;
+  logic            accept_start;
   logic            word_next;
   logic            word_rd_r;
   logic [     1:0] word_idx_r;
+  logic [FE_W-1:0] word_r;
   logic [FE_W-1:0] golden_word;
   logic            golden_ue;
   logic            golden_host_rvalid;
 
-  assign word_next = word_rd_r & (word_idx_r != 2'(FE_WORDS - 1)) & ~i_soft_reset;
+  assign word_next = word_rd_r & (word_idx_r != '0) & (word_idx_r != 2'(FE_WORDS - 1)) &
+                     ~i_soft_reset;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       word_rd_r  <= 1'b0;
       word_idx_r <= '0;
     end else begin
-      word_rd_r  <= slot | word_next;
-      word_idx_r <= word_next ? word_idx_r + 1'b1 : '0;
+      word_rd_r <= accept_start | slot | word_next;
+      if (slot) begin
+        word_idx_r <= 2'd1;
+      end else if (word_next) begin
+        word_idx_r <= word_idx_r + 1'b1;
+      end else begin
+        word_idx_r <= '0;
+      end
     end
   end
 
@@ -125,7 +133,12 @@ module rp_selftest
       .o_ue         (o_ue)
   );
 
-  assign o_word = golden_word;
+  // Only frame reads load the word, so a scrub or host read leaves it alone.
+  always_ff @(posedge i_clk) begin
+    if (word_rd_r) word_r <= golden_word;
+  end
+
+  assign o_word = word_r;
 
   // HOST READ AND EVENTS
   logic            host_rdone_r;
@@ -185,7 +198,6 @@ module rp_selftest
 
   // TEST STATE
   logic       busy;
-  logic       accept_start;
   logic       finish;
   logic       match;
   signature_t seen;
@@ -197,6 +209,8 @@ module rp_selftest
   assign finish       = check_valid_r & test.in_flight & ~i_soft_reset;
   assign match        = (crc == i_signature) & ~test.golden_ue;
 
+  // An uncorrectable word 0 is flagged in the first cycle of pending, after the accept has
+  // cleared the flag, and is kept until the result.
   always_comb begin
     test_nxt = test;
     if (golden_ue) test_nxt.golden_ue = 1'b1;
@@ -331,6 +345,14 @@ module rp_selftest
 `ifndef SYNTHESIS
   a_slot_outside_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot |-> !word_next);
+
+  a_word0_on_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept_start |=> word_rd_r && word_idx_r == '0);
+
+  a_word1_after_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot |=> word_rd_r && word_idx_r == 2'd1);
 
   a_one_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(test.pending && test.in_flight));

@@ -351,6 +351,7 @@ module tb_selftest;
   int n_gain_ce = 0;
   int n_gain_ue = 0;
   int ce_pairs = 0;  // cycles in which both tables corrected a frame read
+  int golden_words_left = 0;  // cycles left in which the gain stage takes a golden word
   int slot_cycle = -1;
   bit slot_strobe;
   token_t frames[int];  // by tag, the last frame read
@@ -390,8 +391,14 @@ module tb_selftest;
         for (int k = 0; k < FE_WORDS; k++) begin
           edge_expect[cyc+2+k] = ref_edge(golden[k], gains[k]);
         end
+        golden_words_left = FE_WORDS;
       end
-      if (u_st.word_rd_r && raw_valid) fail("raw tap driven by a golden word");
+      // The golden words are in the word stage from the cycle of the report on. The self-test
+      // reads word 0 before the slot, so its table read does not mark these cycles.
+      if (golden_words_left > 0) begin
+        if (raw_valid) fail("raw tap driven by a golden word");
+        golden_words_left--;
+      end
       if (edge_expect.exists(cyc)) begin
         if (edge_valid !== '1 || edge_data !== edge_expect[cyc])
           fail($sformatf(
@@ -789,9 +796,11 @@ module tb_selftest;
              ref_code(FE_W, golden[0]));
   endtask
 
-  // Every golden word and every gain word gets one error just before the golden slot, so in
-  // each cycle of the slot both correctors fix a word. The edge words are checked against
-  // the model by the monitor, and both tables must hold clean codewords afterwards.
+  // Every golden word and every gain word gets one error just before the golden slot. Golden
+  // words 1 to 3 are read in the cycles of gain words 0 to 2, so in three cycles both
+  // correctors fix a word, and golden word 0 is corrected by its read in the first cycle of
+  // pending. The edge words are checked against the model by the monitor, and both tables
+  // must hold clean codewords afterwards.
   task automatic test_slot_both_tables();
     int tags[$] = '{100, 101, 102, 103, 104};
     int c0;
@@ -815,7 +824,8 @@ module tb_selftest;
     check_eq("both tables: one golden slot", golden_frames > 0, 1);
     check_eq("both tables: golden corrections", n_ce - ce_before, FE_WORDS);
     check_eq("both tables: gain corrections", n_gain_ce - gain_ce_before, FE_WORDS);
-    check_eq("both tables: cycles with two corrections", ce_pairs - pairs_before, FE_WORDS);
+    check_eq("both tables: cycles with two corrections", ce_pairs - pairs_before,
+             FE_WORDS - 1);
     check_status(4'b0110, "both tables");
     for (int k = 0; k < FE_WORDS; k++) begin
       check_eq($sformatf("both tables: golden word %0d written back", k), golden_code(k),
