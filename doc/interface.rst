@@ -915,10 +915,19 @@ The result is:
   uplink header, with busy clear and done set, and counted in ``SELFTEST_PASS`` or
   ``SELFTEST_FAIL`` one cycle later.
 
+Golden word 0 is read from the golden frame table in the cycle after the command is
+accepted and is held until the golden slot. Words 1 to 3 are read in the three cycles after
+the slot. All four are frame reads, which a due scrub waits for (see `Configuration tables`_).
+An error in word 0 is corrected, written back and counted in ``ECC_CORRECTED`` or
+``ECC_UNCORRECTED`` at that early read, even for a self-test that is dropped later. An
+uncorrectable word 0 makes the self-test fail when its result comes. The state stays ``RUN``
+until the slot, and memory commands are refused outside ``CONFIG``, so the table cannot be
+written under the held word.
+
 Only one self-test is in flight. A command while one is busy is refused. When the sequencer
 leaves ``RUN`` before the golden slot, the self-test is dropped: busy clears, done stays
-clear and nothing is counted. A soft reset clears ``SELFTEST_STATUS`` and drops a golden frame
-in flight with the other frames.
+clear and neither ``SELFTEST_PASS`` nor ``SELFTEST_FAIL`` counts. A soft reset clears
+``SELFTEST_STATUS`` and drops a golden frame in flight with the other frames.
 
 Trigger variant
 ---------------

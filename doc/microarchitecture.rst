@@ -1445,14 +1445,39 @@ word is registered in ``gain_word_r``, which also returns a host read two cycles
 ``i_gain_rd``.
 
 The self-test finds the golden slot from the same registered state, ``o_expect`` and take
-flag that the front end classifies with, and registers its four word reads (``word_rd_r``,
-``word_idx_r``). It reads and corrects golden word ``k`` in cycle ``2+k``, together with the
-gain word of the same index. The front end puts it in place of the input word at the gain
-stage (``word_golden_r`` selects ``i_golden_word`` into ``gain_cells_r``), so a golden frame
-has the timing of a front-end frame. A read request from the front end's classification
-would put a path from ``i_expect`` into the self-test, and with the read in the request cycle
-the path from the front end's word stage through the self-test's corrector and back does not
-fit between the port delays of the two layout units.
+flag that the front end classifies with, and drives ``o_word`` from the word register
+``word_r``. Straight from the golden table's read multiplexer and corrector, the word reached
+``o_word`` about 5.8 ns after the edge at the slow corner in the unit layout, against the
+4.1 ns that the front end's input budget leaves. The reads (``word_rd_r``, ``word_idx_r``)
+are therefore made a cycle ahead of the gain stage:
+
+* the first cycle of ``test.pending``, the cycle after the command, reads word 0 into
+  ``word_r``, which holds it until the slot;
+* the slot, in cycle 1, sets the read of word 1 for cycle 2, and words 2 and 3 follow
+  (``word_next``), so ``word_r`` presents corrected golden word ``k`` in cycle ``2+k``;
+* a command in the cycle before the slot reads word 0 in the slot's own cycle, which is
+  still in time.
+
+The front end puts the word in place of the input word at the gain stage (``word_golden_r``
+selects ``i_golden_word`` into ``gain_cells_r``), so a golden frame has the timing of a
+front-end frame. Golden words 1 to 3 are read together with gain words 0 to 2, so each table
+keeps its own corrector. The table is read four times per golden frame, and only these frame
+reads load ``word_r``, never a scrub or a host read.
+
+Word 0 cannot be read in the cycle before the slot, because the slot is known only in its
+own cycle from ``o_expect``. An earlier slot would have to come from the sequencer and change
+the front end, and a read request from the front end's classification would put a path from
+``i_expect`` into the self-test. The held word cannot go stale: the self-test is pending only
+in ``RUN``, and the host's memory commands are refused outside ``CONFIG``. A scrub of word 0
+in the hold only corrects the stored copy.
+
+The early read counts its single or double error in the table's events at once, as any read.
+Its uncorrectable flag goes into ``test.golden_ue`` in the first cycle of pending, after the
+accept has cleared the test state, and stays there until the result. A new accept or a soft
+reset clears it, so nothing of a dropped self-test reaches the next one. ``word_r`` is a
+datapath register of the golden frame and is not triplicated. An upset in it while word 0 is
+held changes the golden frame and fails the self-test, and outside a self-test the front end
+does not take it.
 
 ``rp_edge_reg``
 ^^^^^^^^^^^^^^^
