@@ -307,7 +307,7 @@ II 32 mapping and on area.
      - ``make synth`` per-unit table after each cut; the target is missed and listed in the
        known issues with the best figure
    * - T3
-     - In each cycle of a golden slot, golden word k and gain word k are both read and both
+     - In each cycle of a golden slot, a golden word and a gain word are both read and both
        must be corrected. One shared corrector can decode only one of them, so one table
        would be used uncorrected or the frame path would stall.
      - medium
@@ -519,6 +519,9 @@ layout unit.
        edge at the slow corner, against the 4.1 ns that the front end's input budget leaves.
        Repair after CTS stays near -1.6 ns.
      - high
-     - Not built. The golden word should be read a cycle ahead and registered in the
-       self-test, which needs the golden slot a cycle earlier from the sequencer.
-     - ``make pnr-unit UNIT=rp_selftest`` (fails)
+     - ``o_word`` leaves a register. Words 1 to 3 are read a cycle ahead from the slot on, and
+       word 0, which cannot be read before a slot that is known only in its own cycle, is read
+       in the cycle after the command and held until the slot. The front end and the
+       sequencer are unchanged, so the frame path keeps its timing.
+     - ``make pnr-unit UNIT=rp_selftest``, ``make ports-unit UNIT=rp_selftest``, ``selftest``,
+       ``top_selftest``, ``trig_selftest``

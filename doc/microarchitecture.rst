@@ -1527,7 +1527,7 @@ because the tile's ``in_r`` takes it only with valid.
 
 One table module serves the gain table (``DATA_W`` 144) and the golden frame table
 (``DATA_W`` 160), each with four words. Each instance has its own corrector, because a
-golden slot reads golden word ``k`` and gain word ``k`` in the same cycle.
+golden slot reads golden word ``k+1`` and gain word ``k`` in the same cycle.
 
 .. list-table::
    :header-rows: 1
