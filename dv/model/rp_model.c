@@ -578,6 +578,62 @@ int rp_model_raw_records(void) { return raw.records - raw.decided; }
 
 int rp_model_raw_queued(void) { return raw.queued - raw.packets; }
 
+/* CONFIGURATION TABLE ERRORS */
+typedef struct {
+  int errors[2][RP_MODEL_TABLE_WORDS];
+  int corrected;
+  int uncorrected;
+} tables_t;
+
+static tables_t tables;
+
+static int table_word_ok(int table, int word) {
+  return (table == RP_MODEL_TABLE_GAIN || table == RP_MODEL_TABLE_GOLDEN) && word >= 0 && word < RP_MODEL_TABLE_WORDS;
+}
+
+void rp_model_table_reset(void) { memset(&tables, 0, sizeof tables); }
+
+void rp_model_table_plant(int table, int word, int bits) {
+  if (table_word_ok(table, word)) tables.errors[table][word] = bits < 0 ? 0 : bits > 2 ? 2 : bits;
+}
+
+int rp_model_table_read(int table, int word) {
+  int *errors;
+
+  if (!table_word_ok(table, word)) return RP_MODEL_READ_CLEAN;
+  errors = &tables.errors[table][word];
+  if (*errors == 1) {
+    *errors = 0;
+    tables.corrected++;
+    return RP_MODEL_READ_CORRECTED;
+  }
+  if (*errors == 2) {
+    tables.uncorrected++;
+    return RP_MODEL_READ_UNCORRECTABLE;
+  }
+  return RP_MODEL_READ_CLEAN;
+}
+
+int rp_model_table_errors(int table, int word) { return table_word_ok(table, word) ? tables.errors[table][word] : 0; }
+
+int rp_model_table_corrected(void) { return tables.corrected; }
+
+int rp_model_table_uncorrected(void) { return tables.uncorrected; }
+
+int rp_model_golden_reads(void) {
+  int pass = 1;
+
+  for (int k = 0; k < RP_MODEL_TABLE_WORDS; k++) {
+    if (rp_model_table_read(RP_MODEL_TABLE_GOLDEN, k) == RP_MODEL_READ_UNCORRECTABLE) pass = 0;
+    (void)rp_model_table_read(RP_MODEL_TABLE_GAIN, k);
+  }
+  return pass;
+}
+
+long long rp_model_scrub_due(int n) { return (long long)RP_MODEL_SCRUB_PERIOD * (n + 1); }
+
+int rp_model_scrub_word(int n) { return n % RP_MODEL_TABLE_WORDS; }
+
 /* KNOWN ANSWERS */
 static int expect(int ok, const char *what) {
   if (!ok) fprintf(stderr, "rp_model: self-check failed: %s\n", what);
@@ -707,6 +763,26 @@ int rp_model_self_check(void) {
     rp_model_raw_trailer(32 * 32 + 2 + late);
     failures += expect(rp_model_raw_overflow(100 + 32 * 32, 0) == late, "trailer next to the arrival");
   }
+
+  /* Table errors: a single error counts once and is gone, a double error counts on every read */
+  rp_model_table_reset();
+  rp_model_table_plant(RP_MODEL_TABLE_GOLDEN, 0, 1);
+  rp_model_table_plant(RP_MODEL_TABLE_GAIN, 0, 1);
+  failures += expect(rp_model_golden_reads() == 1 && rp_model_table_corrected() == 2 &&
+                         rp_model_table_uncorrected() == 0 && rp_model_table_errors(RP_MODEL_TABLE_GOLDEN, 0) == 0,
+                     "golden frame with single errors in golden and gain word 0");
+  failures += expect(rp_model_golden_reads() == 1 && rp_model_table_corrected() == 2, "clean golden frame after the write-back");
+  rp_model_table_plant(RP_MODEL_TABLE_GOLDEN, 3, 2);
+  failures += expect(rp_model_golden_reads() == 0 && rp_model_table_uncorrected() == 1 &&
+                         rp_model_table_read(RP_MODEL_TABLE_GOLDEN, 3) == RP_MODEL_READ_UNCORRECTABLE &&
+                         rp_model_table_uncorrected() == 2 && rp_model_table_errors(RP_MODEL_TABLE_GOLDEN, 3) == 2,
+                     "double error in golden word 3 is kept");
+  rp_model_table_plant(RP_MODEL_TABLE_GOLDEN, 3, 0);
+  failures += expect(rp_model_golden_reads() == 1 && rp_model_table_uncorrected() == 2, "golden word 3 written again");
+  failures += expect(rp_model_scrub_due(0) == 256 && rp_model_scrub_word(0) == 0 && rp_model_scrub_due(6) == 1792 &&
+                         rp_model_scrub_word(6) == 2,
+                     "scrub schedule");
+  rp_model_table_reset();
 
   rp_model_trig_reset();
   scorer = saved;

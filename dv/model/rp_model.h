@@ -80,6 +80,35 @@ int rp_model_raw_packet(int *words);
 int rp_model_raw_records(void);
 int rp_model_raw_queued(void);
 
+/* CONFIGURATION TABLE ERRORS */
+/* Error bookkeeping of the gain table and the golden frame table: what a read of a word finds,
+   what it leaves in the word and what it counts, and when the background scrub reads a word.
+   Cycles of the scrub are counted from the first cycle in which the block runs after reset. */
+#define RP_MODEL_TABLE_GAIN 0
+#define RP_MODEL_TABLE_GOLDEN 1
+#define RP_MODEL_TABLE_WORDS 4
+#define RP_MODEL_SCRUB_PERIOD 256
+#define RP_MODEL_READ_CLEAN 0
+#define RP_MODEL_READ_CORRECTED 1
+#define RP_MODEL_READ_UNCORRECTABLE 2
+
+/* Hard reset: every word of both tables clean, both counts zero */
+void rp_model_table_reset(void);
+/* BITS wrong bits planted in a clean word; 0 stands for a host write, which leaves it clean */
+void rp_model_table_plant(int table, int word, int bits);
+/* One read of a word: a single error is corrected, written back and counted; a double error is
+   counted and kept. Returns RP_MODEL_READ_* */
+int rp_model_table_read(int table, int word);
+int rp_model_table_errors(int table, int word);
+int rp_model_table_corrected(void);
+int rp_model_table_uncorrected(void);
+/* The reads of one golden frame: every golden word and every gain word once. Returns 1 when no
+   golden word was uncorrectable, so the self-test passes on a matching signature */
+int rp_model_golden_reads(void);
+/* Due cycle of scrub N (0, 1, ...) and the word it reads; both tables keep the same schedule */
+long long rp_model_scrub_due(int n);
+int rp_model_scrub_word(int n);
+
 /* Known-answer checks of the additions; returns the number of failures */
 int rp_model_self_check(void);
 
