@@ -236,7 +236,10 @@ package rp_trigger_pkg;
       foreach (latents[n]) latents[n] = int'(f.latent[n]);
       keep = rp_model_trig_decide(latents, int'(expect_flags), score, pass, phase);
       phase_seen.push_back(phase);
-      if (!f.flags[FLAG_INVALID] && !o.flags[FLAG_ECC]) begin
+      if (golden && sb.golden_free) begin
+        pass_seen.push_back(-1);
+        sb.check(o.bit_out == 0, $sformatf("%s: trigger bit 1 on a self-test frame", where));
+      end else if (!f.flags[FLAG_INVALID] && !o.flags[FLAG_ECC]) begin
         pass_seen.push_back(pass);
         sb.check(o.score == 8'(score), $sformatf("%s: score %0d, expected %0d (sum %0d)", where, o.score, score,
                                                  rp_model_score_sum(latents)));

@@ -1,6 +1,7 @@
 `define RP_BD_CORE dut.u_core
 `define RP_BD_CFG `RP_BD_CORE.u_cfg_store
 `define RP_BD_GAIN(k) `RP_BD_CORE.u_fe_port.u_gain_table.u_ram.g_word[k].u_word.word_r
+`define RP_BD_GOLDEN(k) `RP_BD_CORE.u_selftest.u_golden_table.u_ram.g_word[k].u_word.word_r
 `define RP_BD_STATE `RP_BD_CORE.u_sequencer.o_state
 `define RP_BD_SOFT_RESET `RP_BD_CORE.o_soft_reset
 `define RP_BD_MEM(row, col) `RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem
@@ -38,7 +39,7 @@ task automatic bd_write_links(link_cfg_t [IN_LINKS-1:0] links);
 endtask
 
 // GAIN TABLE
-task automatic bd_write_gain(int k, logic [152:0] code);
+task automatic bd_write_gain(int k, logic [GAIN_CODE_W-1:0] code);
   case (k)
     0: `RP_BD_GAIN(0) = code;
     1: `RP_BD_GAIN(1) = code;
@@ -47,6 +48,39 @@ task automatic bd_write_gain(int k, logic [152:0] code);
     default: $fatal(1, "no gain word %0d", k);
   endcase
 endtask
+
+function automatic logic [GAIN_CODE_W-1:0] bd_read_gain(int k);
+  case (k)
+    0: return `RP_BD_GAIN(0);
+    1: return `RP_BD_GAIN(1);
+    2: return `RP_BD_GAIN(2);
+    3: return `RP_BD_GAIN(3);
+    default: return 'x;
+  endcase
+endfunction
+
+// GOLDEN FRAME TABLE
+localparam int GOLDEN_CODE_W = 169;  // {check, data}, 160 data and 9 check bits
+
+task automatic bd_write_golden(int k, logic [GOLDEN_CODE_W-1:0] code);
+  case (k)
+    0: `RP_BD_GOLDEN(0) = code;
+    1: `RP_BD_GOLDEN(1) = code;
+    2: `RP_BD_GOLDEN(2) = code;
+    3: `RP_BD_GOLDEN(3) = code;
+    default: $fatal(1, "no golden word %0d", k);
+  endcase
+endtask
+
+function automatic logic [GOLDEN_CODE_W-1:0] bd_read_golden(int k);
+  case (k)
+    0: return `RP_BD_GOLDEN(0);
+    1: return `RP_BD_GOLDEN(1);
+    2: return `RP_BD_GOLDEN(2);
+    3: return `RP_BD_GOLDEN(3);
+    default: return 'x;
+  endcase
+endfunction
 
 // TILE MEMORIES
 task automatic bd_write_mem(int tile, bit weight, int addr, logic [63:0] word);

@@ -7,6 +7,15 @@ package rp_scoreboard_pkg;
   import "DPI-C" function int rp_model_layers();
   import "DPI-C" function int rp_model_relu(input int layer, input int channel);
   import "DPI-C" function int rp_model_signature(input int latents[LATENTS]);
+  import "DPI-C" function void rp_model_table_reset();
+  import "DPI-C" function void rp_model_table_plant(input int kind, input int word, input int bits);
+  import "DPI-C" function int rp_model_table_read(input int kind, input int word);
+  import "DPI-C" function int rp_model_table_errors(input int kind, input int word);
+  import "DPI-C" function int rp_model_table_corrected();
+  import "DPI-C" function int rp_model_table_uncorrected();
+  import "DPI-C" function int rp_model_golden_reads();
+  import "DPI-C" function longint rp_model_scrub_due(input int n);
+  import "DPI-C" function int rp_model_scrub_word(input int n);
 
   localparam logic [7:0] HEADER_MARK = 8'hA5;
   localparam int FLAG_INVALID = 0;
@@ -18,6 +27,10 @@ package rp_scoreboard_pkg;
   localparam int TRIGGER_LAT = 22;  // frame leaving the core to its trigger output
   localparam int UPLINK_WORDS = 5;
   localparam int READ_AHEAD = 2;  // memory read to execution of a step
+  localparam int TABLE_GAIN = 0;  // table numbers of the model
+  localparam int TABLE_GOLDEN = 1;
+  localparam int READ_CORRECTED = 1;
+  localparam int READ_UNCORRECTABLE = 2;
 
   // Units that hold frame data, by the flop names of the elaborated tops
   typedef enum int {
@@ -84,6 +97,9 @@ package rp_scoreboard_pkg;
     longint golden_to;
     int golden_packets;
     int golden_seq;
+    bit golden_free;  // the specification gives no latents for the next golden frame
+    logic [ACT_W-1:0] golden_seen[LATENTS];  // latents of the last golden packet
+    bit golden_seen_valid;
 
     // DATAPATH UPSETS, each allowed to corrupt one frame whose data it hit
     longint upset_at[$];
@@ -349,6 +365,8 @@ package rp_scoreboard_pkg;
         golden_seq = f.seq;
         f.flags[FLAG_SELFTEST] = 1;
         f.latent = golden_latent;
+        for (int n = 0; n < LATENTS; n++) golden_seen[n] = words[1+n/4][8*(n%4)+:8];
+        golden_seen_valid = 1;
         $display("self-test packet tag %0d in the slot of strobe cycle %0d", tag, f.strobe);
       end
 
@@ -365,7 +383,7 @@ package rp_scoreboard_pkg;
         errors.push_back($sformatf("flags %b, expected %b (mask %b)", flags, expect_flags, care));
 
       // Latents of a frame hit by an uncorrectable error are not defined
-      if (!(flags[FLAG_ECC] && !expect_flags[FLAG_INVALID])) begin
+      if (!(flags[FLAG_ECC] && !expect_flags[FLAG_INVALID]) && !(golden && golden_free)) begin
         latents_ok = latents_match(words, f);
         if (!latents_ok) begin
           text = "";

@@ -11,6 +11,27 @@
 
   `include "rp_backdoor.svh"
 
+  // CODEWORDS
+  // Extended Hamming code of the specification, for the words the testbench rebuilds
+  function automatic logic [255:0] secded_encode(logic [255:0] data, int width);
+    /* verilator no_inline_task */
+    logic [255:0] word = '0;
+    logic [8:0] check = '0;
+    int r = 1;
+    int position = 3;
+    while ((1 << r) < width + r + 1) r++;
+    for (int i = 0; i < width; i++) begin
+      while ((position & (position - 1)) == 0) position++;
+      for (int j = 0; j < r; j++) if (position[j]) check[j] ^= data[i];
+      position++;
+    end
+    for (int i = 0; i < width; i++) check[r] ^= data[i];
+    for (int j = 0; j < r; j++) check[r] ^= check[j];
+    for (int i = 0; i < width; i++) word[i] = data[i];
+    for (int j = 0; j <= r; j++) word[width+j] = check[j];
+    return word;
+  endfunction
+
   // CONFIGURATION IMAGE
   logic [MEM_W-1:0] sched_image[TILES][STEPS];
   logic [MEM_W-1:0] wgt_image[TILES][STEPS];

@@ -99,26 +99,6 @@ module tb_encoder;
   endtask
 
   // CODEWORDS
-  // Extended Hamming code of the specification, for the words the testbench rebuilds
-  function automatic logic [255:0] secded_encode(logic [255:0] data, int width);
-    /* verilator no_inline_task */
-    logic [255:0] word = '0;
-    logic [8:0] check = '0;
-    int r = 1;
-    int position = 3;
-    while ((1 << r) < width + r + 1) r++;
-    for (int i = 0; i < width; i++) begin
-      while ((position & (position - 1)) == 0) position++;
-      for (int j = 0; j < r; j++) if (position[j]) check[j] ^= data[i];
-      position++;
-    end
-    for (int i = 0; i < width; i++) check[r] ^= data[i];
-    for (int j = 0; j < r; j++) check[r] ^= check[j];
-    for (int i = 0; i < width; i++) word[i] = data[i];
-    for (int j = 0; j <= r; j++) word[width+j] = check[j];
-    return word;
-  endfunction
-
   function automatic sched_word_t sched_fields(int tile, int step);
     return sched_word_t'(sched_image[tile][step][SCHED_DATA_W-1:0]);
   endfunction
@@ -1231,7 +1211,9 @@ module tb_encoder;
       "soft_reset": test_soft_reset();
       "soft_reset_slot": test_soft_reset_slot();
       "gate_vectors": test_gate_vectors();
-      "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset": run_control_test(test_name);
+      "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset", "selftest_golden_ecc",
+          "selftest_golden_double":
+        run_control_test(test_name);
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();
