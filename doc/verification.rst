@@ -169,6 +169,22 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        cuts an uplink packet; self-test at full rate with signature pass and fail and a
        refused command; configuration over I2C (registers, gain table, golden frame, one
        tile's memories; the other tiles by backdoor) with read-back and atomic counters
+   * - ``top_selftest_golden_ecc``, ``trig_selftest_golden_ecc``
+     - ``rp_encoder_top``, ``rp_trigger_top``
+     - golden slots with a single error in golden word 0 and in gain word 0, then in one later
+       word of both tables, planted in ``RUN`` before the command and each followed by a clean
+       self-test, and a single error in golden word 0 planted between ``S`` and the slot: every
+       packet or decision and ``SIGNATURE_SEEN`` against the model, the self-test passes, both
+       words are written back, the ECC and self-test counters follow the table bookkeeping of
+       the model, and host reads in ``CONFIG`` find no error left
+   * - ``top_selftest_golden_double``, ``trig_selftest_golden_double``
+     - ``rp_encoder_top``, ``rp_trigger_top``
+     - with ``SIGNATURE`` at the clean signature, a double error in the check bits of golden word
+       0 planted before the command and one in a masked cell of a later word planted before
+       ``S``: the self-test fails, ``ECC_UNCORRECTED`` counts the golden read, the word keeps its
+       contents, the golden frame carries the self-test flag alone, every other frame is
+       bit-exact and ``o_alarm`` stays low; the later word is counted again by each scrub of it
+       and by a host read in ``CONFIG``, and reads back clean once written again
    * - ``top_soft_reset_slot``
      - ``rp_encoder_top``
      - a soft reset two cycles after, one cycle after, in the cycle of and one cycle before an
@@ -249,6 +265,24 @@ The case therefore checks the derandomizer, the overflow flags, the raw store an
 timing at the largest offset, with a datapath far smaller than a real network. Its trigger
 latency is 137 cycles by the specification, above the 96-cycle limit, so the limit is not
 checked in this test. Every decision is checked against the specification's latency.
+
+The specification gives no cycle for the table reads of the golden frame, so three
+outcomes of the golden-slot tests are left open and checked as follows:
+
+* single errors in golden word ``k`` and in gain word ``k`` are two corrections, which count
+  once when they fall in one cycle. A corrected word is written back in the cycle of its
+  read, so the tests take the cycle of each read from the cycle in which its word changes
+  back, and ``ECC_CORRECTED`` is then expected exactly;
+* an error planted after ``S`` may come before or after the read of its word. The counters
+  tell which, and the model then takes the plant and the reads in that order, so the host
+  read in ``CONFIG`` must find the error exactly when the golden frame did not;
+* the latents of a golden frame with an uncorrectable word are not given. The encoder test
+  checks ``SIGNATURE_SEEN`` against the signature of the packet's latents, and the trigger
+  test checks the trigger bit only.
+
+The scrub follows the schedule of the specification, with the first scrub 256 cycles after
+the block runs, and every plant and read that matters is kept 24 cycles away from a scrub of
+its word. The model counts the scrubs that find a kept double error.
 
 Upset attribution
 ^^^^^^^^^^^^^^^^^

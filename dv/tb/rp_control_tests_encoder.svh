@@ -363,9 +363,19 @@ task automatic test_mem_response_upset();
   $display("%0d memory commands around %0d response flops", commands, flops.size());
 endtask
 
+// GOLDEN SLOT WITH TABLE ERRORS
+task automatic golden_bench_setup();
+endtask
+
+task automatic golden_bench_drain();
+  drain();
+endtask
+
 // DISPATCH
 task automatic run_control_test(string name);
   case (name)
+    "selftest_golden_ecc": test_selftest_golden_ecc();
+    "selftest_golden_double": test_selftest_golden_double();
     "reset_cut_words": test_reset_cut_words();
     "drain_stop": test_drain_stop();
     "reset_sync_upset": test_reset_sync_upset();

@@ -65,9 +65,21 @@ task automatic test_reset_sync_upset();
   final_checks();
 endtask
 
+// GOLDEN SLOT WITH TABLE ERRORS
+task automatic golden_bench_setup();
+  set_scorer(2, 70, ctrl_signed[CTRL_LATENT_SIGNED]);
+endtask
+
+// Every decision and packet, the variant's counters and an empty pipe
+task automatic golden_bench_drain();
+  final_checks();
+endtask
+
 // DISPATCH
 task automatic run_control_test(string name);
   case (name)
+    "selftest_golden_ecc": test_selftest_golden_ecc();
+    "selftest_golden_double": test_selftest_golden_double();
     "reset_sync_upset": test_reset_sync_upset();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase

@@ -755,7 +755,7 @@ module tb_trigger;
       "selftest": test_selftest();
       "derand_full_ii16": test_derand_full_ii16();
       "upset_full": test_upset_full();
-      "reset_sync_upset": run_control_test(test_name);
+      "reset_sync_upset", "selftest_golden_ecc", "selftest_golden_double": run_control_test(test_name);
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();

@@ -297,7 +297,7 @@ their timing is a figure before placement only.
 - The gain and golden table words are latches. Their simulation model takes the word when
   the gate closes, so the transparent phase is not simulated, and latch hold is not part of
   `make synth`. The golden slot with an error in both tables is tested at unit level
-  (`selftest`), not at the top level.
+  (`selftest`) and at the top level (`top_selftest_golden_ecc`, `trig_selftest_golden_ecc`).
 - Formal: the proofs run at II 8 only, with the tile SRAMs free, the zeroing walk held off
   in the array harness, and upsets in triplicated registers and sync copies only (the
   verification plan lists what is left out).
