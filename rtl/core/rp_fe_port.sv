@@ -219,8 +219,9 @@ module rp_fe_port
   assign word_idx   = word_idx_t'(-inframe_cnt);
 
   // WORD STAGE
-  // The self-test finds the golden slot itself and reads golden word k while word k is in
-  // this stage, so the golden word replaces the input word at the gain stage.
+  // The self-test finds the golden slot itself and drives golden word k from its word
+  // register while word k is in this stage, so the golden word replaces the input word at the
+  // gain stage.
   logic                 word_valid_r;
   logic                 word_golden_r;
   word_idx_t            word_idx_r;
