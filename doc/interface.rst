@@ -763,8 +763,9 @@ golden frame or by the host. After reset every word is zero.
 
 Both tables are scrubbed in the background. Every 256 cycles the next word (0, 1, 2, 3, 0,
 ...) is read when the table is not read for a frame or by the host in that cycle, otherwise
-in the first cycle that is free. The first scrub is due 256 cycles after the block runs, word 0
-first, and a delayed scrub does not move the later ones. A single error found by any read is written back corrected in
+in the first cycle that is free. Counting the first edge at which the block runs (see
+`Reset`_) as edge 1, scrub ``n`` is due in the cycle after edge ``256(n+1)``, word 0 first,
+and a delayed scrub does not move the later ones. A single error found by any read is written back corrected in
 the same cycle, unless a host write to the table takes that cycle. A table has one write
 port, so the host write wins. When it is to another word, the error stays until the next
 read or scrub of that word corrects it, and it is counted again then. An uncorrectable word
@@ -916,8 +917,9 @@ The result is:
   ``SELFTEST_FAIL`` one cycle later.
 
 Golden word 0 is read from the golden frame table in the cycle after the command is
-accepted and is held until the golden slot. Words 1 to 3 are read in the three cycles after
-the slot. All four are frame reads, which a due scrub waits for (see `Configuration tables`_).
+accepted and is held until the golden slot. With the golden slot in cycle ``G`` at the pins,
+word ``k`` of 1 to 3 is read in cycle ``G+k+1``. All four are frame reads, which a due scrub
+waits for (see `Configuration tables`_).
 An error in word 0 is corrected, written back and counted in ``ECC_CORRECTED`` or
 ``ECC_UNCORRECTED`` at that early read, even for a self-test that is dropped later. An
 uncorrectable word 0 makes the self-test fail when its result comes. The state stays ``RUN``
