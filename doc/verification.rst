@@ -117,8 +117,9 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        one still comes 256 cycles after the due cycle; reads between scrubs leave the
        order alone; a host write taking a scrub's write-back, a double error found by
        scrub; 16 periods of random reads, writes and errors; every cycle against a model
-       of the table. The specification gives no phase for the scrub after reset, so the
-       model starts the first period in the first cycle out of reset
+       of the table. The specification gives the scrub phase from the block's first running
+       edge, so the unit model starts the first period in the first cycle out of the
+       module's reset, and the top-level golden-slot tests check the phase exactly
    * - ``scorer``
      - anomaly scorer
      - random scores signed and unsigned, threshold, prescale sequence with a failing frame
@@ -172,11 +173,13 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
    * - ``top_selftest_golden_ecc``, ``trig_selftest_golden_ecc``
      - ``rp_encoder_top``, ``rp_trigger_top``
      - golden slots with a single error in golden word 0 and in gain word 0, then in one later
-       word of both tables, planted in ``RUN`` before the command and each followed by a clean
-       self-test, and a single error in golden word 0 planted between ``S`` and the slot: every
-       packet or decision and ``SIGNATURE_SEEN`` against the model, the self-test passes, both
-       words are written back, the ECC and self-test counters follow the table bookkeeping of
-       the model, and host reads in ``CONFIG`` find no error left
+       word of both tables, each followed by a clean self-test, and then a single error in
+       golden word 0 and one in the later golden word, each planted three cycles after ``S``.
+       Every packet or decision and ``SIGNATURE_SEEN`` are checked against the model and the
+       self-test passes. Each golden word seen by its frame is written back in the cycle of
+       its read, the word 0 error planted after ``S`` is written back by the next scrub of
+       word 0 in the cycle it is due, the ECC and self-test counters follow the table
+       bookkeeping of the model, and host reads in ``CONFIG`` find no error left
    * - ``top_selftest_golden_double``, ``trig_selftest_golden_double``
      - ``rp_encoder_top``, ``rp_trigger_top``
      - with ``SIGNATURE`` at the clean signature, a double error in the check bits of golden word
@@ -266,23 +269,32 @@ timing at the largest offset, with a datapath far smaller than a real network. I
 latency is 137 cycles by the specification, above the 96-cycle limit, so the limit is not
 checked in this test. Every decision is checked against the specification's latency.
 
-The specification gives no cycle for the table reads of the golden frame, so three
-outcomes of the golden-slot tests are left open and checked as follows:
+Golden slots with table errors
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-* single errors in golden word ``k`` and in gain word ``k`` are two corrections, which count
-  once when they fall in one cycle. A corrected word is written back in the cycle of its
-  read, so the tests take the cycle of each read from the cycle in which its word changes
-  back, and ``ECC_CORRECTED`` is then expected exactly;
-* an error planted after ``S`` may come before or after the read of its word. The counters
-  tell which, and the model then takes the plant and the reads in that order, so the host
-  read in ``CONFIG`` must find the error exactly when the golden frame did not;
-* the latents of a golden frame with an uncorrectable word are not given. The encoder test
-  checks ``SIGNATURE_SEEN`` against the signature of the packet's latents, and the trigger
-  test checks the trigger bit only.
+The specification gives the cycle of every golden read and of every scrub, and a corrected
+word is written back in the cycle of its read. The tests plant errors by backdoor and watch
+the table words, which show a write of cycle ``t`` at the falling edge of cycle ``t+2``. A
+golden word seen by its frame and a word 0 error left to the next scrub must each change
+back in exactly that cycle. The cycles of the gain reads are not given, so the tests take
+them from the cycle in which a gain word changes back.
 
-The scrub follows the schedule of the specification, with the first scrub 256 cycles after
-the block runs, and every plant and read that matters is kept 24 cycles away from a scrub of
-its word. The model counts the scrubs that find a kept double error.
+Golden word ``k`` and gain word ``k`` are read in different cycles, so at the top level the
+two corrections of a golden slot always count as two. The rule that two corrections in one
+cycle count once is checked by the ``selftest`` unit test only.
+
+Golden word 0 is read in the cycle after ``S``. An error planted in it three cycles after
+``S`` is not seen by that golden frame and must be corrected and counted by the next scrub
+of word 0. An error planted in a later word at the same time is seen by the frame.
+
+The latents of a golden frame with an uncorrectable word are not given. The encoder test
+checks ``SIGNATURE_SEEN`` against the signature of the packet's latents, and the trigger
+test checks the trigger bit only and says so in its log.
+
+Scrub ``n`` is due in the cycle after running edge ``256(n+1)``, as the specification
+gives. Every plant, and every read that matters up to the end of the golden frame's output,
+is kept 24 cycles away from a scrub of its word. The model counts the scrubs that find a
+kept double error. No test drops a self-test after golden word 0 was read with an error.
 
 Upset attribution
 ^^^^^^^^^^^^^^^^^

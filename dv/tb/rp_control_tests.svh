@@ -147,6 +147,9 @@ localparam int GOLDEN_S_LEAD_LATE = 12;  // the same when the error is planted a
 localparam int GOLDEN_PLANT_GAP = 3;  // cycles between a plant and S
 localparam int GOLDEN_DONE_SLACK = 16;  // golden frame left the core to its packet or decision seen
 localparam int SCRUB_MARGIN = 24;  // cycles kept between a due scrub and a plant or read of its word
+// A table write in cycle t enters the word latch in cycle t+1, whose falling edge the backdoor
+// samples with the latch still open, so the new word is seen at the falling edge of t+2
+localparam int GOLDEN_WRITE_BACK = 2;
 localparam int GOLDEN_FIRST_PERIOD = 8;
 
 int golden_cells[CELLS];
@@ -183,9 +186,22 @@ function automatic bit masked_golden_flips(int k, logic [GOLDEN_CODE_W-1:0] flip
   return 1;
 endfunction
 
+// Golden read of word K for a command accepted in cycle S and a golden slot at the pins in cycle G
+function automatic longint golden_read_cycle(int k, longint s, longint g);
+  return k == 0 ? s + 1 : g + k + 1;
+endfunction
+
 // SCRUB SCHEDULE
+// Scrub n is due in the cycle after running edge 256(n+1), the first running edge being edge 1
 function automatic longint scrub_cycle(int n);
-  return golden_run_start + rp_model_scrub_due(n);
+  return golden_run_start - 1 + rp_model_scrub_due(n);
+endfunction
+
+// First scrub of word K due at cycle FROM or later
+function automatic longint next_scrub(int k, longint from);
+  int n = 0;
+  while (scrub_cycle(n) < from || rp_model_scrub_word(n) != k) n++;
+  return scrub_cycle(n);
 endfunction
 
 // Whether a scrub of word K falls within SCRUB_MARGIN of [from, to]
@@ -327,8 +343,7 @@ task automatic golden_case(string label, int k, logic [GOLDEN_CODE_W-1:0] flips,
     start = target - golden_write_cycles;
     gain_plant = when == PLANT_AFTER_S ? target + GOLDEN_PLANT_GAP : target - GOLDEN_PLANT_GAP;
     golden_plant = when == PLANT_EARLY ? start : gain_plant;
-    window_end = golden_slot + (golden_bits == 2 && !keep ? sb.leave_offset + TRIGGER_LAT + GOLDEN_DONE_SLACK :
-                                                            START_LAT + FE_WORDS);
+    window_end = golden_slot + sb.leave_offset + TRIGGER_LAT + GOLDEN_DONE_SLACK;
     if (start > cycle + 2 && !scrub_near(k, golden_plant, window_end)) break;
     period++;
   end
@@ -357,8 +372,8 @@ task automatic golden_case(string label, int k, logic [GOLDEN_CODE_W-1:0] flips,
   $display("cycle %0d: %s: golden word %0d flips %h, gain word %0d flips %h", cycle, label, k, flips, k, gain_flips);
 
   // GOLDEN FRAME
-  // A single error is written back in the cycle of its read, so the cycle in which a planted
-  // word changes back is the cycle of that read
+  // A single error is written back in the cycle of its read, so a planted word changes back
+  // GOLDEN_WRITE_BACK cycles after that read
   limit = cycle + sb.timeout + 4 * cfg_ii;
   while (sb.golden_armed && cycle < limit) begin
     @(negedge clk);
@@ -369,15 +384,15 @@ task automatic golden_case(string label, int k, logic [GOLDEN_CODE_W-1:0] flips,
   wait (!i2c_request);
   corrected = bd_counter(CNT_ECC_CORRECTED) - corrected_before;
   uncorrected = bd_counter(CNT_ECC_UNCORRECTED) - uncorrected_before;
-  if (golden_fixed >= 0) order = {order, $sformatf(", golden word back at the negedge of cycle %0d of the slot", golden_fixed - golden_slot)};
-  if (gain_fixed >= 0) order = {order, $sformatf(", gain word back at the negedge of cycle %0d of the slot", gain_fixed - golden_slot)};
+  if (golden_fixed >= 0)
+    order = {order, $sformatf(", golden word back at the negedge of cycle %0d of the slot", golden_fixed - golden_slot)};
+  if (gain_fixed >= 0)
+    order = {order, $sformatf(", gain word back at the negedge of cycle %0d of the slot", gain_fixed - golden_slot)};
 
-  // The specification gives no cycle for the golden reads, so an error planted after S may come
-  // after the read of its word. The counts tell which, and the model then takes the plant and
-  // the reads in that order.
+  // A plant at S + GOLDEN_PLANT_GAP comes after the read of word 0 and before those of words 1 to 3
   model_scrubs_until(golden_slot);
   if (when == PLANT_AFTER_S && golden_bits > 0) begin
-    met = corrected + uncorrected > 0;
+    met = k != 0;
     if (met) order = {order, ", read after the plant"};
     else order = {order, ", read before the plant"};
     if (met) rp_model_table_plant(TABLE_GOLDEN, k, golden_bits);
@@ -388,6 +403,13 @@ task automatic golden_case(string label, int k, logic [GOLDEN_CODE_W-1:0] flips,
   if (!met) rp_model_table_plant(TABLE_GOLDEN, k, golden_bits);
   model_corrected = rp_model_table_corrected() - model_corrected;
   model_uncorrected = rp_model_table_uncorrected() - model_uncorrected;
+  // Golden write-back in the cycle of its read
+  if (golden_bits == 1 && met) begin
+    longint expected = golden_read_cycle(k, acted, golden_slot) + GOLDEN_WRITE_BACK;
+    sb.check(golden_fixed == expected, $sformatf("%s: golden word %0d written back at cycle %0d, expected %0d", label, k,
+                                                 golden_fixed, expected));
+  end
+
   // Two corrections in one cycle count once
   if (golden_fixed >= 0 && golden_fixed == gain_fixed) shared = 1;
   $display("cycle %0d: %s: %0d corrections and %0d uncorrectable reads counted, model %0d and %0d%s", cycle, label,
@@ -407,6 +429,28 @@ task automatic golden_case(string label, int k, logic [GOLDEN_CODE_W-1:0] flips,
     rp_model_table_plant(TABLE_GOLDEN, k, 0);
   end
 
+  // An error planted after the read of its word stays until the next scrub of that word
+  if (!met) begin
+    int model_before = rp_model_table_corrected();
+    int counted;
+    longint due = next_scrub(k, cycle);
+    longint scrubbed = -1;
+
+    while (cycle < due + SCRUB_MARGIN) begin
+      @(negedge clk);
+      if (scrubbed < 0 && bd_read_golden(k) == golden_clean[k]) scrubbed = cycle;
+    end
+    sb.check(scrubbed == due + GOLDEN_WRITE_BACK,
+             $sformatf("%s: golden word %0d written back at cycle %0d, scrub due at %0d", label, k, scrubbed, due));
+    model_scrubs_until(cycle);
+    check_table_words(k, flips, gain_flips, $sformatf("%s, after the next scrub", label));
+    counted = bd_counter(CNT_ECC_CORRECTED) - corrected_before - corrected;
+    sb.check(counted == rp_model_table_corrected() - model_before,
+             $sformatf("%s: the next scrub counted %0d corrections, model %0d", label, counted,
+                       rp_model_table_corrected() - model_before));
+    $display("cycle %0d: %s: the next scrub of word %0d counted %0d corrections", cycle, label, k, counted);
+  end
+
   // RESULT
   golden_tests++;
   if (pass) golden_passes++;
@@ -424,7 +468,7 @@ task automatic golden_case(string label, int k, logic [GOLDEN_CODE_W-1:0] flips,
     foreach (seen[n]) seen[n] = int'(sb.golden_seen[n]);
     sb.check(value == rp_model_signature(seen), $sformatf("%s: SIGNATURE_SEEN %h, signature of the packet's latents %h",
                                                           label, value, rp_model_signature(seen)));
-  end
+  end else $display("%s: SIGNATURE_SEEN not compared, no latents of the golden frame leave this variant", label);
   // The data that an uncorrectable word gives is not specified, so the signature is only shown
   if (sb.golden_free) begin
     string where = masked_golden_flips(k, flips) ? "in check bits or masked cells only" : "in unmasked cells";
@@ -535,12 +579,14 @@ task automatic golden_finish(int words[$], logic [GOLDEN_CODE_W-1:0] flips[$]);
 endtask
 
 // Single errors in a golden word and in the gain word it meets, for word 0 and one later word,
-// each followed by a clean self-test, and a single error in golden word 0 planted after S
+// each followed by a clean self-test, and a single golden error planted after S in word 0 and
+// in the later word
 task automatic test_selftest_golden_ecc();
   int later = $urandom_range(1, FE_WORDS - 1);
   logic [GOLDEN_CODE_W-1:0] first = GOLDEN_CODE_W'(table_flips(1, 0, GOLDEN_CODE_W));
   logic [GOLDEN_CODE_W-1:0] second = GOLDEN_CODE_W'(table_flips(1, 0, GOLDEN_CODE_W));
   logic [GOLDEN_CODE_W-1:0] late = GOLDEN_CODE_W'(table_flips(1, 0, GOLDEN_CODE_W));
+  logic [GOLDEN_CODE_W-1:0] late_later = GOLDEN_CODE_W'(table_flips(1, 0, GOLDEN_CODE_W));
   int words[$];
   logic [GOLDEN_CODE_W-1:0] flips[$];
 
@@ -552,6 +598,7 @@ task automatic test_selftest_golden_ecc();
               PLANT_BEFORE_S, 0);
   golden_case($sformatf("clean after word %0d", later), later, '0, '0, PLANT_BEFORE_S, 0);
   golden_case("word 0 after S", 0, late, '0, PLANT_AFTER_S, 0);
+  golden_case($sformatf("word %0d after S", later), later, late_later, '0, PLANT_AFTER_S, 0);
   words = '{0, later};
   flips = '{late, second};
   golden_finish(words, flips);
