@@ -290,6 +290,7 @@ module tb_encoder;
     bring_up();
     u_fe.run(300);
     drain();
+    check_counter(CNT_LOCKSTEP_ERRORS, 0, "LOCKSTEP_ERRORS");
   endtask
 
   // Plants FLIPS in one word during [plant, clean) and books the executions that read it
@@ -526,6 +527,7 @@ module tb_encoder;
     u_fe.start_at(armed_strobe);
     u_fe.run(20);
     drain();
+    check_counter(CNT_LOCKSTEP_ERRORS, 0, "LOCKSTEP_ERRORS");
   endtask
 
   // Double error in the weight word of a step without MAC
