@@ -33,7 +33,7 @@ First review
        read-ahead, the front-end pipeline to the edge is exactly ``START_LAT`` deep, and the
        input words occupy steps 0 to 3.
      - ``top_dense_random`` (first frame after ``CONFIG``), ``top_offphase_relock`` (first
-       frame after a relock), ``fe_seq``
+       frame after a relock), both with ``LOCKSTEP_ERRORS`` still 0 at the end, ``fe_seq``
    * - DR2
      - After ``DRAIN`` the tiles still count the old period, so the new start reloads them
        (16 false lockstep errors) and stale read-ahead words run as steps 0 and 1. Stopped
@@ -55,7 +55,8 @@ First review
        lifetime modulo II.
      - ``mapper`` (the checker refuses a capture cleared before its read),
        ``top_dense_random``, ``top_refnet_ii64`` and ``top_refnet_ii48`` (two frames in
-       flight), ``mapper_refnet_ii32`` (the II 32 image on the array simulator)
+       flight), ``mapper_refnet_ii32`` (the II 32 image on the array simulator),
+       ``top_refnet_ii32`` (the same image at the top level, every frame bit-exact)
    * - DR4
      - At II 16 with the largest egress offset and the readout stalled, a 24-slot raw store
        has no slot for the next frame and drops or overwrites one silently.
@@ -82,7 +83,9 @@ First review
      - high
      - The alarm reaches the tokens ``ALARM_LAT`` cycles after the step executes, and the
        flags are read ``ALARM_LAT`` cycles after the second egress capture.
-     - ``top_ecc_double``, ``fe_seq`` (alarm at the read boundary)
+     - ``top_ecc_double`` (a double error in the schedule word of the last egress hop, and
+       one in the weight word of the first MAC step rather than the last dense step),
+       ``fe_seq`` (alarm at the read boundary)
    * - DR7
      - An upset in the address of a pending write-back writes a valid codeword into
        another word, which stays wrong and is never seen by scrub.
@@ -92,7 +95,8 @@ First review
      - ``top_upset_campaign`` (random single-copy upsets of the pending, watch and check
        records among the other triplicated registers, every frame bit-exact),
        ``top_upset_pending`` (an upset of one copy of the pending address at the moment of
-       its rewrite)
+       its rewrite), ``tile_mem`` (a command copy with a wrong address is outvoted on the
+       write path)
    * - DR8
      - At full frame rate the golden frame either replaces an accepted frame or waits
        forever for an empty slot.
@@ -117,7 +121,13 @@ First review
      - The configuration tables are scrubbed in the background and corrected words are
        written back.
      - ``fe_seq`` (gain table correction, write-back and background scrub), ``selftest``
-       (golden table single and double errors, scrub write-back)
+       (golden table single and double errors, scrub write-back),
+       ``top_selftest_golden_ecc`` and ``trig_selftest_golden_ecc`` (single errors in golden
+       and gain words at a golden slot, and a golden error after the read that the next scrub
+       corrects at its due cycle), ``top_selftest_golden_double`` and
+       ``trig_selftest_golden_double`` (a double golden error fails the self-test, is counted
+       by every read and scrub until the host writes the word again), ``top_upset_full``
+       (single upsets of the table words among the configuration flops)
    * - DR11
      - A count from IHP cell areas gives 2.6 mm2 for the encoder against 2.0 mm2.
      - high
@@ -234,8 +244,9 @@ Review of the revision after the first build
      - Budget of 0.105 mm2 per tile and 0.30 mm2 for the periphery. The per-tile command
        registers and bank B are removed, the memory controller trimmed, multipliers mapped as
        radix-4 Booth and the requant shifter narrowed, measured after each cut.
-     - ``make synth`` and ``make synth-tile`` print the per-unit table; the target is
-       missed after two measured attempts and listed in the known issues
+     - ``make synth`` and ``make synth-tile`` print the per-unit table. The cuts of this
+       review were measured in two rounds and those of T2 in a third, and the target is
+       missed and listed in the known issues
    * - RV2
      - In a disjoint-traffic shape, pair-mode output k is lanes 2k and 2k+1, which group
        accumulation would merge, and one bank is cleared by the accumulate at step 20 before
@@ -254,6 +265,15 @@ Review of the revision after the first build
        and raises the alarm, whatever the step does.
      - ``tile_mem`` (double errors in the weight word of MAC, route-only and send-only
        steps), ``top_refnet_ecc_nomac``
+   * - RV4
+     - A free injection pattern (any cell on any link in any cycle) needs about 8,000 mux
+       bits, a 1,350-bit table in SECDED flops and 512 flops for the frame, about 0.2 mm2.
+     - medium
+     - A word delay per edge link on the fixed word order was planned. It was modelled in
+       the mapper and not built, because the II 32 mapping needs none and it would add about
+       0.13 mm2. Each link carries a configured pair of the word instead (T1).
+     - ``make synth`` (front end in the per-unit table), ``mapper``
+       (``checker_refuses_link_delay`` and ``simulator_refuses_link_delay``)
    * - RV5
      - With the scrub pointer in the sequencer, a tile's rewrite report for period P arrives
        after the sync for P+1 has left with the next address, so one tile skips an address
@@ -291,9 +311,9 @@ II 32 mapping and on area.
      - Each of the 16 input links carries a configured activation pair of the word (8:1),
        with the first build's order as the reset value of links 0 to 7. The scheduler
        models the real link contents.
-     - the scheduler run recorded in the microarchitecture note (the II 32 template is
-       infeasible with every link at its reset pair and maps with the pairs of links 4 to
-       7 changed), ``fe_seq`` (every pair on every link), ``top_refnet_ii32`` and the
+     - the scheduler run recorded in the microarchitecture note, which ``make schedules``
+       repeats (the II 32 template is infeasible with every link at its reset pair and maps
+       with the pairs of links 4 to 7 changed), ``fe_seq`` (every pair on every link), ``top_refnet_ii32`` and the
        ``top_refnet32_*`` corner cases on the II 32 image
    * - T2
      - On the plan's own figures a tile after the cuts is about 0.151 mm2, so 16 tiles alone
@@ -314,7 +334,10 @@ II 32 mapping and on area.
      - One SECDED table module, instantiated once per table, each instance with its own
        read corrector.
      - ``selftest`` (a golden slot with a single error planted in every golden word and every
-       gain word it reads, bit-exact, both correctors writing back); no top-level test
+       gain word it reads, bit-exact, both correctors writing back, the two corrections of
+       one cycle counted once), ``top_selftest_golden_ecc`` and ``trig_selftest_golden_ecc``
+       (single errors in golden word k and gain word k, which are read in different cycles,
+       so the count of two corrections in one cycle is tested at unit level only)
    * - T4
      - A field taken from the next step's word is lost at the reserved step: a dense MAC at
        step 30 of II 32 would take its accumulate control from word 31, so its product is
@@ -524,4 +547,6 @@ layout unit.
        in the cycle after the command and held until the slot. The front end and the
        sequencer are unchanged, so the frame path keeps its timing.
      - ``make pnr-unit UNIT=rp_selftest``, ``make ports-unit UNIT=rp_selftest``, ``selftest``,
-       ``top_selftest``, ``trig_selftest``
+       ``top_selftest``, ``trig_selftest``, ``top_selftest_golden_ecc`` and
+       ``trig_selftest_golden_ecc`` (an error planted in golden word 0 three cycles after the
+       command is not seen by that golden frame, and one in a later word is)
