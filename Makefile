@@ -44,7 +44,8 @@ formal:
 	bash scripts/formal.sh $(BUILD)/formal
 
 # SCHEDULES (outside CI, minutes per case)
-# Solves the reference-network cases again and fails if a committed image differs.
+# Solves the reference-network cases again and fails if a solve misses the committed II,
+# egress time or links, or does not reproduce the reference latents.
 schedules:
 	@mkdir -p $(BUILD)/schedules
 	bash scripts/schedules.sh $(BUILD)/schedules
