@@ -9,7 +9,7 @@ JOBS         ?= $(shell nproc)
 PKG_FILES    := rtl/pkg/rp_pkg.sv rtl/pkg/rp_sched_pkg.sv rtl/pkg/rp_reg_pkg.sv
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test coverage elab formal mutants mutants-ci schedules synth synth-trigger synth-tile ports ports-unit pnr pnr-unit gate gate-trigger ci clean
+.PHONY: all lint test coverage elab formal mutants mutants-ci schedules synth synth-trigger synth-tile ports ports-unit pnr pnr-unit pnr-flops gate gate-trigger ci clean
 
 all: lint test elab
 
@@ -93,6 +93,14 @@ pnr-unit:
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
 	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/orfs/unit_report.tcl RUN_LOG_NAME_STEM=unit_report >/dev/null 2>&1
+
+# Worst setup slack to a flip-flop of a laid-out unit, for the units whose latch paths report 0
+pnr-flops:
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
+	  NUM_CORES=1 WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) run RUN_SCRIPT=$(CURDIR)/syn/pnr_flop_slack.tcl \
+	  RUN_LOG_NAME_STEM=flop_slack >$(BUILD)/pnr/$(UNIT).flops 2>&1 || { cat $(BUILD)/pnr/$(UNIT).flops; exit 1; }
+	@grep '^flop setup' $(BUILD)/pnr/$(UNIT).flops | awk '{ print; n++; if ($$4 < 0) bad = 1 } \
+	  END { if (n != 2 || bad) { print "pnr-flops: expected two corners with positive slack"; exit 1 } }'
 
 # PORT-TO-PORT PATHS (outside CI, minutes per unit)
 # Every layout unit goes through the flow's synthesis step only, and an OpenSTA script lists
