@@ -523,7 +523,7 @@ those registers.
 Area
 ----
 
-``make synth`` gives 3.65 mm2 of standard cells for the encoder (typical library areas),
+``make synth`` gives 3.64 mm2 of standard cells for the encoder (typical library areas),
 with the 32 SRAM macros (1.62 mm2) reported apart. The target is 2.0 mm2, and it is missed.
 The table is the unit breakdown of the same run.
 
@@ -542,8 +542,8 @@ The table is the unit breakdown of the same run.
      - 7,648
    * - tile memory
      - 16
-     - 0.0752
-     - 1.204
+     - 0.0737
+     - 1.179
      - 10,496
    * - tile switch
      - 16
@@ -557,8 +557,8 @@ The table is the unit breakdown of the same run.
      - 1,296
    * - front end
      - 1
-     - 0.2540
-     - 0.254
+     - 0.2511
+     - 0.251
      - 1,605
    * - corner link registers
      - 2
@@ -567,9 +567,9 @@ The table is the unit breakdown of the same run.
      - 136
    * - self-test
      - 1
-     - 0.1226
-     - 0.123
-     - 1,238
+     - 0.1362
+     - 0.136
+     - 1,398
    * - register file and I2C
      - 2
      -
@@ -598,7 +598,7 @@ The table is the unit breakdown of the same run.
    * - other logic
      -
      -
-     - 0.032
+     - 0.031
      - 114
 
 Each of the choices below was measured with ``make synth`` or ``make synth-tile`` against
@@ -1459,12 +1459,12 @@ flag that the front end classifies with, and drives ``o_word`` from the word reg
 4.1 ns that the front end's input budget leaves. The reads (``word_rd_r``, ``word_idx_r``)
 are therefore made a cycle ahead of the gain stage:
 
-* the first cycle of ``test.pending``, the cycle after the command, reads word 0 into
-  ``word_r``, which holds it until the slot;
-* the slot, in cycle 1, sets the read of word 1 for cycle 2, and words 2 and 3 follow
-  (``word_next``), so ``word_r`` presents corrected golden word ``k`` in cycle ``2+k``;
-* a command in the cycle before the slot reads word 0 in the slot's own cycle, which is
-  still in time.
+* The first cycle of ``test.pending``, the cycle after the command, reads word 0 into
+  ``word_r``, which holds it until the slot.
+* The front end classifies the strobe of the golden slot in cycle 1, counting the slot at
+  the pins as cycle 0. That cycle sets the read of word 1 for cycle 2, and words 2 and 3
+  follow (``word_next``), so ``word_r`` presents corrected golden word ``k`` in cycle ``2+k``.
+* A command accepted in cycle 0 reads word 0 in cycle 1, which is still in time.
 
 The front end puts the word in place of the input word at the gain stage (``word_golden_r``
 selects ``i_golden_word`` into ``gain_cells_r``), so a golden frame has the timing of a
@@ -1475,8 +1475,8 @@ reads load ``word_r``, never a scrub or a host read.
 Word 0 cannot be read in the cycle before the slot, because the slot is known only in its
 own cycle from ``o_expect``. An earlier slot would have to come from the sequencer and change
 the front end, and a read request from the front end's classification would put a path from
-``i_expect`` into the self-test. The held word cannot go stale: the self-test is pending only
-in ``RUN``, and the host's memory commands are refused outside ``CONFIG``. A scrub of word 0
+``i_expect`` into the self-test. The held word cannot go stale, because the self-test is
+pending only in ``RUN`` and the host's memory commands are refused outside ``CONFIG``. A scrub of word 0
 in the hold only corrects the stored copy.
 
 The early read counts its single or double error in the table's events at once, as any read.
