@@ -56,34 +56,34 @@ The documents are in `doc/`: the interface specification (ports, registers and t
 to verify from), the microarchitecture notes, the verification plan and the design review
 table. Software sees the register map through `sw/rp_regs.h`.
 
-## Release 1.0-rc2
+## Release 1.0
 
-This tree is release candidate 1.0-rc2, not 1.0. Both variants have every feature of the
-requirements, and the tests find no hang and no data corruption beyond what the requirement
-allows a datapath upset. A release also needs `make pnr` clean, and it is not: 11 of the 13
-layout units pass, `rp_fe_port` did not finish detailed route in time, and `rp_selftest`
-misses setup at the slow corner by 1.6 ns on its golden word output (known issues). The
-encoder area target is missed as well.
+This tree is release 1.0. Both variants have every feature of the requirements, the tests
+find no hang and no data corruption beyond what the requirement allows a datapath upset, and
+every layout unit of both variants passes at both corners from the sources of this tree. The
+encoder area target is missed (known issues).
 
-The figures are from commit 7d26e64, which holds the RTL, tests and scripts of this tree
-(later commits change documents only), except where a row names another run.
+The figures are from commit 3cabe64, which holds the RTL, tests and scripts of this tree
+(later commits change documents only). The synthesis and gate-level runs were made on
+ff0f062, which differs from it only in the `make pnr-flops` target, and the layouts on the
+commits of the layout table.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
 | Encoder latency, reference network at II 32 | at most 80 cycles after the last input word, the same on every frame | 56 cycles on every one of 300 random frames, bit-exact against the C model | `make test` (`top_refnet_ii32`) |
 | MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs in 4,096 slots); the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
 | Trigger latency | at most 96 cycles after the last input word | 73 cycles on the reference network at II 32, 51 cycles on dense 64 -> 16 | `make test` (`trig_refnet_ii32`, `trig_random`) |
-| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | encoder, dense 64 -> 16: 396 upsets (80 control, 78 configuration, 76 datapath, 80 single and 82 double SRAM), 6,250 frames, 4 corrupted, each by a datapath upset, 49 double errors in executed words flagged, 33 found by scrub, none missed; reference network at II 32: 396 upsets, 16 frames corrupted, each by a datapath upset, 51 double errors flagged, none missed; trigger variant: 397 upsets, 9 frames corrupted, each by a datapath upset, 36 double errors flagged, none missed, and 6 packets with a planted double store error flagged uncorrectable | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: 3.65 mm2, with 32 SRAM macros of 1.62 mm2 (known issues) | `make synth` |
-| Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case | `make test` (`float_check`) |
-| Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | all three proved unbounded | `make formal` |
-| Coverage, per variant | 90% of lines and branches, every cover point | encoder 97.5% of lines (964 of 989), 94.1% of branches, 9 of 9 cover points; trigger 97.7% of lines (1,177 of 1,205), 93.9% of branches, 14 of 14 cover points | `make coverage` |
+| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | encoder, dense 64 -> 16: 396 upsets (81 control, 78 configuration, 75 datapath, 80 single and 82 double SRAM), 6,250 frames, 5 corrupted, each by a datapath upset, 51 double errors in executed words flagged, 31 found by scrub, none missed; reference network at II 32: 396 upsets, 11 frames corrupted, each by a datapath upset, 52 double errors flagged, none missed; trigger variant: 397 upsets, 11 frames corrupted, each by a datapath upset, 36 double errors flagged, none missed, and 6 packets with a planted double store error flagged uncorrectable | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: 3.64 mm2, with 32 SRAM macros of 1.62 mm2 (known issues) | `make synth` |
+| Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
+| Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass | `make formal` |
+| Coverage, per variant | 90% of lines and branches, every cover point | encoder 97.5% of lines (971 of 996), 94.1% of branches, 9 of 9 cover points; trigger 97.7% of lines (1,184 of 1,212), 94.2% of branches, 14 of 14 cover points | `make coverage` |
 | Mutants | 30 one-line faults, half in control logic, at most two waived | 47 rows (26 in control logic), all run in CI: 46 killed, 1 proved equivalent by eqy, none waived | `make mutants-ci` |
-| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 11 of 13 units pass (layout table below); `rp_selftest` fails setup on `o_word`, and `rp_fe_port` did not finish (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units pass (layout table below) | `make pnr-unit`, `syn/pnr_report.py` |
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | encoder +3.349 ns, trigger variant +2.891 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
-| Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 678 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 1,044 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
+| Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 400 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 907 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
-| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | 139 passed, 0 failed in 82 min 33 s from a clean clone with an empty HOME, held to 2 cores (lint 73 s, elab 80 s, test 3,742 s, coverage 10 s, formal 114 s, mutants 1,002 s); layout runs used the other cores of the machine meanwhile | `bash .ci/run` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | 143 passed, 0 failed in 64 min 39 s from a clean clone of 3cabe64 with an empty HOME, held to 2 cores (lint 27 s, elab 23 s, test 3,333 s, coverage 4 s, formal 54 s, mutants 460 s); layout, synthesis and gate-level runs used the other cores of the machine during part of it | `bash .ci/run` |
 
 A release needs every feature, no known data corruption or hang, and `make pnr` clean.
 
@@ -91,20 +91,21 @@ A release needs every feature, no known data corruption or hang, and `make pnr` 
 |---|---|
 | Every feature of both variants | built and tested at the top level (features above) |
 | No known data corruption or hang | none is known; no item of the known-issues list is one, and the frames that the campaigns find corrupted are each tied to a datapath upset, as the requirement allows |
-| `make pnr` clean | not clean: `rp_selftest` fails and `rp_fe_port` did not finish (known issues); the other 11 units pass |
+| `make pnr` clean | every one of the 13 units passes, and `syn/pnr_report.py` finds each unit laid out from the sources of this tree |
 
 ## Build and test
 
 The tools are those of the OpenROAD-flow machine image: Verilator 5, slang, Yosys with
 `read_slang`, SymbiYosys and eqy with Yices, Icarus Verilog, Python 3 with NumPy, and gcc.
-The test mapper's scheduler imports OR-tools (CP-SAT) from PyPI; `.ci/run` installs it,
-ccache and any missing apt package.
+The test mapper's scheduler imports OR-tools (CP-SAT) from PyPI. `.ci/run` installs it and
+any of make, gcc, g++, git, ccache, NumPy, Verilator, Yosys and Icarus that is missing, and
+fails when slang, SymbiYosys, eqy, `yosys-abc`, `verilator_coverage` or `vvp` is not there.
 
 ```
 make lint        # Verilator -Wall and slang on the array and both tops
 make test        # unit tests, mapper tests, model check, encoder and trigger top-level tests
 make coverage    # line, branch and cover-point figures per variant, merged from the last make test
-make elab        # Yosys elaboration: no latch, loop, undriven or multiply driven net
+make elab        # Yosys elaboration: no loop, undriven or multiply driven net, no latch but the table cells
 make formal      # SymbiYosys proofs and covers of dv/formal
 make mutants     # every deliberate one-line fault in dv/mutants/mutants.tsv
 make ci          # lint, test, coverage, elab, formal and the mutants marked for CI
@@ -115,6 +116,7 @@ make synth-tile  # one tile, the same way
 make ports       # every layout unit through synthesis, failing on a port-to-port path (outside CI)
 make pnr         # every layout unit through the OpenROAD flow, then the report (outside CI, hours)
 make pnr-unit UNIT=rp_tile  # one layout unit
+make pnr-flops UNIT=rp_fe_port  # after pnr-unit: worst setup slack to a flip-flop of the unit
 make gate        # after make synth: a top-level test replayed on the netlist in Icarus
 make gate-trigger  # after make synth-trigger: the trigger netlist from X against the C model
 ```
@@ -122,7 +124,8 @@ make gate-trigger  # after make synth-trigger: the trigger netlist from X agains
 CI runs `bash .ci/run`, which installs and checks the tools, runs `make lint` and
 `make elab` side by side, then `make test`, `make coverage`, `make formal` and
 `make mutants-ci`, prints each stage's wall seconds and ends with a line
-`N passed, N failed`. Every stage takes its job count from `nproc`. The simulation builds of
+`N passed, N failed`. Lint and elaboration take one core each, and every later stage takes
+its job count from `nproc`. The simulation builds of
 `make test` carry coverage, so `make coverage` only merges and reports their databases.
 
 Test schedules come from the mapper in `dv/mapper/` (test scaffolding). One-layer networks
@@ -166,74 +169,69 @@ first.
 | Reference network at II 48 | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
 | Reference network at II 64 | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Latency, dense 64 -> 16 at II 32 | 34 cycles on every frame | `make test` (`top_dense_random`) |
-| Scheduler solve time | II 32 ring template: 1.7 s to build, 3.3 s for CP-SAT (1 worker, optimal); II 48: 264 s, II 64: about 420 s (3 workers) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
+| Scheduler solve time | II 32 ring template: 0.5 s to build the stages, 1.6 s for CP-SAT to place the inputs (1 worker, optimal); II 48: 264 s, II 64: about 420 s (3 workers) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
 | Derandomizer full at II 16, largest egress offset (held case) | 248 decisions, 192 overflows and 56 packets as the model; trigger latency 137 cycles, as the specification gives for that offset | `make test` (`trig_ii16_late_derand_full`) |
-| Encoder area by unit (typical library) | tiles 16 x 0.186 = 2.98 mm2 (compute 0.093, memory 0.075, switch 0.010, control 0.009), front end 0.254, self-test 0.123, register file and I2C 0.095, upset monitor 0.056, sequencer 0.051, egress and uplink 0.029, configuration store 0.023, corner registers 0.007, other 0.032 | `make synth` |
+| Encoder area by unit (typical library) | tiles 16 x 0.185 = 2.96 mm2 (compute 0.093, memory 0.074, switch 0.010, control 0.009), front end 0.251, self-test 0.136, register file and I2C 0.095, upset monitor 0.056, sequencer 0.051, egress and uplink 0.029, configuration store 0.023, corner registers 0.007, other 0.031 | `make synth` |
 | TMR registers kept through synthesis, encoder | 301 registers, 3,015 flops in each copy, none left without a flop | `make synth` |
-| Trigger variant | 3.90 mm2 of standard cells, 35 SRAM macros of 1.87 mm2; scorer 0.119, raw-frame pipeline 0.178; 378 TMR registers, 3,656 flops in each copy | `make synth-trigger` |
+| Trigger variant | 3.91 mm2 of standard cells, 35 SRAM macros of 1.87 mm2; scorer 0.119, raw-frame pipeline 0.178; 378 TMR registers, 3,656 flops in each copy | `make synth-trigger` |
 | One tile | 0.186 mm2 of standard cells, 2 SRAM macros of 0.101 mm2; worst register-to-register path +3.420 ns before placement | `make synth-tile` |
 | Reset synchronizer upsets in traffic | each of the six chain flops upset once in traffic on either variant: 28 of 28 frames exact, configuration unchanged, and `i_rst_n` still resets the block | `make test` (`top_reset_sync_upset`, `trig_reset_sync_upset`, `tmr`) |
 | Memory-command response upsets | every copy bit of the response registers of two tiles and the array upset around a `MEM_CMD` write and with no command in flight (180 commands): `MEM_STATUS` reads done only, data exact | `make test` (`top_mem_response_upset`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
-| Upset campaign, reference network at II 32, by class | 396 upsets (76 control, 83 configuration, 89 datapath, 67 single and 81 double SRAM); 6,250 frames, 16 corrupted, each tied to a datapath upset; 51 double errors in executed words flagged, 30 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
-| Upset campaign, trigger variant, by class (reference network at II 32) | 397 upsets (72 control, 76 configuration, 65 datapath, 95 single SRAM with 21 in the raw store, 89 double SRAM with 29 in the raw store); 6,250 decisions and 2,880 packets, 9 frames corrupted, each tied to a datapath upset; 36 double errors in executed tile words flagged, 24 found by scrub, none missed | `make test` (`trig_upset_full`) |
+| Upset campaign, reference network at II 32, by class | 396 upsets (75 control, 83 configuration, 89 datapath, 68 single and 81 double SRAM); 6,250 frames, 11 corrupted, each tied to a datapath upset; 52 double errors in executed words flagged, 29 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
+| Upset campaign, trigger variant, by class (reference network at II 32) | 397 upsets (72 control, 76 configuration, 65 datapath, 95 single SRAM with 21 in the raw store, 89 double SRAM with 29 in the raw store); 6,250 decisions and 2,880 packets, 11 frames corrupted, each tied to a datapath upset; 36 double errors in executed tile words flagged, 24 found by scrub, none missed | `make test` (`trig_upset_full`) |
 
 ### Layout by unit
 
 | Unit | Area um2 | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted | Latest output / limit (ns) | Layout run on |
 |---|---|---|---|---|---|---|---|---|
-| `rp_tile` | 330,846 | 62% | 0.687 / 2.069 | 0.242 / 0.003 | 0 | 0 | 1.568 / 2.700 (`o_lockstep_err`) | 0c2f1a7 |
-| `rp_fe_port` | not finished: global route with setup met, detailed route running |  |  |  |  |  |  | 50781ee |
-| `rp_edge_reg` | 7,628 | 54% | 0.113 / 0.751 | 0.658 / 0.244 | 0 | 0 | 1.015 / 3.800 (`o_link_data`) | 50781ee |
-| `rp_selftest` | fails: setup -1.601 ns slow on `o_word` after CTS repair, stopped there |  |  |  |  |  |  | 0c2f1a7 |
-| `rp_sequencer` | 60,441 | 54% | 0.185 / 0.780 | 0.721 / 0.314 | 0 | 0 | 1.015 / 1.200 (`o_sync_maint`) | 0c2f1a7 |
-| `rp_upset_mon` | 72,249 | 60% | 0.270 / 2.829 | 0.774 / 0.325 | 0 | 0 | 3.177 / 4.100 (`o_tmr_mismatch`) | 4c87628 |
-| `rp_regfile` | 113,583 | 65% | 0.140 / 0.751 | 0.689 / 0.307 | 0 | 0 | 1.060 / 1.200 (`o_mem_cmd`) | 50781ee |
-| `rp_i2c_target` | 19,606 | 61% | 1.704 / 3.090 | 0.643 / 0.263 | 0 | 0 | 2.396 / 4.100 (`o_bus_rd`) | 4c87628 |
-| `rp_cfg_store` | 32,572 | 64% | 0.175 / 1.643 | 0.675 / 0.306 | 0 | 0 | 2.525 / 2.700 (`o_cfg`) | 4c87628 |
-| `rp_egress` | 23,888 | 89% | 0.445 / 3.247 | 1.056 / 0.440 | 0 | 0 | 2.001 / 4.100 (`o_tmr_mismatch`) | 0c2f1a7 |
-| `rp_uplink_fmt` | 30,756 | 87% | 0.356 / 3.006 | 0.766 / 0.378 | 0 | 0 | 2.632 / 4.100 (`o_tmr_mismatch`) | 4c87628 |
-| `rp_scorer` | 156,490 | 60% | 0.485 / 2.726 | 0.688 / 0.225 | 0 | 0 | 3.420 / 4.100 (`o_tmr_mismatch`) | 4c87628 |
-| `rp_raw_pipe` | 489,846 | 57% | 0.217 / 2.619 | 0.189 / 0.064 | 0 | 0 | 3.648 / 4.100 (`o_tmr_mismatch`) | 4c87628 |
+| `rp_tile` | 330,846 | 62% | 0.687 / 2.069 | 0.242 / 0.003 | 0 | 0 | 1.568 / 2.700 (`o_lockstep_err`) | 84c9507 |
+| `rp_fe_port` | 309,825 | 55% | 0.000 / 0.000 (latch) | 0.737 / 0.253 | 0 | 0 | 7.079 / 7.300 (`o_far_data`) | f5a1b4d |
+| `rp_edge_reg` | 7,628 | 54% | 0.113 / 0.751 | 0.658 / 0.244 | 0 | 0 | 1.015 / 3.800 (`o_link_data`) | 84c9507 |
+| `rp_selftest` | 179,544 | 61% | 0.000 / 0.000 (latch) | 0.776 / 0.199 | 0 | 0 | 2.706 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
+| `rp_sequencer` | 60,441 | 54% | 0.185 / 0.780 | 0.721 / 0.314 | 0 | 0 | 1.015 / 1.200 (`o_sync_maint`) | 84c9507 |
+| `rp_upset_mon` | 72,249 | 60% | 0.270 / 2.829 | 0.774 / 0.325 | 0 | 0 | 3.177 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
+| `rp_regfile` | 113,583 | 65% | 0.140 / 0.751 | 0.689 / 0.307 | 0 | 0 | 1.060 / 1.200 (`o_mem_cmd`) | 84c9507 |
+| `rp_i2c_target` | 19,606 | 61% | 1.704 / 3.090 | 0.643 / 0.263 | 0 | 0 | 2.396 / 4.100 (`o_bus_rd`) | 84c9507 |
+| `rp_cfg_store` | 32,572 | 64% | 0.175 / 1.643 | 0.675 / 0.306 | 0 | 0 | 2.525 / 2.700 (`o_cfg`) | 84c9507 |
+| `rp_egress` | 23,888 | 89% | 0.445 / 3.247 | 1.056 / 0.440 | 0 | 0 | 2.001 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
+| `rp_uplink_fmt` | 30,756 | 87% | 0.356 / 3.006 | 0.766 / 0.378 | 0 | 0 | 2.632 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
+| `rp_scorer` | 156,490 | 60% | 0.485 / 2.726 | 0.688 / 0.225 | 0 | 0 | 3.420 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
+| `rp_raw_pipe` | 489,846 | 57% | 0.217 / 2.619 | 0.189 / 0.064 | 0 | 0 | 3.648 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
 
-The figures are those of `syn/pnr_report.py` on each unit's `make pnr-unit` run. Setup and hold are the worst slack at each corner after detailed route, and the latest output is the worst arrival of any output at the slow corner against its budget.
+The figures are those of `syn/pnr_report.py` over all 13 runs, which checks that each unit
+was laid out from the sources of this tree. The units ran `make pnr-unit` side by side on
+eight cores, the front end on f5a1b4d and the others on 84c9507, and each unit's sources
+hash the same on its commit as in this tree. Setup and hold are the worst slack at each
+corner after detailed route, and the latest output is the worst arrival of any output at
+the slow corner against its budget. The front end and the self-test hold their gain and
+golden tables in latches, and their worst setup path ends at a latch that borrows time,
+which OpenSTA reports as a slack of 0.000 ns. Their worst path to a flip-flop has +0.493 ns
+(front end) and +0.396 ns (self-test) at the slow corner and +3.288 ns and +3.222 ns at the
+fast corner (`make pnr-flops`).
 
 The synthesis targets run the OpenROAD flow's own synthesis script (`syn/orfs/synth.mk`), so
 their timing is a figure before placement only.
 
 ## Known issues
 
-- Area: 3.65 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
-  after three attempts and not worked on for this release. One tile is 0.186 mm2 against a
-  share of about 0.105 mm2. A floor from the library's cells puts a lean tile near 0.12 mm2,
+- Area: 3.64 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
+  after three attempts and not worked on for this release. One tile is 0.186 mm2
+  (`make synth-tile`) against a share of about 0.105 mm2. A floor from the library's cells puts a lean tile near 0.12 mm2,
   so 16 tiles and the control periphery alone come to about 2.18 mm2, and the target cannot
   be met with this architecture (microarchitecture notes, Area).
-- Layout: `rp_selftest` does not close. The golden word leaves the self-test through the
-  golden table's read multiplexer and its SECDED corrector with no register, and reaches
-  `o_word` about 5.8 ns after the edge at the slow corner, against the 4.1 ns that the front
-  end's input budget leaves. The flow's repair after clock tree synthesis stays near -1.6 ns
-  (-1.601 ns on `o_word[31]`, with all 160 bits of `o_word` failing, when the run was
-  stopped after 100 minutes of repair). The fix is to read the golden word a cycle ahead and
-  register it in the self-test, which needs the golden slot a cycle earlier from the
-  sequencer; it is not built.
-- `rp_fe_port` did not finish its layout for this release: under the constraints of this tree it was
-  placed, its clock tree built and globally routed, with setup met after repair, and
-  detailed route was still running when this section was written. Its previous run stopped at
-  clock tree synthesis for machine time.
-- `make pnr` was not run as one command on one commit. Each unit ran `make pnr-unit` on one
-  of three commits (layout table) whose RTL and constraints of that unit are this tree's
-  apart from comments, and `syn/pnr_report.py` read the results together. Most units
-  ran one at a time on four cores; the last ones ran beside the self-test on other cores.
 - The port budgets assume a top-level clock tree that brings the edge to the registers of any
   two units within 0.1 ns, and far-leg wires of at least 0.15 ns at the fast corner (a
   leg is at least the array's height, 2.64 mm). The top level is not laid out, so both are
-  requirements on it, not results. The far-leg and corner-leg wire delays are hand estimates
-  with OpenSTA on the flow's average wire RC, not a make target; the leg to the north-east
-  corner takes 1.70 ns of its 1.8 ns allowance, so the corner register must sit at the corner.
-- Two units pass hold with little margin at the fast corner. In the corner register
-  (`rp_edge_reg`) repair reaches 0.244 ns of its 0.4 ns target, because one delay cell fills
-  the setup room behind the 9.2 ns arrival of the far legs. The tile ends at +0.003 ns after
-  detailed route, against the 0.4 ns to which it was repaired on the global-route estimate.
+  requirements on it, not results. The far-leg and corner-leg wire delays at the slow corner
+  are estimates from the flow's average wire RC per millimetre, and the 0.15 ns minimum is an
+  OpenSTA estimate on Metal5. No make target gives them. The leg to the north-east corner
+  takes 1.70 ns of its 1.8 ns allowance, so the corner register must sit at the corner.
+- Hold is repaired to 0.4 ns on the global-route estimate, and every unit keeps positive
+  hold slack after detailed route, but most end below 0.4 ns at the fast corner. The least
+  margins are in the tile (+0.003 ns) and the raw-frame pipeline (+0.064 ns). In the corner
+  register (`rp_edge_reg`) repair reaches 0.244 ns, because one delay cell fills the setup
+  room behind the 9.2 ns arrival of the far legs.
 - The 75% utilization target is met by the requirement's count of network MACs, which
   includes the padding taps of the convolution. The II 32 schedule does not execute those
   taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
@@ -296,8 +294,7 @@ their timing is a figure before placement only.
   no free slot is checked by the model's own self-check and the raw-pipe unit test only.
 - The gain and golden table words are latches. Their simulation model takes the word when
   the gate closes, so the transparent phase is not simulated, and latch hold is not part of
-  `make synth`. The golden slot with an error in both tables is tested at unit level
-  (`selftest`) and at the top level (`top_selftest_golden_ecc`, `trig_selftest_golden_ecc`).
+  `make synth`.
 - Formal: the proofs run at II 8 only, with the tile SRAMs free, the zeroing walk held off
   in the array harness, and upsets in triplicated registers and sync copies only (the
   verification plan lists what is left out).
@@ -311,9 +308,21 @@ their timing is a figure before placement only.
   `read_regs`.
 - The self-test's golden word counter (`word_rd_r`, `word_idx_r`) is a pair of single flops,
   so an upset there can spoil the rest of that golden frame, which the self-test then
-  reports as a signature mismatch. The egress keeps the tag and flags of the leaving frame
-  in single flops, treated as data like the uplink header: an upset there changes only the
-  frame being sent.
+  reports as a signature mismatch. Golden word 0 is read in the cycle after the command is
+  accepted and waits in the word register (`word_r`), a datapath register without ECC, for
+  up to II cycles until the golden slot. An upset there gives a false fail, never a false
+  pass of a corrupted frame. No upset campaign runs a self-test, so neither upset is
+  simulated. An error that reaches the table's word 0 after that read is left to the next
+  scrub (`top_selftest_golden_ecc`, `trig_selftest_golden_ecc`).
+- Golden word k and gain word k are read in different cycles, so no top-level test has two
+  table corrections in one cycle. The rule that they count once in `ECC_CORRECTED` is
+  tested in the `selftest` unit test only. No test drops a self-test after golden word 0
+  was read with an error, whose correction the specification still counts.
+- The top-level tests read `SELFTEST_STATUS` and `SIGNATURE_SEEN` over I2C at least II
+  cycles after the golden frame, so the cycle in which the result appears there is not
+  checked at the top level.
+- The egress keeps the tag and flags of the leaving frame in single flops, treated as data
+  like the uplink header, so an upset there changes only the frame being sent.
 - `a_read_ahead` and `a_no_read_ahead` in the tile control compare one step function
   applied a cycle apart, so they cannot catch a fault in the rules themselves; the rules are
   checked against the independent model of the `tile_mem` testbench.
@@ -327,7 +336,10 @@ their timing is a figure before placement only.
   source, because Icarus 13 does not take the unit's constant arrays. Where that netlist
   handles x differently from the source (a case statement becomes a mux tree), the bench
   sees the netlist's behaviour.
-- Seven testbenches are past 600 lines of logic (`tb_tile_compute`, `tb_tile_mem`,
-  `tb_fe_seq`, `tb_encoder`, `tb_selftest`, `tb_i2c`, `tb_cfg`), and the registered read
-  answer of the register owners repeats the same few lines in six units. Neither was
-  refactored, because the units were laid out on this RTL and the benches pass as they are.
+- Ten testbenches have more than 600 lines that are neither blank nor comments
+  (`tb_tile_compute`, `tb_tile_mem`, `tb_fe_seq`, `tb_encoder`, `tb_selftest`, `tb_i2c`,
+  `tb_cfg`, `tb_trigger`, `tb_raw_pipe`, `tb_array`), and the registered read
+  answer of the register owners repeats the same few lines in six units. The four table
+  accessors of the testbench backdoor repeat one case over the generated words. None of
+  these was refactored, because the units were laid out on this RTL and the benches pass as
+  they are.
