@@ -217,9 +217,10 @@ their timing is a figure before placement only.
 
 - Area: 3.64 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
   after three attempts and not worked on for this release. One tile is 0.186 mm2
-  (`make synth-tile`) against a share of about 0.105 mm2. A floor from the library's cells puts a lean tile near 0.12 mm2,
-  so 16 tiles and the control periphery alone come to about 2.18 mm2, and the target cannot
-  be met with this architecture (microarchitecture notes, Area).
+  (`make synth-tile`) against a share of about 0.105 mm2. A floor from the library's cells
+  puts a lean tile near 0.12 mm2, so 16 tiles and the control periphery alone come to about
+  2.18 mm2, and the target cannot be met with this architecture (microarchitecture notes,
+  Area).
 - The port budgets assume a top-level clock tree that brings the edge to the registers of any
   two units within 0.1 ns, and far-leg wires of at least 0.15 ns at the fast corner (a
   leg is at least the array's height, 2.64 mm). The top level is not laid out, so both are
