@@ -319,6 +319,9 @@ their timing is a figure before placement only.
   table corrections in one cycle. The rule that they count once in `ECC_CORRECTED` is
   tested in the `selftest` unit test only. No test drops a self-test after golden word 0
   was read with an error, whose correction the specification still counts.
+- The C model's table bookkeeping (`rp_model_table_plant`, `_read` and `_errors`) takes an
+  out-of-range table or word as a clean word without an error, so a bench slip there would
+  not fail a test. The benches only pass words 0 to 3.
 - The top-level tests read `SELFTEST_STATUS` and `SIGNATURE_SEEN` over I2C at least II
   cycles after the golden frame, so the cycle in which the result appears there is not
   checked at the top level.
