@@ -240,21 +240,17 @@ endfunction
 // ECC and self-test counters over I2C against the model and the tallies
 task automatic check_golden_counters(string when);
   host_fetch(ADDR_CNT_ECC_CORRECTED, 4, "ECC counters");
-  sb.check({u_i2c.data_buf[1], u_i2c.data_buf[0]} == 16'(rp_model_table_corrected() - golden_merged),
-           $sformatf("%s: ECC_CORRECTED %0d, model %0d less %0d pairs counted once", when,
-                     {u_i2c.data_buf[1], u_i2c.data_buf[0]}, rp_model_table_corrected(), golden_merged));
-  sb.check({u_i2c.data_buf[3], u_i2c.data_buf[2]} == 16'(rp_model_table_uncorrected()),
-           $sformatf("%s: ECC_UNCORRECTED %0d, model %0d", when, {u_i2c.data_buf[3], u_i2c.data_buf[2]},
-                     rp_model_table_uncorrected()));
-  $display("%s: ECC_CORRECTED %0d, ECC_UNCORRECTED %0d", when, {u_i2c.data_buf[1], u_i2c.data_buf[0]},
-           {u_i2c.data_buf[3], u_i2c.data_buf[2]});
+  sb.check(16'(read_word(0)) == 16'(rp_model_table_corrected() - golden_merged),
+           $sformatf("%s: ECC_CORRECTED %0d, model %0d less %0d pairs counted once", when, read_word(0),
+                     rp_model_table_corrected(), golden_merged));
+  sb.check(16'(read_word(2)) == 16'(rp_model_table_uncorrected()),
+           $sformatf("%s: ECC_UNCORRECTED %0d, model %0d", when, read_word(2), rp_model_table_uncorrected()));
+  $display("%s: ECC_CORRECTED %0d, ECC_UNCORRECTED %0d", when, read_word(0), read_word(2));
   host_fetch(ADDR_CNT_SELFTEST_PASS, 6, "self-test counters");
-  sb.check({u_i2c.data_buf[1], u_i2c.data_buf[0]} == 16'(golden_passes) &&
-           {u_i2c.data_buf[3], u_i2c.data_buf[2]} == 16'(golden_fails) &&
-           {u_i2c.data_buf[5], u_i2c.data_buf[4]} == 16'(golden_tests),
+  sb.check(16'(read_word(0)) == 16'(golden_passes) && 16'(read_word(2)) == 16'(golden_fails) &&
+           16'(read_word(4)) == 16'(golden_tests),
            $sformatf("%s: SELFTEST_PASS %0d, SELFTEST_FAIL %0d, DISPLACED %0d, expected %0d, %0d, %0d", when,
-                     {u_i2c.data_buf[1], u_i2c.data_buf[0]}, {u_i2c.data_buf[3], u_i2c.data_buf[2]},
-                     {u_i2c.data_buf[5], u_i2c.data_buf[4]}, golden_passes, golden_fails, golden_tests));
+                     read_word(0), read_word(2), read_word(4), golden_passes, golden_fails, golden_tests));
 endtask
 
 // Block running with the golden frame loaded, SIGNATURE at its clean signature and traffic at full rate
@@ -331,7 +327,6 @@ task automatic golden_case(string label, int k, logic [GOLDEN_CODE_W-1:0] flips,
   longint gain_fixed = -1;
   bit pass;
   bit met = 1;
-  byte unsigned status;
   string order = "";
 
   sb.check(when != PLANT_AFTER_S || gain_bits == 0, {label, ": a plant after S is made in the golden word alone"});
@@ -456,10 +451,7 @@ task automatic golden_case(string label, int k, logic [GOLDEN_CODE_W-1:0] flips,
   if (pass) golden_passes++;
   else golden_fails++;
   repeat (cfg_ii) @(negedge clk);
-  host_read_byte(ADDR_SELFTEST_STATUS, status);
-  sb.check(status[SELFTEST_STATUS_DONE] && !status[SELFTEST_STATUS_BUSY] && status[SELFTEST_STATUS_PASS] == pass &&
-           status[SELFTEST_STATUS_FAIL] == !pass,
-           $sformatf("%s: SELFTEST_STATUS %b, expected done and %s", label, status, pass ? "pass" : "fail"));
+  check_selftest_status(pass, {label, ": "});
   host_read_counter(ADDR_SIGNATURE_SEEN_LO, value);
   if (!sb.golden_free) sb.check(value == golden_signature, $sformatf("%s: SIGNATURE_SEEN %h, model %h", label, value,
                                                                      golden_signature));

@@ -53,6 +53,11 @@
     host_write(addr, data, what);
   endtask
 
+  // 16-bit value at byte INDEX of the last host_fetch, low byte first
+  function automatic int read_word(int index);
+    return int'({u_i2c.data_buf[index+1], u_i2c.data_buf[index]});
+  endfunction
+
   task automatic host_read_byte(reg_addr_t addr, output byte unsigned value);
     byte unsigned data[$];
     host_read(addr, 1, data);
@@ -148,9 +153,18 @@
     host_write(ADDR_SIGNATURE_LO, bytes, "SIGNATURE");
   endtask
 
+  // SELFTEST_STATUS done and not busy, with the expected result
+  task automatic check_selftest_status(bit expect_pass, string prefix);
+    byte unsigned status;
+
+    host_read_byte(ADDR_SELFTEST_STATUS, status);
+    sb.check(status[SELFTEST_STATUS_DONE] && !status[SELFTEST_STATUS_BUSY] && status[SELFTEST_STATUS_PASS] == expect_pass &&
+             status[SELFTEST_STATUS_FAIL] == !expect_pass,
+             $sformatf("%sSELFTEST_STATUS %b, expected done and %s", prefix, status, expect_pass ? "pass" : "fail"));
+  endtask
+
   // Starts a self-test in RUN and waits for its packet
   task automatic run_selftest(int cells[CELLS], bit expect_pass, logic [15:0] expected);
-    byte unsigned status;
     longint issued;
     longint limit;
     int value;
@@ -163,10 +177,7 @@
     sb.check(!sb.golden_armed, $sformatf("no self-test packet within %0d cycles of the command", limit - issued));
     repeat (cfg_ii) @(negedge clk);
 
-    host_read_byte(ADDR_SELFTEST_STATUS, status);
-    sb.check(status[SELFTEST_STATUS_DONE] && !status[SELFTEST_STATUS_BUSY] && status[SELFTEST_STATUS_PASS] == expect_pass &&
-             status[SELFTEST_STATUS_FAIL] == !expect_pass,
-             $sformatf("SELFTEST_STATUS %b, expected done and %s", status, expect_pass ? "pass" : "fail"));
+    check_selftest_status(expect_pass, "");
     host_read_counter(ADDR_SIGNATURE_SEEN_LO, value);
     sb.check(value == expected, $sformatf("SIGNATURE_SEEN %h, model %h", value, expected));
   endtask

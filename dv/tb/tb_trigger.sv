@@ -168,10 +168,6 @@ module tb_trigger;
   endtask
 
   // REGISTER ACCESS OVER I2C
-  function automatic int read_word(int index);
-    return int'({u_i2c.data_buf[index+1], u_i2c.data_buf[index]});
-  endfunction
-
   function automatic int saturate16(int value);
     return value > 16'hFFFF ? 16'hFFFF : value;
   endfunction
