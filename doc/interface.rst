@@ -233,9 +233,18 @@ latents ``4r+2`` and ``4r+3``.
 Tile schedule
 -------------
 
-Each tile holds two 64-word memories addressed by step: the schedule memory and the weight
-memory. A memory word is a 64-bit codeword: data in the low bits, then the check bits, then
-zeros.
+Each tile holds two memories of 256 words: the schedule memory and the weight memory. They
+are split into two banks of 128 words, bank 0 at words 0 to 127 and bank 1 at words 128 to
+255, and each bank holds a network program. The array runs the program of the active bank
+(``BANK`` bit 0). Step ``s`` reads word ``base + s`` of both memories, where the base is 128
+times the active bank. The sequencer sends the base to the tiles with every period sync, in
+three copies, and the tiles vote it. The bank is chosen in ``CONFIG``, so both programs can
+be held on chip and the array changes between them with a stop and a start, without loading
+the memories again. The settings of the network (``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP``,
+``LINK_CFG``, ``CTRL`` bit 1, ``SIGNATURE`` and the scorer registers) are held once and serve
+whichever bank is active.
+
+A memory word is a 64-bit codeword: data in the low bits, then the check bits, then zeros.
 
 .. list-table::
    :header-rows: 1
@@ -440,12 +449,13 @@ pointer for the whole array, so every tile scrubs the same word in the same slot
   correction recorded later waits one more period. Only the corrected bit is written,
   through the SRAM bit mask.
 * In every other slot the tile scrub-reads the word named by the pointer. The pointer walks
-  all 64 words of both memories whatever II is. It moves on after a slot only when every
+  all 256 words of both memories, both banks included, whatever II is and whichever bank is
+  active. It moves on after a slot only when every
   tile has read that word, and otherwise the next slot carries the same word again. A slot
   is repeated when a tile rewrites in it or when a memory command takes a tile's port in it.
 * No correction is armed in a slot in which a tile rewrites, so without memory commands the
-  pointer moves on at least every second slot. A full pass over the 128 words then takes at
-  most 256 maintenance slots, which is 256 periods while running.
+  pointer moves on at least every second slot. A full pass over the 512 words then takes at
+  most 1,024 maintenance slots, which is 1,024 periods while running.
 * A bit found wrong again on the first read after its rewrite is a stuck bit. It is not
   recorded again until the scrub pass in progress has ended, and it sets ``STATUS`` bit 6.
 * A memory write command to a word cancels the pending correction of that word and any read
@@ -566,6 +576,12 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
      - RW
      - 0
      - Step of the first egress capture, 0 to II-3.
+   * - ``0x000B``
+     - ``BANK``
+     - RW
+     - 0
+     - Bit 0 the active bank of the tile memories. Written in ``CONFIG`` only, like
+       ``II``.
    * - ``0x000C``, ``0x000D``
      - ``SIGNATURE``
      - RW
@@ -602,10 +618,10 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
      - One register per input link ``l`` = address - ``0x0060``. Bits 2:0 pair, bits 7:3
        read 0 (see `Array timing`_). Datapath configuration.
 
-``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP`` and ``LINK_CFG`` are datapath configuration. A
-write to them outside ``CONFIG``, or with a value outside its range, is refused: the
-register keeps its value and ``STATUS`` bit 5 is set. The range of ``LINK_CFG`` is 0 to 7,
-so a write with any of bits 7:3 set is refused. ``EGRESS_PERIODS`` stops at 6 because the
+``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP``, ``BANK`` and ``LINK_CFG`` are datapath
+configuration. A write to them outside ``CONFIG``, or with a value outside its range, is
+refused: the register keeps its value and ``STATUS`` bit 5 is set. The range of ``BANK`` is
+0 to 1 and that of ``LINK_CFG`` 0 to 7, so a write with any higher bit set is refused. ``EGRESS_PERIODS`` stops at 6 because the
 token of a frame must be read before the frame eight periods later reuses its entry in the
 token table, and the flags are read ``ALARM_LAT`` cycles after the second capture, which
 can fall into the next period.
@@ -660,7 +676,8 @@ data only.
      - ``MEM_ADDR``
      - RW
      - 0
-     - Bits 5:0 word address. The gain and golden frame tables use 0 to 3.
+     - Bits 7:0 word address of a tile memory, bit 7 being the bank. The gain and golden
+       frame tables use 0 to 3.
    * - ``0x0022``
      - ``MEM_CMD``
      - WO
@@ -792,7 +809,8 @@ disagrees with the other two is not counted in ``CONTROL_UPSETS``, because a cha
 resolves the released input one edge later than the others would be counted after every
 reset.
 
-The block is then in ``INIT`` for 64 cycles while the tile memories are zeroed. Every
+The block is then in ``INIT`` for 256 cycles while all 256 words of the tile memories are
+zeroed. Every
 strobe in ``INIT``, including one captured at the first running edge, is dropped and
 counted in ``DROPPED``. Frames in flight when reset is asserted are lost and give no uplink
 word. Counters, tokens, the state, every configuration register and both tables take their

@@ -13,6 +13,7 @@
 #define RP_ADDR_II              0x0008u
 #define RP_ADDR_EGRESS_PERIODS  0x0009u
 #define RP_ADDR_EGRESS_STEP     0x000Au
+#define RP_ADDR_BANK            0x000Bu
 
 /* Self-test */
 #define RP_ADDR_SIGNATURE_LO        0x000Cu
@@ -108,7 +109,9 @@
 #define RP_MEM_KIND_GOLDEN       3u
 
 /* MEM_ADDR */
-#define RP_MEM_ADDR_MASK        0x3Fu
+#define RP_MEM_ADDR_MASK        0xFFu
+#define RP_MEM_ADDR_BANK        (1u << 7)
+#define RP_BANK_WORDS           128u
 
 /* MEM_CMD */
 #define RP_MEM_CMD_WRITE        (1u << 0)
@@ -130,6 +133,7 @@
 #define RP_II_MAX               64u
 #define RP_EGRESS_PERIODS_MAX   6u
 #define RP_EGRESS_STEP_MARGIN   3u
+#define RP_BANKS                2u
 
 /* I2C target address, low three bits from the address pins */
 #define RP_I2C_ADDR_BASE        0x50u

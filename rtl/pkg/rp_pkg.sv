@@ -71,9 +71,11 @@ package rp_pkg;
   localparam int TOKEN_IDX_W = 3;
 
   // SRAM
-  localparam int MEM_DEPTH = 64;
-  localparam int MEM_ADDR_W = 6;
+  localparam int MEM_DEPTH = 256;
+  localparam int MEM_ADDR_W = 8;
   localparam int MEM_W = 64;
+  localparam int BANKS = 2;
+  localparam int BANK_DEPTH = MEM_DEPTH / BANKS;  // program of one bank, in steps
 
   // ECC width for an extended Hamming code over DATA_W bits
   function automatic int ecc_width(input int data_w);
@@ -92,6 +94,7 @@ package rp_pkg;
   typedef logic [STEP_W-1:0] step_t;
   typedef logic [II_W-1:0] ii_t;
   typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [MEM_ADDR_W-1:0] mem_addr_t;
 
   // Input link setting
   typedef struct packed {logic [PAIR_W-1:0] pair;} link_cfg_t;
@@ -132,6 +135,7 @@ package rp_pkg;
     step_t egress_step;
     logic run_req;
     logic latent_signed;
+    logic bank;  // active bank of the tile memories
   } cfg_t;
 
   // Three copies of a control signal travelling to the tiles

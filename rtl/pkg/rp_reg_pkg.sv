@@ -29,6 +29,7 @@ package rp_reg_pkg;
   localparam reg_addr_t ADDR_II = 16'h0008;
   localparam reg_addr_t ADDR_EGRESS_PERIODS = 16'h0009;
   localparam reg_addr_t ADDR_EGRESS_STEP = 16'h000A;
+  localparam reg_addr_t ADDR_BANK = 16'h000B;
 
   // SELF-TEST
   localparam reg_addr_t ADDR_SIGNATURE_LO = 16'h000C;
@@ -146,6 +147,7 @@ package rp_reg_pkg;
   localparam reg_data_t II_RESET = 8'd32;
   localparam reg_data_t EGRESS_PERIODS_RESET = 8'd0;
   localparam reg_data_t EGRESS_STEP_RESET = 8'd0;
+  localparam reg_data_t BANK_RESET = 8'd0;
   localparam int EGRESS_STEP_MARGIN = 3;  // EGRESS_STEP at most II-3
   localparam logic [15:0] SIGNATURE_CRC_POLY = 16'h1021;
   localparam logic [15:0] SIGNATURE_CRC_INIT = 16'hFFFF;
