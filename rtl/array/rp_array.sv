@@ -5,6 +5,7 @@ module rp_array
   import rp_pkg::ii_t;
   import rp_pkg::tmr_bit_t;
   import rp_pkg::maint_t;
+  import rp_pkg::mem_addr_t;
   import rp_pkg::mem_cmd_t;
   import rp_pkg::MEM_W;
   import rp_sched_pkg::SCHED_DATA_W;
@@ -22,33 +23,34 @@ module rp_array
     parameter int COLS   = rp_pkg::COLS,
     parameter int II_MIN = II_MIN_DEFAULT
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic     [2*(ROWS+COLS)-1:0] i_edge_valid,
-    input  link_t    [2*(ROWS+COLS)-1:0] i_edge_data,
-    output logic     [         ROWS-1:0] o_egress_valid,
-    output link_t    [         ROWS-1:0] o_egress_data,
-    input  tmr_bit_t                     i_sync_start,
-    input  tmr_bit_t                     i_sync_stop,
-    input  tmr_bit_t                     i_sync_period,
-    input  maint_t   [              2:0] i_sync_maint,
-    input  ii_t                          i_ii,
-    input  mem_cmd_t [              2:0] i_mem_cmd,
-    input  logic     [        MEM_W-1:0] i_mem_wdata,
-    output logic                         o_mem_done,
-    output logic                         o_mem_refused,
-    output logic     [        MEM_W-1:0] o_mem_rdata,
-    output logic                         o_mem_ce,
-    output logic                         o_mem_ue,
-    output logic                         o_alarm,
-    output logic                         o_exec_ce,
-    output logic                         o_scrub_ce,
-    output logic                         o_scrub_ue,
-    output logic                         o_stuck,
-    output logic                         o_lockstep_err,
-    output tmr_bit_t                     o_maint_armed,
-    output logic                         o_tmr_mismatch,
-    output logic                         o_running
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic      [2*(ROWS+COLS)-1:0] i_edge_valid,
+    input  link_t     [2*(ROWS+COLS)-1:0] i_edge_data,
+    output logic      [         ROWS-1:0] o_egress_valid,
+    output link_t     [         ROWS-1:0] o_egress_data,
+    input  tmr_bit_t                      i_sync_start,
+    input  tmr_bit_t                      i_sync_stop,
+    input  tmr_bit_t                      i_sync_period,
+    input  maint_t    [              2:0] i_sync_maint,
+    input  mem_addr_t [              2:0] i_sync_base,
+    input  ii_t                           i_ii,
+    input  mem_cmd_t  [              2:0] i_mem_cmd,
+    input  logic      [        MEM_W-1:0] i_mem_wdata,
+    output logic                          o_mem_done,
+    output logic                          o_mem_refused,
+    output logic      [        MEM_W-1:0] o_mem_rdata,
+    output logic                          o_mem_ce,
+    output logic                          o_mem_ue,
+    output logic                          o_alarm,
+    output logic                          o_exec_ce,
+    output logic                          o_scrub_ce,
+    output logic                          o_scrub_ue,
+    output logic                          o_stuck,
+    output logic                          o_lockstep_err,
+    output tmr_bit_t                      o_maint_armed,
+    output logic                          o_tmr_mismatch,
+    output logic                          o_running
 );
 
   localparam int TILE_COUNT = ROWS * COLS;
@@ -129,6 +131,7 @@ module rp_array
           .i_sync_stop   (i_sync_stop),
           .i_sync_period (i_sync_period),
           .i_sync_maint  (i_sync_maint),
+          .i_sync_base   (i_sync_base),
           .i_ii          (i_ii),
           .i_mem_cmd     (i_mem_cmd),
           .i_mem_wdata   (i_mem_wdata),

@@ -6,42 +6,43 @@ module rp_tile
     parameter int TILE_ID = 0,
     parameter int II_MIN  = II_MIN_DEFAULT
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic     [ DIRS-1:0] i_link_valid,
-    input  link_t    [ DIRS-1:0] i_link_data,
-    output logic     [ DIRS-1:0] o_link_valid,
-    output link_t    [ DIRS-1:0] o_link_data,
-    input  tmr_bit_t             i_sync_start,
-    input  tmr_bit_t             i_sync_stop,
-    input  tmr_bit_t             i_sync_period,
-    input  maint_t   [      2:0] i_sync_maint,
-    input  ii_t                  i_ii,
-    input  mem_cmd_t [      2:0] i_mem_cmd,
-    input  logic     [MEM_W-1:0] i_mem_wdata,
-    output logic                 o_mem_done,
-    output logic                 o_mem_refused,
-    output logic     [MEM_W-1:0] o_mem_code,
-    output logic                 o_mem_wgt,
-    output logic                 o_exec_ue,
-    output logic                 o_exec_ce,
-    output logic                 o_scrub_ce,
-    output logic                 o_scrub_ue,
-    output logic                 o_stuck,
-    output tmr_bit_t             o_maint_armed,
-    output logic                 o_lockstep_err,
-    output logic                 o_tmr_mismatch,
-    output logic                 o_running,
-    output step_t                o_step
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic      [ DIRS-1:0] i_link_valid,
+    input  link_t     [ DIRS-1:0] i_link_data,
+    output logic      [ DIRS-1:0] o_link_valid,
+    output link_t     [ DIRS-1:0] o_link_data,
+    input  tmr_bit_t              i_sync_start,
+    input  tmr_bit_t              i_sync_stop,
+    input  tmr_bit_t              i_sync_period,
+    input  maint_t    [      2:0] i_sync_maint,
+    input  mem_addr_t [      2:0] i_sync_base,
+    input  ii_t                   i_ii,
+    input  mem_cmd_t  [      2:0] i_mem_cmd,
+    input  logic      [MEM_W-1:0] i_mem_wdata,
+    output logic                  o_mem_done,
+    output logic                  o_mem_refused,
+    output logic      [MEM_W-1:0] o_mem_code,
+    output logic                  o_mem_wgt,
+    output logic                  o_exec_ue,
+    output logic                  o_exec_ce,
+    output logic                  o_scrub_ce,
+    output logic                  o_scrub_ue,
+    output logic                  o_stuck,
+    output tmr_bit_t              o_maint_armed,
+    output logic                  o_lockstep_err,
+    output logic                  o_tmr_mismatch,
+    output logic                  o_running,
+    output step_t                 o_step
 );
 
   // STEP CONTROL
-  logic   rd_en;
-  step_t  rd_step;
-  maint_t maint;
-  maint_t maint_next;
-  logic   running_next;
-  logic   ctrl_mismatch;
+  logic      rd_en;
+  mem_addr_t rd_addr;
+  maint_t    maint;
+  maint_t    maint_next;
+  logic      running_next;
+  logic      ctrl_mismatch;
 
   rp_tile_ctrl #(
       .II_MIN(II_MIN)
@@ -52,9 +53,10 @@ module rp_tile
       .i_sync_stop   (i_sync_stop),
       .i_sync_period (i_sync_period),
       .i_sync_maint  (i_sync_maint),
+      .i_sync_base   (i_sync_base),
       .i_ii          (i_ii),
       .o_rd_en       (rd_en),
-      .o_rd_step     (rd_step),
+      .o_rd_addr     (rd_addr),
       .o_maint       (maint),
       .o_maint_next  (maint_next),
       .o_running     (o_running),
@@ -77,7 +79,7 @@ module rp_tile
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_rd_en       (rd_en),
-      .i_rd_step     (rd_step),
+      .i_rd_addr     (rd_addr),
       .i_maint       (maint),
       .i_maint_next  (maint_next),
       .i_running     (o_running),

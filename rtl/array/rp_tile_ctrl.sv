@@ -4,22 +4,23 @@ module rp_tile_ctrl
 #(
     parameter int II_MIN = II_MIN_DEFAULT
 ) (
-    input  logic           i_clk,
-    input  logic           i_rst_n,
-    input  tmr_bit_t       i_sync_start,
-    input  tmr_bit_t       i_sync_stop,
-    input  tmr_bit_t       i_sync_period,
-    input  maint_t   [2:0] i_sync_maint,
-    input  ii_t            i_ii,
-    output logic           o_rd_en,         // SRAM read, one cycle ahead of the issue cycle
-    output step_t          o_rd_step,
-    output maint_t         o_maint,
-    output maint_t         o_maint_next,    // maintenance sync of the next cycle
-    output logic           o_running,
-    output logic           o_running_next,
-    output step_t          o_step,
-    output logic           o_lockstep_err,
-    output logic           o_tmr_mismatch
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  tmr_bit_t        i_sync_start,
+    input  tmr_bit_t        i_sync_stop,
+    input  tmr_bit_t        i_sync_period,
+    input  maint_t    [2:0] i_sync_maint,
+    input  mem_addr_t [2:0] i_sync_base,     // from the cycle before the period sync
+    input  ii_t             i_ii,
+    output logic            o_rd_en,         // SRAM read, one cycle ahead of the issue cycle
+    output mem_addr_t       o_rd_addr,
+    output maint_t          o_maint,
+    output maint_t          o_maint_next,    // maintenance sync of the next cycle
+    output logic            o_running,
+    output logic            o_running_next,
+    output step_t           o_step,
+    output logic            o_lockstep_err,
+    output logic            o_tmr_mismatch
 );
 
   localparam int SYNCS = 3;
@@ -32,6 +33,7 @@ module rp_tile_ctrl
   tmr_bit_t stop_copy_r;
   tmr_bit_t period_copy_r;
   maint_t [2:0] maint_copy_r;
+  mem_addr_t [2:0] base_copy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -39,11 +41,13 @@ module rp_tile_ctrl
       stop_copy_r   <= '0;
       period_copy_r <= '0;
       maint_copy_r  <= '0;
+      base_copy_r   <= '0;
     end else begin
       start_copy_r  <= i_sync_start;
       stop_copy_r   <= i_sync_stop;
       period_copy_r <= i_sync_period;
       maint_copy_r  <= i_sync_maint;
+      base_copy_r   <= i_sync_base;
     end
   end
 
@@ -74,6 +78,19 @@ module rp_tile_ctrl
       .i_copy    (maint_copy_r),
       .o_q       (o_maint),
       .o_mismatch(maint_mismatch)
+  );
+
+  // The sequencer moves the base a cycle ahead of the sync, so the read of step 0 in the
+  // sync's arrival cycle already finds the new base in the copy registers.
+  mem_addr_t base;
+  logic      base_mismatch;
+
+  rp_vote3 #(
+      .WIDTH(MEM_ADDR_W)
+  ) u_base_vote (
+      .i_copy    (base_copy_r),
+      .o_q       (base),
+      .o_mismatch(base_mismatch)
   );
 
   logic start;
@@ -231,16 +248,23 @@ module rp_tile_ctrl
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign ahead = step_rule(run_nxt, step_nxt, sync_next, ii_q);
+  assign ahead   = step_rule(run_nxt, step_nxt, sync_next, ii_q);
   assign o_rd_en = ahead.rd_en;
-  assign o_rd_step = ahead.rd_step;
+
+  // BANK ADDRESS
+  // The sum with the counter is formed ahead of the sync input, which only selects the base
+  // alone for step 0.
+  mem_addr_t base_step;
+
+  assign base_step = base + mem_addr_t'(step_nxt);
+  assign o_rd_addr = (ahead.rd_step == '0) ? base : base_step;
 
   // OUTPUTS
   assign o_running = run_q || start;
   assign o_running_next = run_nxt || sync_next[SYNC_START];
   assign o_step = step_q;
-  assign o_tmr_mismatch = sync_mismatch || maint_mismatch || ii_mismatch || run_mismatch ||
-      step_mismatch;
+  assign o_tmr_mismatch = sync_mismatch || maint_mismatch || base_mismatch || ii_mismatch ||
+      run_mismatch || step_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -268,8 +292,17 @@ module rp_tile_ctrl
   a_read_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_en |=> issue.rd_en && issue.rd_step == $past(
-      o_rd_step
+      ahead.rd_step
   ));
+
+  a_read_base_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_en |-> o_rd_addr == base + mem_addr_t'(ahead.rd_step));
+
+  a_base_moves_with_sync :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_q && !$stable(
+      base
+  ) |-> sync_next != '0);
 
   a_no_read_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rd_en |=> !issue.rd_en);

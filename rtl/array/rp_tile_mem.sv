@@ -9,7 +9,7 @@ module rp_tile_mem
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_rd_en,         // SRAM read of a step, one cycle ahead
-    input  step_t                   i_rd_step,
+    input  mem_addr_t               i_rd_addr,       // base of the bank plus step
     input  maint_t                  i_maint,
     input  maint_t                  i_maint_next,    // maintenance sync of the next cycle
     input  logic                    i_running,
@@ -172,7 +172,7 @@ module rp_tile_mem
       ram_wmask = '1;
     end else if (exec_go) begin
       ram_en   = '1;
-      ram_addr = i_rd_step;
+      ram_addr = i_rd_addr;
     end else if (cmd_go) begin
       ram_en[cmd.mem] = 1'b1;
       ram_we          = cmd.we;

@@ -12,9 +12,9 @@ export SYNTH_INSBUF          = 0
 export SYNTH_OPERATIONS_ARGS = -booth
 
 # SRAM MACROS
-# The tiles use the 64x64 macro; a design config adds its own before including this file.
+# The tiles use the 256x64 macro; a design config adds its own before including this file.
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAMS   += RM_IHPSG13_1P_64x64_c2_bm_bist
+SRAMS   += RM_IHPSG13_1P_256x64_c2_bm_bist
 
 export ADDITIONAL_LEFS      = $(foreach m,$(sort $(SRAMS)),$(SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(sort $(SRAMS)),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)

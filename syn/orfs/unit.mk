@@ -30,8 +30,9 @@ export UNIT_BUDGET_TCL = $(ORFS_CONFIG)/unit_budget.tcl
 # area. The smallest of them at 45 % still gives a core well over the 100 um that the IHP power
 # ring needs, except the corner link register, which gets a fixed die.
 ifeq ($(UNIT),rp_tile)
-  export DIE_AREA  = 0 0 900 660
-  export CORE_AREA = 20 20 880 640
+  # Two 256x64 macros, one on each long edge, with the logic between them.
+  export DIE_AREA  = 0 0 900 770
+  export CORE_AREA = 20 20 880 750
   # The SRAMs leave only the die margin at top and bottom, and port wires overflow it there.
   export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 else ifeq ($(UNIT),rp_raw_pipe)
