@@ -40,6 +40,7 @@ module rp_cfg_store
   ii_t ii;
   logic [PERIODS_W-1:0] egress_periods;
   step_t egress_step;
+  logic bank;
   logic [SIGNATURE_W-1:0] signature;
   link_cfg_t [IN_LINKS-1:0] link_cfg;
 
@@ -48,6 +49,7 @@ module rp_cfg_store
   logic sel_ii;
   logic sel_periods;
   logic sel_step;
+  logic sel_bank;
   logic sel_sig_lo;
   logic sel_sig_hi;
   logic sel_link;
@@ -58,6 +60,7 @@ module rp_cfg_store
   assign sel_ii      = (i_addr == ADDR_II);
   assign sel_periods = (i_addr == ADDR_EGRESS_PERIODS);
   assign sel_step    = (i_addr == ADDR_EGRESS_STEP);
+  assign sel_bank    = (i_addr == ADDR_BANK);
   assign sel_sig_lo  = (i_addr == ADDR_SIGNATURE_LO);
   assign sel_sig_hi  = (i_addr == ADDR_SIGNATURE_HI);
   assign sel_link    = (i_addr >= ADDR_LINK_CFG_FIRST) && (i_addr <= ADDR_LINK_CFG_LAST);
@@ -68,17 +71,20 @@ module rp_cfg_store
   logic ii_ok;
   logic periods_ok;
   logic step_ok;
+  logic bank_ok;
   logic link_ok;
 
   assign ii_ok      = (32'(i_wdata) >= II_MIN) && (32'(i_wdata) <= II_MAX);
   assign periods_ok = (32'(i_wdata) <= EGRESS_PERIODS_MAX);
   assign step_ok    = (32'(i_wdata) + EGRESS_STEP_MARGIN <= 32'(ii));
+  assign bank_ok    = (32'(i_wdata) < MEM_BANKS);
   assign link_ok    = (32'(i_wdata) < (1 << LINK_CFG_W));
 
   logic we_ctrl;
   logic we_ii;
   logic we_periods;
   logic we_step;
+  logic we_bank;
   logic we_sig;
   logic we_link;
   logic refused_nxt;
@@ -87,10 +93,11 @@ module rp_cfg_store
   assign we_ii = i_wr & sel_ii & in_config & ii_ok;
   assign we_periods = i_wr & sel_periods & in_config & periods_ok;
   assign we_step = i_wr & sel_step & in_config & step_ok;
+  assign we_bank = i_wr & sel_bank & in_config & bank_ok;
   assign we_sig = i_wr & (sel_sig_lo | sel_sig_hi);
   assign we_link = i_wr & sel_link & in_config & link_ok;
   assign refused_nxt = i_wr & ((sel_ii & ~we_ii) | (sel_periods & ~we_periods) | (sel_step & ~we_step) |
-      (sel_link & ~we_link));
+      (sel_bank & ~we_bank) | (sel_link & ~we_link));
 
   // REGISTERS
   // verilator lint_off PINCONNECTEMPTY
@@ -99,6 +106,7 @@ module rp_cfg_store
   logic mismatch_ii;
   logic mismatch_periods;
   logic mismatch_step;
+  logic mismatch_bank;
   logic mismatch_sig;
   logic mismatch_link;
   logic [SIGNATURE_W-1:0] sig_nxt;
@@ -154,6 +162,19 @@ module rp_cfg_store
       .o_q       (egress_step),
       .o_copy    (),
       .o_mismatch(mismatch_step)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(BANK_RESET[0])
+  ) u_bank (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (we_bank),
+      .i_d       (i_wdata[0]),
+      .o_q       (bank),
+      .o_copy    (),
+      .o_mismatch(mismatch_bank)
   );
 
   always_comb begin
@@ -224,12 +245,14 @@ module rp_cfg_store
     if (sel_ii) rdata = REG_DATA_W'(ii);
     if (sel_periods) rdata = REG_DATA_W'(egress_periods);
     if (sel_step) rdata = REG_DATA_W'(egress_step);
+    if (sel_bank) rdata = REG_DATA_W'(bank);
     if (sel_sig_lo) rdata = signature[REG_DATA_W-1:0];
     if (sel_sig_hi) rdata = signature[SIGNATURE_W-1:REG_DATA_W];
     if (sel_link) rdata = REG_DATA_W'(link_cfg[link_idx]);
   end
 
-  assign rhit = sel_ctrl | sel_ii | sel_periods | sel_step | sel_sig_lo | sel_sig_hi | sel_link;
+  assign rhit = sel_ctrl | sel_ii | sel_periods | sel_step | sel_bank | sel_sig_lo | sel_sig_hi |
+      sel_link;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -254,10 +277,11 @@ module rp_cfg_store
     o_cfg.egress_step    = egress_step;
     o_cfg.run_req        = ctrl[CTRL_RUN];
     o_cfg.latent_signed  = ctrl[CTRL_LATENT_SIGNED];
+    o_cfg.bank           = bank;
   end
 
   assign o_tmr_mismatch = mismatch_ctrl | mismatch_ii | mismatch_periods | mismatch_step |
-      mismatch_sig | mismatch_link;
+      mismatch_bank | mismatch_sig | mismatch_link;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -266,11 +290,11 @@ module rp_cfg_store
 
   a_refused_keeps_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) refused_nxt && !o_tmr_mismatch |=> $stable(
-      {ii, egress_periods, egress_step, link_cfg}
+      {ii, egress_periods, egress_step, bank, link_cfg}
   ));
 
   a_datapath_only_in_config :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (we_ii | we_periods | we_step | we_link) |-> in_config);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (we_ii | we_periods | we_step | we_bank | we_link) |-> in_config);
 `endif
 
 endmodule

@@ -66,6 +66,7 @@ module rp_core
   tmr_bit_t                     sync_stop;
   tmr_bit_t                     sync_period;
   maint_t     [            2:0] sync_maint;
+  mem_addr_t  [            2:0] sync_base;
   tmr_bit_t                     maint_armed;
   tmr_bit_t                     mem_req;
   logic       [            1:0] eg_cap;
@@ -465,6 +466,7 @@ module rp_core
       .o_sync_stop   (sync_stop),
       .o_sync_period (sync_period),
       .o_sync_maint  (sync_maint),
+      .o_sync_base   (sync_base),
       .o_eg_cap      (eg_cap),
       .o_tok_rd      (tok_rd),
       .o_token       (token),
@@ -488,6 +490,7 @@ module rp_core
       .i_sync_stop   (sync_stop),
       .i_sync_period (sync_period),
       .i_sync_maint  (sync_maint),
+      .i_sync_base   (sync_base),
       .i_ii          (cfg.ii),
       .i_mem_cmd     (mem_cmd),
       .i_mem_wdata   (mem_wdata),

@@ -71,7 +71,6 @@ module rp_regfile
   localparam int MEM_STATUS_W = 5;
 
   typedef logic [MEM_TARGET_W-1:0] target_t;
-  typedef logic [MEM_ADDR_FIELD_W-1:0] mem_addr_t;
   typedef logic [MEM_TARGET_KIND_W-1:0] kind_t;
 
   // Memory command and status

@@ -25,6 +25,7 @@ module rp_sequencer
     output tmr_bit_t o_sync_stop,
     output tmr_bit_t o_sync_period,
     output maint_t [2:0] o_sync_maint,
+    output mem_addr_t [2:0] o_sync_base,  // base of the next period's bank
     output logic [1:0] o_eg_cap,
     output logic o_tok_rd,
     output token_t o_token,
@@ -501,13 +502,21 @@ module rp_sequencer
   assign sync_stop_nxt   = (stop_now & ~i_soft_reset) | soft_stop;
   assign sync_period_nxt = start | (boundary & run_cur & ~stop_now & ~i_soft_reset);
 
+  // BANK BASE
+  // The bank changes only in CONFIG, so the base of every period is that of the configured
+  // bank, and it is on the wires long before the start sync.
+  mem_addr_t base_nxt;
+
+  assign base_nxt = {i_cfg.bank, (MEM_ADDR_W - 1)'(0)};
+
   // The tiles vote the copies. Each copy is its own kept process, because synthesis merges
   // identical flops of one process into a single flop that one upset would hit in all copies.
   for (genvar k = 0; k < 3; k++) begin : g_sync
-    (* keep *)logic   start_r;
-    (* keep *)logic   stop_r;
-    (* keep *)logic   period_r;
-    (* keep *)maint_t maint_r;
+    (* keep *)logic      start_r;
+    (* keep *)logic      stop_r;
+    (* keep *)logic      period_r;
+    (* keep *)maint_t    maint_r;
+    (* keep *)mem_addr_t base_r;
 
     (* keep *)
     always_ff @(posedge i_clk) begin
@@ -516,11 +525,13 @@ module rp_sequencer
         stop_r   <= 1'b0;
         period_r <= 1'b0;
         maint_r  <= '0;
+        base_r   <= '0;
       end else begin
         start_r  <= sync_start_nxt;
         stop_r   <= sync_stop_nxt;
         period_r <= sync_period_nxt;
         maint_r  <= maint_nxt;
+        base_r   <= base_nxt;
       end
     end
 
@@ -528,6 +539,7 @@ module rp_sequencer
     assign o_sync_stop[k]   = stop_r;
     assign o_sync_period[k] = period_r;
     assign o_sync_maint[k]  = maint_r;
+    assign o_sync_base[k]   = base_r;
   end
 
   // EGRESS CAPTURE
@@ -705,7 +717,7 @@ module rp_sequencer
       !(state inside {SEQ_INIT, SEQ_CONFIG}) && !($past(
       state
   ) inside {SEQ_INIT, SEQ_CONFIG}) |-> $stable(
-      {i_cfg.ii, i_cfg.egress_periods, i_cfg.egress_step}
+      {i_cfg.ii, i_cfg.egress_periods, i_cfg.egress_step, i_cfg.bank}
   ));
 `endif
 

@@ -74,8 +74,8 @@ package rp_pkg;
   localparam int MEM_DEPTH = 256;
   localparam int MEM_ADDR_W = 8;
   localparam int MEM_W = 64;
-  localparam int BANKS = 2;
-  localparam int BANK_DEPTH = MEM_DEPTH / BANKS;  // program of one bank, in steps
+  localparam int MEM_BANKS = 2;
+  localparam int BANK_DEPTH = MEM_DEPTH / MEM_BANKS;  // program of one bank, in steps
 
   // ECC width for an extended Hamming code over DATA_W bits
   function automatic int ecc_width(input int data_w);

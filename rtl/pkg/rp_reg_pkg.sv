@@ -130,7 +130,7 @@ package rp_reg_pkg;
   localparam logic [MEM_TARGET_KIND_W-1:0] MEM_KIND_GAIN = 2'd2;
   localparam logic [MEM_TARGET_KIND_W-1:0] MEM_KIND_GOLDEN = 2'd3;
 
-  localparam int MEM_ADDR_FIELD_W = 6;
+  localparam int MEM_ADDR_FIELD_W = 8;
 
   localparam int MEM_CMD_WRITE = 0;
   localparam int MEM_CMD_READ = 1;
