@@ -4,9 +4,13 @@ module tb_array;
 
   localparam int II = 16;
   localparam int PERIODS = 3;
-  localparam int START_CYCLE = 200;  // cycle 0 of the first frame
+  localparam int RUNS = 2;  // bank 0, then bank 1
+  localparam int LOAD_CYCLE = MEM_DEPTH + 40;  // zeroing done, memories loaded
+  localparam int START_CYCLE = LOAD_CYCLE + 100;  // cycle 0 of the first frame
   localparam int STOP_CYCLE = START_CYCLE + 2 + PERIODS * II;
-  localparam int END_CYCLE = STOP_CYCLE + 80 + 5 * 4 * 16 + 20;
+  localparam int RUN_CYCLES = 100 + 2 + PERIODS * II;  // start to start
+  localparam int BASE_CYCLE = START_CYCLE + RUN_CYCLES - 20;  // bank 1 base on the wires
+  localparam int LAST_STOP_CYCLE = STOP_CYCLE + (RUNS - 1) * RUN_CYCLES;
   localparam int SCHED_BITS = 57;
   localparam int WGT_BITS = 53;
   localparam int HAM_BITS = 6;
@@ -21,11 +25,19 @@ module tb_array;
   localparam int UE_STEP_CYCLE = START_CYCLE + START_LAT + 2 * II + 1;
   localparam int UE_PERIOD = 2;
 
-  // Read-back sweep over every tile and both memories, after the run
-  localparam int SWEEP_CYCLE = STOP_CYCLE + 80;
+  // Bank 1 base upsets in the second run: copy 1 on the wires reads 0 across the first period
+  // sync, and one copy register of tile 9 is flipped in the second period
+  localparam int BASE_WIRE_FIRST = START_CYCLE + RUN_CYCLES + 2 + II - 4;
+  localparam int BASE_WIRE_LAST = BASE_WIRE_FIRST + 11;
+  localparam int BASE_REG_CYCLE = START_CYCLE + RUN_CYCLES + 2 + 2 * II + 6;
+  localparam int BASE_REG_TILE = 9;
+
+  // Read-back sweep over every tile and both memories, after the runs
+  localparam int SWEEP_CYCLE = LAST_STOP_CYCLE + 80;
   localparam int SWEEP_SPACING = 5;
   localparam int SWEEP_READS = 4 * TILES;
-  localparam int SWEEP_FIRST_ADDR = 16;  // never executed at II 16
+  localparam int SWEEP_FIRST_ADDR = 16;  // offset in a bank never executed at II 16
+  localparam int END_CYCLE = SWEEP_CYCLE + SWEEP_SPACING * SWEEP_READS + 20;
 
   // Route codes and field positions of the schedule and weight words
   localparam logic [2:0] R_N = 3'd1;
@@ -64,6 +76,7 @@ module tb_array;
   tmr_bit_t                sync_stop;
   tmr_bit_t                sync_period;
   maint_t   [         2:0] sync_maint;
+  mem_addr_t [        2:0] sync_base;
   tmr_bit_t                maint_armed;
   mem_cmd_t [         2:0] mem_cmd;
   logic     [   MEM_W-1:0] mem_wdata;
@@ -95,6 +108,7 @@ module tb_array;
       .i_sync_stop   (sync_stop),
       .i_sync_period (sync_period),
       .i_sync_maint  (sync_maint),
+      .i_sync_base   (sync_base),
       .i_ii          (ii_t'(II)),
       .i_mem_cmd     (mem_cmd),
       .i_mem_wdata   (mem_wdata),
@@ -128,7 +142,7 @@ module tb_array;
   // QUIET AFTER RESET
   // Nothing has run yet, so no event output may be raised from reset until the memories load.
   always @(posedge clk) begin
-    if (rst_n && cycle < 100 &&
+    if (rst_n && cycle < LOAD_CYCLE &&
         (alarm || exec_ce || scrub_ce || scrub_ue || lockstep_err || tmr_mismatch || stuck ||
          mem_done || mem_refused || running))
       fail("event output raised before any command or sync");
@@ -233,16 +247,18 @@ module tb_array;
   endfunction
 
   // TEST DATA
+  // Both runs take the same frames. The two banks place the same steps with their own weights
+  // and requantization, so the compute results differ between the runs.
   link_t [PERIODS-1:0][FE_WORDS-1:0][ROWS+COLS-1:0] word;
-  int    weight_a[LANES];
-  int    weight_b[LANES];
-  int    weight_c[LANES];
-  int    rq_mult_a;
-  int    rq_shift_a;
-  int    rq_mult_b;
-  int    rq_shift_b;
-  int    rq_mult_c;
-  int    rq_shift_c;
+  int    weight_a[RUNS][LANES];
+  int    weight_b[RUNS][LANES];
+  int    weight_c[RUNS][LANES];
+  int    rq_mult_a[RUNS];
+  int    rq_mult_b[RUNS];
+  int    rq_mult_c[RUNS];
+  int    rq_shift_a = 17;
+  int    rq_shift_b = 19;
+  int    rq_shift_c = 16;
 
   typedef struct {
     int    cycle;
@@ -253,7 +269,7 @@ module tb_array;
 
   egress_t expected[$];
 
-  // Schedule, in the tiles it touches:
+  // Schedule, in the tiles it touches, at offsets from the bank base:
   //   path A: link 0 word 0 goes east along row 0 from step 0, south down column 3 from step 3,
   //           and leaves (3,3) east at step 6
   //   path B: link 5 word 0 goes south from (0,1) at step 0, east along row 1, leaves at step 3
@@ -265,9 +281,52 @@ module tb_array;
   //           requantizes capture 0 into the high byte of word 1 at step 3 while a capture send
   //           of capture 0 writes the same word in step 4, and sends words 1 and 2 east at steps
   //           5 and 6; they leave (3,3) at steps 8 and 9
+  task automatic place_program(input int r);
+    int b;
+    b = r * BANK_DEPTH;
+    sched_img[tile_index(0, 0)][b+0] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(0, 1)][b+1] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(0, 2)][b+2] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(0, 3)][b+3] = route_word(0, 0, R_W, 0, 0);
+    sched_img[tile_index(1, 3)][b+4] = route_word(0, 0, R_N, 0, 0);
+    sched_img[tile_index(2, 3)][b+5] = route_word(0, 0, R_N, 0, 0);
+    sched_img[tile_index(3, 3)][b+6] = route_word(0, R_N, 0, 0, 0);
+
+    sched_img[tile_index(0, 1)][b+0] = route_word(0, 0, R_N, 0, 0);
+    sched_img[tile_index(1, 1)][b+1] = route_word(0, R_N, 0, 0, 0);
+    sched_img[tile_index(1, 2)][b+2] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(1, 3)][b+3] = route_word(0, R_W, 0, 0, 0);
+
+    sched_img[tile_index(2, 0)][b+1] = mac_word(0, 1, 0, 6);
+    wgt_img[tile_index(2, 0)][b+1] = wgt_data(weight_a[r]);
+    sched_img[tile_index(2, 0)][b+2] = mac_word(0, 0, 0, 7);
+    wgt_img[tile_index(2, 0)][b+2] = wgt_data(weight_b[r]);
+    sched_img[tile_index(2, 0)][b+4] = rq_word(5, 0, rq_mult_a[r], rq_shift_a, 1);
+    sched_img[tile_index(2, 0)][b+5] = rq_word(2, 1, rq_mult_b[r], rq_shift_b, 0);
+    sched_img[tile_index(2, 0)][b+7] = send_word(0);
+    sched_img[tile_index(2, 1)][b+8] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(2, 2)][b+9] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(2, 3)][b+10] = route_word(0, R_W, 0, 0, 0);
+
+    sched_img[tile_index(3, 0)][b+0] = route_word(0, 0, 0, 0, R_W);
+    sched_img[tile_index(3, 0)][b+1] = mac_word(1, 1, 0, 8);
+    wgt_img[tile_index(3, 0)][b+1] = wgt_data(weight_c[r]);
+    wgt_img[tile_index(3, 0)][b+3] = cap_bits(1, 0, 2);
+    sched_img[tile_index(3, 0)][b+3] = rq_word(8, 3, rq_mult_c[r], rq_shift_c, 1);
+    wgt_img[tile_index(3, 0)][b+4] = cap_bits(0, 0, 1);
+    sched_img[tile_index(3, 0)][b+5] = send_word(1);
+    sched_img[tile_index(3, 0)][b+6] = send_word(2);
+    sched_img[tile_index(3, 1)][b+6] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 1)][b+7] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 2)][b+7] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 2)][b+8] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 3)][b+8] = route_word(0, R_W, 0, 0, 0);
+    sched_img[tile_index(3, 3)][b+9] = route_word(0, R_W, 0, 0, 0);
+  endtask
+
   task automatic build_schedule();
     foreach (sched_img[t, a]) begin
-      if (a >= SWEEP_FIRST_ADDR) begin
+      if (a % BANK_DEPTH >= SWEEP_FIRST_ADDR) begin
         sched_img[t][a] = {$urandom(), $urandom()} & ((64'd1 << SCHED_BITS) - 64'd1);
         wgt_img[t][a]   = {$urandom(), $urandom()} & ((64'd1 << WGT_BITS) - 64'd1);
       end else begin
@@ -275,60 +334,28 @@ module tb_array;
         wgt_img[t][a]   = '0;
       end
     end
-    for (int i = 0; i < LANES; i++) begin
-      weight_a[i] = $urandom_range(63) - 32;
-      weight_b[i] = $urandom_range(63) - 32;
-      weight_c[i] = $urandom_range(63) - 32;
+    for (int r = 0; r < RUNS; r++) begin
+      for (int i = 0; i < LANES; i++) begin
+        weight_a[r][i] = $urandom_range(63) - 32;
+        weight_b[r][i] = $urandom_range(63) - 32;
+        weight_c[r][i] = $urandom_range(63) - 32;
+      end
     end
-    weight_a[5] = 31;
-    weight_b[5] = 17;
-    weight_a[2] = -29;
-    weight_b[2] = -32;
-    rq_mult_a = 1500 + $urandom_range(500);
-    rq_shift_a = 17;
-    rq_mult_b = 2000 + $urandom_range(1000);
-    rq_shift_b = 19;
-    rq_mult_c = 3000 + $urandom_range(1000);
-    rq_shift_c = 16;
-
-    sched_img[tile_index(0, 0)][0] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(0, 1)][1] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(0, 2)][2] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(0, 3)][3] = route_word(0, 0, R_W, 0, 0);
-    sched_img[tile_index(1, 3)][4] = route_word(0, 0, R_N, 0, 0);
-    sched_img[tile_index(2, 3)][5] = route_word(0, 0, R_N, 0, 0);
-    sched_img[tile_index(3, 3)][6] = route_word(0, R_N, 0, 0, 0);
-
-    sched_img[tile_index(0, 1)][0] = route_word(0, 0, R_N, 0, 0);
-    sched_img[tile_index(1, 1)][1] = route_word(0, R_N, 0, 0, 0);
-    sched_img[tile_index(1, 2)][2] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(1, 3)][3] = route_word(0, R_W, 0, 0, 0);
-
-    sched_img[tile_index(2, 0)][1] = mac_word(0, 1, 0, 6);
-    wgt_img[tile_index(2, 0)][1] = wgt_data(weight_a);
-    sched_img[tile_index(2, 0)][2] = mac_word(0, 0, 0, 7);
-    wgt_img[tile_index(2, 0)][2] = wgt_data(weight_b);
-    sched_img[tile_index(2, 0)][4] = rq_word(5, 0, rq_mult_a, rq_shift_a, 1);
-    sched_img[tile_index(2, 0)][5] = rq_word(2, 1, rq_mult_b, rq_shift_b, 0);
-    sched_img[tile_index(2, 0)][7] = send_word(0);
-    sched_img[tile_index(2, 1)][8] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(2, 2)][9] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(2, 3)][10] = route_word(0, R_W, 0, 0, 0);
-
-    sched_img[tile_index(3, 0)][0] = route_word(0, 0, 0, 0, R_W);
-    sched_img[tile_index(3, 0)][1] = mac_word(1, 1, 0, 8);
-    wgt_img[tile_index(3, 0)][1] = wgt_data(weight_c);
-    wgt_img[tile_index(3, 0)][3] = cap_bits(1, 0, 2);
-    sched_img[tile_index(3, 0)][3] = rq_word(8, 3, rq_mult_c, rq_shift_c, 1);
-    wgt_img[tile_index(3, 0)][4] = cap_bits(0, 0, 1);
-    sched_img[tile_index(3, 0)][5] = send_word(1);
-    sched_img[tile_index(3, 0)][6] = send_word(2);
-    sched_img[tile_index(3, 1)][6] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(3, 1)][7] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(3, 2)][7] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(3, 2)][8] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(3, 3)][8] = route_word(0, R_W, 0, 0, 0);
-    sched_img[tile_index(3, 3)][9] = route_word(0, R_W, 0, 0, 0);
+    weight_a[0][5] = 31;
+    weight_b[0][5] = 17;
+    weight_a[0][2] = -29;
+    weight_b[0][2] = -32;
+    weight_a[1][5] = 27;
+    weight_b[1][5] = 9;
+    weight_a[1][2] = -31;
+    weight_b[1][2] = -20;
+    rq_mult_a[0] = 1500 + $urandom_range(500);
+    rq_mult_b[0] = 2000 + $urandom_range(1000);
+    rq_mult_c[0] = 3000 + $urandom_range(1000);
+    rq_mult_a[1] = 1000 + $urandom_range(400);
+    rq_mult_b[1] = 3100 + $urandom_range(800);
+    rq_mult_c[1] = 2000 + $urandom_range(800);
+    for (int r = 0; r < RUNS; r++) place_program(r);
 
     foreach (sched_img[t, a]) begin
       sched_img[t][a] = encode(sched_img[t][a], SCHED_BITS);
@@ -338,43 +365,53 @@ module tb_array;
 
   // Expected egress words of every period, from the step semantics
   task automatic build_expected();
-    for (int p = 0; p < PERIODS; p++) begin
-      int base;
-      longint acc;
-      longint cap0;
-      longint cap1;
-      logic [7:0] low;
-      logic [7:0] high;
-      egress_t e;
-      base = START_CYCLE + START_LAT + p * II;
+    int differ;
+    differ = 0;
+    for (int r = 0; r < RUNS; r++) begin
+      for (int p = 0; p < PERIODS; p++) begin
+        int base;
+        longint acc;
+        longint cap0;
+        longint cap1;
+        logic [7:0] low;
+        logic [7:0] high;
+        egress_t e;
+        base = START_CYCLE + r * RUN_CYCLES + START_LAT + p * II;
 
-      e = '{base + 3, 1, word[p][0][ROWS+1], "path B"};
-      expected.push_back(e);
-      if (p == UE_PERIOD) e = '{base + 6, 3, word[p-1][0][0], "path A after an idle hop"};
-      else e = '{base + 6, 3, word[p][0][0], "path A"};
-      expected.push_back(e);
+        e = '{base + 3, 1, word[p][0][ROWS+1], "path B"};
+        expected.push_back(e);
+        if (r == 0 && p == UE_PERIOD) e = '{base + 6, 3, word[p-1][0][0], "path A after an idle hop"};
+        else e = '{base + 6, 3, word[p][0][0], "path A"};
+        expected.push_back(e);
 
-      cap0 = 0;
-      cap1 = 0;
-      for (int i = 0; i < GROUP_LANES; i++) begin
-        cap0 += longint'(word[p][0][3][7:0]) * weight_c[i];
-        cap1 += longint'(word[p][0][3][7:0]) * weight_c[GROUP_LANES+i];
+        cap0 = 0;
+        cap1 = 0;
+        for (int i = 0; i < GROUP_LANES; i++) begin
+          cap0 += longint'(word[p][0][3][7:0]) * weight_c[r][i];
+          cap1 += longint'(word[p][0][3][7:0]) * weight_c[r][GROUP_LANES+i];
+        end
+        high = requant(wrap24(cap0), rq_mult_c[r], rq_shift_c, 1);
+        e = '{base + 8, 3, {high, 8'(cap0)}, "path D, requant and capture send in one word"};
+        expected.push_back(e);
+        e = '{base + 9, 3, 16'(cap1), "path D, capture send"};
+        expected.push_back(e);
+
+        acc = longint'(word[p][1][2][7:0]) * weight_a[r][5];
+        acc += longint'(word[p][2][2][15:8]) * weight_b[r][5];
+        low = requant(wrap24(acc), rq_mult_a[r], rq_shift_a, 1);
+        acc = longint'(word[p][1][2][7:0]) * weight_a[r][2];
+        acc += longint'(word[p][2][2][15:8]) * weight_b[r][2];
+        high = requant(wrap24(acc), rq_mult_b[r], rq_shift_b, 0);
+        e = '{base + 10, 2, {high, low}, "path C"};
+        expected.push_back(e);
       end
-      high = requant(wrap24(cap0), rq_mult_c, rq_shift_c, 1);
-      e = '{base + 8, 3, {high, 8'(cap0)}, "path D, requant and capture send in one word"};
-      expected.push_back(e);
-      e = '{base + 9, 3, 16'(cap1), "path D, capture send"};
-      expected.push_back(e);
-
-      acc = longint'(word[p][1][2][7:0]) * weight_a[5];
-      acc += longint'(word[p][2][2][15:8]) * weight_b[5];
-      low = requant(wrap24(acc), rq_mult_a, rq_shift_a, 1);
-      acc = longint'(word[p][1][2][7:0]) * weight_a[2];
-      acc += longint'(word[p][2][2][15:8]) * weight_b[2];
-      high = requant(wrap24(acc), rq_mult_b, rq_shift_b, 0);
-      e = '{base + 10, 2, {high, low}, "path C"};
-      expected.push_back(e);
     end
+
+    // The bank 1 run must not be able to pass on the bank 0 program
+    for (int i = 0; i < expected.size() / RUNS; i++) begin
+      if (expected[i].data != expected[i+expected.size()/RUNS].data) differ++;
+    end
+    if (differ < 2 * PERIODS) fail($sformatf("only %0d egress words differ between the banks", differ));
   endtask
 
   // BACKDOOR ACCESS
@@ -482,7 +519,8 @@ module tb_array;
     if (index >= SWEEP_READS) return;
     tile  = index % TILES;
     mem   = 1'((index / TILES) % 2);
-    addr  = SWEEP_FIRST_ADDR + (index * 7) % (MEM_DEPTH - SWEEP_FIRST_ADDR);
+    addr  = (index / (2 * TILES)) * BANK_DEPTH + SWEEP_FIRST_ADDR +
+        (index * 7) % (BANK_DEPTH - SWEEP_FIRST_ADDR);
     kind  = (index / (2 * TILES) + tile) % 3;
     width = mem ? WGT_BITS + HAM_BITS + 1 : SCHED_BITS + HAM_BITS + 1;
     first = $urandom_range(width - 1);
@@ -509,7 +547,7 @@ module tb_array;
     maint_t m;
     int     rel;
     m   = '0;
-    rel = now - START_CYCLE;
+    rel = (now - START_CYCLE) % RUN_CYCLES;
     if (!rst_n) begin
       zero_words    = 0;
       stopped_count = 0;
@@ -554,22 +592,28 @@ module tb_array;
     mem_cmd     = '0;
     mem_wdata   = '0;
 
-    rel         = now - START_CYCLE;
-    if (rel == 2) sync_start = '1;
-    for (int p = 1; p < PERIODS; p++) if (rel == 2 + p * II) sync_period = '1;
-    if (now == STOP_CYCLE) sync_stop = '1;
+    for (int r = 0; r < RUNS; r++) begin
+      rel = now - START_CYCLE - r * RUN_CYCLES;
+      if (rel == 2) sync_start = '1;
+      for (int p = 1; p < PERIODS; p++) if (rel == 2 + p * II) sync_period = '1;
+      if (rel == STOP_CYCLE - START_CYCLE) sync_stop = '1;
 
-    for (int p = 0; p < PERIODS; p++) begin
-      for (int k = 0; k < FE_WORDS; k++) begin
-        if (rel == p * II + START_LAT - 1 + k) begin
-          edge_valid[ROWS+COLS-1:0] = '1;
-          edge_data[ROWS+COLS-1:0]  = word[p][k];
+      for (int p = 0; p < PERIODS; p++) begin
+        for (int k = 0; k < FE_WORDS; k++) begin
+          if (rel == p * II + START_LAT - 1 + k) begin
+            edge_valid[ROWS+COLS-1:0] = '1;
+            edge_data[ROWS+COLS-1:0]  = word[p][k];
+          end
         end
       end
     end
 
+    sync_base = {3{mem_addr_t'((now >= BASE_CYCLE) ? BANK_DEPTH : 0)}};
+    if (now >= BASE_WIRE_FIRST && now <= BASE_WIRE_LAST) sync_base[1] = '0;
+
     // One schedule read every 7 cycles: before the run, during it (refused), and after it
-    if ((now >= 120 && now < 180) || (now >= START_CYCLE + 20 && now < START_CYCLE + 40) ||
+    if ((now >= LOAD_CYCLE + 20 && now < LOAD_CYCLE + 80) ||
+        (now >= START_CYCLE + 20 && now < START_CYCLE + 40) ||
         (now >= STOP_CYCLE + 20 && now < STOP_CYCLE + 60)) begin
       if (now % 7 == 0) begin
         tile = cmd_count % TILES;
@@ -611,17 +655,20 @@ module tb_array;
       end
     end
 
-    rel = now - START_CYCLE;
-    if (rel >= 3 && rel <= 2 + PERIODS * II && !running) fail("array not running");
-    if ((rel < 3 || rel >= 5 + PERIODS * II) && running) fail("array running");
+    case (run_due(now))
+      0: if (running) fail("array running");
+      1: if (!running) fail("array not running");
+      default: ;
+    endcase
     // Events: the corrected word raises o_exec_ce and the uncorrectable one o_alarm, each in
     // the cycle after the step executes; maintenance may report either word once it is injected
     if (alarm != (now == UE_STEP_CYCLE + 1)) fail($sformatf("alarm %0b", alarm));
     if (exec_ce != (now == CE_STEP_CYCLE + 1) && now < START_CYCLE + START_LAT + 2 * II) begin
       fail($sformatf("exec_ce %0b", exec_ce));
     end
+    if (exec_ce && now >= START_CYCLE + RUN_CYCLES) fail("exec_ce in the bank 1 run");
     if ((scrub_ce || scrub_ue) && now < CE_INJECT_CYCLE) fail("scrub event before injection");
-    if (lockstep_err || tmr_mismatch != mismatch_due(now)) begin
+    if (lockstep_err || tmr_mismatch != (mismatch_due(now) || base_mismatch_due(now))) begin
       fail($sformatf("lockstep %0b tmr %0b", lockstep_err, tmr_mismatch));
     end
 
@@ -667,6 +714,29 @@ module tb_array;
     end
   endtask
 
+  // 1 while a run is due, 0 outside every run, 2 in the cycles the stop takes
+  function automatic int run_due(input int now);
+    int rel;
+    for (int r = 0; r < RUNS; r++) begin
+      rel = now - START_CYCLE - r * RUN_CYCLES;
+      if (rel >= 3 && rel <= 2 + PERIODS * II) return 1;
+      if (rel > 2 + PERIODS * II && rel < 5 + PERIODS * II) return 2;
+    end
+    return 0;
+  endfunction
+
+  // A wrong copy on the wires is registered by the tile, voted, registered with the tile's
+  // mismatch flags and then by the array.
+  function automatic bit base_mismatch_due(input int now);
+    return (now - 3 >= BASE_WIRE_FIRST && now - 3 <= BASE_WIRE_LAST) || now - 2 == BASE_REG_CYCLE;
+  endfunction
+
+  task automatic upset_base_copy(input int now);
+    if (now == BASE_REG_CYCLE)
+      u_dut.g_row[BASE_REG_TILE/COLS].g_col[BASE_REG_TILE%COLS].u_tile.u_ctrl.base_copy_r[0] ^=
+          mem_addr_t'(BANK_DEPTH);
+  endtask
+
   `include "tb_array_upset.svh"
 
   initial begin
@@ -684,11 +754,11 @@ module tb_array;
       @(posedge clk);
       #1;
       cycle++;
-      if (cycle == 100) begin
+      if (cycle == LOAD_CYCLE) begin
         for (int t = 0; t < TILES; t++) begin
           for (int a = 0; a < MEM_DEPTH; a++) begin
             if (mem_word(t, 0, a) != '0 || mem_word(t, 1, a) != '0)
-              fail($sformatf("tile %0d word %0d not zeroed 100 cycles after reset", t, a));
+              fail($sformatf("tile %0d word %0d not zeroed by cycle %0d", t, a, LOAD_CYCLE));
           end
         end
         ->load_memories;
@@ -702,18 +772,19 @@ module tb_array;
       plan_upsets(cycle);
       #1;
       apply_upsets(cycle);
+      upset_base_copy(cycle);
       #2;
-      if (cycle > 100) check(cycle);
+      if (cycle > LOAD_CYCLE) check(cycle);
     end
 
-    if (egress_seen != 5 * PERIODS) fail($sformatf("%0d egress words seen", egress_seen));
+    if (egress_seen != 5 * PERIODS * RUNS) fail($sformatf("%0d egress words seen", egress_seen));
     if (refused_count == 0) fail("no command refused during the run");
     if (sweep_count != SWEEP_READS) fail($sformatf("%0d sweep reads", sweep_count));
     if (pending.size() != 0) fail("command left without a response");
     if (upsets_done != resp_upsets.size()) fail($sformatf("%0d response upsets made", upsets_done));
     if (errors == 0) begin
-      $display("PASS tb_array: %0d periods, %0d egress words, %0d commands (%0d refused)", PERIODS,
-               egress_seen, cmd_count, refused_count);
+      $display("PASS tb_array: %0d runs of %0d periods, %0d egress words, %0d commands (%0d refused)",
+               RUNS, PERIODS, egress_seen, cmd_count, refused_count);
       $finish;
     end else begin
       $display("FAIL tb_array: %0d errors", errors);

@@ -36,7 +36,7 @@ end
 task automatic plan_upsets(input int now);
   foreach (pending[i]) begin
     if (pending[i].cycle != now) continue;
-    if (now == 224) begin
+    if (now == START_CYCLE + 24) begin
       resp_upsets.push_back('{now + MEM_LAT, -1, 0, 2'b10});
       resp_upsets.push_back('{now + MEM_LAT - 1, pending[i].tile, 1, 2'b10});
     end

@@ -57,6 +57,7 @@ module tb_fe_seq;
   tmr_bit_t                    sync_stop;
   tmr_bit_t                    sync_period;
   maint_t     [           2:0] sync_maint;
+  mem_addr_t  [           2:0] sync_base;
   logic       [           1:0] eg_cap;
   logic                        tok_rd;
   token_t                      token;
@@ -157,6 +158,7 @@ module tb_fe_seq;
       .o_sync_stop   (sync_stop),
       .o_sync_period (sync_period),
       .o_sync_maint  (sync_maint),
+      .o_sync_base   (sync_base),
       .o_eg_cap      (eg_cap),
       .o_tok_rd      (tok_rd),
       .o_token       (token),
@@ -500,6 +502,24 @@ module tb_fe_seq;
     end
   endtask
 
+  // BANK BASE
+  // Every copy carries 128 times the bank of the cycle before, from reset on.
+  logic m_bank_q;
+  int   n_base_bank1;
+
+  always @(posedge clk) m_bank_q <= rst_n ? cfg.bank : 1'b0;
+
+  always @(negedge clk) begin
+    if (checking) begin
+      for (int k = 0; k < 3; k++) begin
+        if (int'(sync_base[k]) != BANK_DEPTH * int'(m_bank_q))
+          fail($sformatf(
+               "base copy %0d %0d, model %0d", k, sync_base[k], BANK_DEPTH * int'(m_bank_q)));
+      end
+      n_base_bank1 <= n_base_bank1 + int'(m_bank_q && m_tiles);
+    end
+  end
+
   // MODEL STEP
   // Classifies the strobe seen one cycle earlier and plans the outputs that follow from it.
   task automatic model_step(input int c);
@@ -823,6 +843,12 @@ module tb_fe_seq;
     end
   endtask
 
+  task automatic set_bank(input bit bank);
+    if (state != SEQ_CONFIG) fail("bank changed outside CONFIG");
+    @(negedge clk);
+    cfg.bank <= bank;
+  endtask
+
   task automatic stop_run(input int limit);
     @(negedge clk);
     cfg.run_req <= 1'b0;
@@ -895,6 +921,7 @@ module tb_fe_seq;
     m_slot_count = 0;
     n_slots_run = 0;
     n_slots_stopped = 0;
+    n_base_bank1 = 0;
     cfg = '0;
     cfg.ii = ii_t'(32);
     alarm = 1'b0;
@@ -921,7 +948,7 @@ module tb_fe_seq;
     strobe_plan[RESET_CYCLES+20] = 2;
     wait_cycle(RESET_CYCLES);
     checking = 1;
-    wait_state(SEQ_CONFIG, 80);
+    wait_state(SEQ_CONFIG, MEM_DEPTH + 16);
     if (m_zero != MEM_DEPTH) fail($sformatf("%0d zeroing slots", m_zero));
     if (n_dropped != 2) fail("strobes after reset and in INIT not dropped");
 
@@ -995,15 +1022,17 @@ module tb_fe_seq;
     if (tok_seen[101].flags.ecc) fail("frame read before the alarms carries the ECC flag");
     stop_run(400);
 
-    // II 64, no egress delay
+    // II 64, no egress delay, bank 1
     random_gains();
     set_links(2);
+    set_bank(1);
     configure(64, 0, 61);
     c0   = cyc + 9;
     tags = {200, 201, 202, 203, 205};
     plan_frames(c0, 64, tags);
     wait_cycle(c0 + 5 * 64 + 80);
     stop_run(200);
+    set_bank(0);
 
     // stop whose first STOPPING cycle is a read cycle, with egress steps wrapping past the stop
     configure(16, 0, 13);
@@ -1268,6 +1297,7 @@ module tb_fe_seq;
     $display("maintenance slots: %0d zeroing, %0d running, %0d stopped", m_zero, n_slots_run,
              n_slots_stopped);
     if (n_slots_run == 0 || n_slots_stopped == 0) fail("no running or no stopped slot");
+    if (n_base_bank1 == 0) fail("no running cycle with the bank 1 base");
     if (errors == 0) begin
       $display("PASS");
       $finish;

@@ -9,7 +9,7 @@ module tb_maint;
   import rp_sched_pkg::*;
 
   localparam int II = 16;
-  localparam int PASS_PERIODS = 256;  // scrub pass bound while running
+  localparam int PASS_PERIODS = 4 * MEM_DEPTH;  // scrub pass bound while running
   localparam int WORDS = 2 * MEM_DEPTH;  // scrub addresses, memory in the LSB
   localparam int SCHED_CODE_W = SCHED_DATA_W + SCHED_ECC_W;
   localparam int STOPPED_SLOT = 32;
@@ -25,6 +25,7 @@ module tb_maint;
   tmr_bit_t               sync_stop;
   tmr_bit_t               sync_period;
   maint_t     [      2:0] sync_maint;
+  mem_addr_t  [      2:0] sync_base;
   tmr_bit_t               maint_armed;
   tmr_bit_t               mem_req;
   mem_cmd_t   [      2:0] mem_cmd;
@@ -66,6 +67,7 @@ module tb_maint;
       .o_sync_stop   (sync_stop),
       .o_sync_period (sync_period),
       .o_sync_maint  (sync_maint),
+      .o_sync_base   (sync_base),
       .o_eg_cap      (),
       .o_tok_rd      (),
       .o_token       (),
@@ -84,6 +86,7 @@ module tb_maint;
       .i_sync_stop   (sync_stop),
       .i_sync_period (sync_period),
       .i_sync_maint  (sync_maint),
+      .i_sync_base   (sync_base),
       .i_ii          (cfg.ii),
       .i_mem_cmd     (mem_cmd),
       .i_mem_wdata   (mem_wdata),
@@ -191,6 +194,7 @@ module tb_maint;
   int n_stuck;
   int n_slots;
   int n_held;
+  int n_zero;
   int last_slot_addr;
   int last_slot_cycle;
   maint_t sent;
@@ -216,6 +220,11 @@ module tb_maint;
     if (rst_n) begin
       sent = sync_maint[0];
       if (sync_maint[1] != sent || sync_maint[2] != sent) fail("maintenance sync copies differ");
+      if (sent.slot && sent.zero) begin
+        if (int'(sent.addr) != 2 * n_zero)
+          fail($sformatf("zeroing slot %0d at address %0d", n_zero, sent.addr));
+        n_zero++;
+      end
       if (sent.slot && !sent.zero) begin
         n_slots++;
         if (int'(sent.addr) == last_slot_addr) n_held++;
@@ -311,9 +320,10 @@ module tb_maint;
   // TESTS
   task automatic test_zeroing();
     cycles(2);
-    wait_state(SEQ_CONFIG, 80);
+    wait_state(SEQ_CONFIG, MEM_DEPTH + 16);
     cycles(4);
     if (dirty_words(-1, -1) != 0) fail("memories not zeroed");
+    if (n_zero != MEM_DEPTH) fail($sformatf("%0d zeroing slots, expected %0d", n_zero, MEM_DEPTH));
     $display("test zeroing: CONFIG at cycle %0d", cyc);
   endtask
 
@@ -387,8 +397,8 @@ module tb_maint;
       fail($sformatf("%0d tile addresses not scrubbed in %0d periods", unseen(), PASS_PERIODS));
     if (n_stuck == 0) fail("stuck bit not reported");
     $display(
-        "test pass bound: every tile scrubbed all 128 words in %0d periods, %0d slots held, %0d rewrites",
-        window, n_held - held_before, n_fix - fix_before);
+        "test pass bound: every tile scrubbed all %0d words in %0d periods, %0d slots held, %0d rewrites",
+        WORDS, window, n_held - held_before, n_fix - fix_before);
     stuck_on = 0;
     @(negedge clk);
     if (word_of(stuck_tile, stuck_word) [stuck_bit] != gold[stuck_tile][stuck_word][stuck_bit])
@@ -480,6 +490,7 @@ module tb_maint;
     n_stuck = 0;
     n_slots = 0;
     n_held = 0;
+    n_zero = 0;
     last_slot_addr = -1;
     last_slot_cycle = -1;
     cycles(4);

@@ -171,6 +171,7 @@ module tb_selftest;
       .o_sync_stop   (sync_stop),
       .o_sync_period (sync_period),
       .o_sync_maint  (),
+      .o_sync_base   (),
       .o_eg_cap      (eg_cap),
       .o_tok_rd      (tok_rd),
       .o_token       (token),
@@ -926,7 +927,7 @@ module tb_selftest;
     for (int r = 0; r < ROWS; r++) egress_data[r] = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    // The sequencer zeroes the tile memories for 64 cycles before CONFIG.
+    // The sequencer zeroes the tile memories, one word a cycle, before CONFIG.
     wait_cycles(MEM_DEPTH + 3);
     check_eq("CONFIG", state, SEQ_CONFIG);
 

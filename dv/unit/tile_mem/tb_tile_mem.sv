@@ -11,8 +11,8 @@ module tb_tile_mem;
   localparam int TILE = 6;
   localparam int RESP_LAT = 3;
   localparam int STOPPED_SLOT = 32;
-  localparam int PASS_SLOTS = 256;  // one scrub pass over both memories, at most
-  localparam int INIT_CYCLES = 64;
+  localparam int PASS_SLOTS = 4 * MEM_DEPTH;  // one scrub pass over both memories, at most
+  localparam int INIT_CYCLES = MEM_DEPTH;
   localparam int SEED = 32'h5eed_0042;
 
   typedef struct {
@@ -39,8 +39,9 @@ module tb_tile_mem;
   mem_cmd_t    [      2:0] mem_cmd;
   logic        [MEM_W-1:0] mem_wdata;
   maint_t      [      2:0] sync_maint;
+  mem_addr_t   [      2:0] sync_base;
   logic                    rd_en;
-  step_t                   rd_step;
+  mem_addr_t               rd_addr;
   maint_t                  maint;
   maint_t                  maint_next;
   logic                    running_next;
@@ -71,9 +72,10 @@ module tb_tile_mem;
       .i_sync_stop   (sync_stop),
       .i_sync_period (sync_period),
       .i_sync_maint  (sync_maint),
+      .i_sync_base   (sync_base),
       .i_ii          (ii),
       .o_rd_en       (rd_en),
-      .o_rd_step     (rd_step),
+      .o_rd_addr     (rd_addr),
       .o_maint       (maint),
       .o_maint_next  (maint_next),
       .o_running     (running),
@@ -89,7 +91,7 @@ module tb_tile_mem;
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_rd_en       (rd_en),
-      .i_rd_step     (rd_step),
+      .i_rd_addr     (rd_addr),
       .i_maint       (maint),
       .i_maint_next  (maint_next),
       .i_running     (running),
@@ -279,8 +281,10 @@ module tb_tile_mem;
   tmr_bit_t prev_stop;
   tmr_bit_t prev_period;
   bit       model_ok;
-  logic     rd_en_ahead;
-  step_t    rd_step_ahead;
+  logic      rd_en_ahead;
+  mem_addr_t rd_addr_ahead;
+  mem_addr_t [2:0] base_wire_q;  // base copies on the wires one cycle back
+  mem_addr_t [2:0] base_reg_q;  // and two cycles back, as the tile's copy registers hold them
   bit       run_m;
   int       count_m;
   exec_t    exec_pipe   [2];
@@ -296,9 +300,16 @@ module tb_tile_mem;
   int       n_slots;
   int       n_mismatch;
   int       n_ue_idle;
+  int       n_reads     [MEM_BANKS];
 
   function automatic bit vote(input tmr_bit_t c);
     return (c[0] & c[1]) | (c[1] & c[2]) | (c[0] & c[2]);
+  endfunction
+
+  function automatic int vote_addr(input mem_addr_t [2:0] c);
+    mem_addr_t v;
+    v = (c[0] & c[1]) | (c[1] & c[2]) | (c[0] & c[2]);
+    return int'(v);
   endfunction
 
   always @(posedge clk) begin
@@ -307,6 +318,7 @@ module tb_tile_mem;
     bit    s_period;
     bit    exp_rd;
     int    exp_step;
+    int    exp_addr;
     bit    exp_slot;
     bit    exp_err;
     bit    exp_running;
@@ -354,21 +366,24 @@ module tb_tile_mem;
       count_m = 1;
     end
 
+    // A read takes the voted base of the copy registers in its own cycle
+    exp_addr = (vote_addr(base_reg_q) + exp_step) % MEM_DEPTH;
     issued = '0;
     if (exp_rd) begin
-      issued = expect_exec(ram_word(0, exp_step), ram_word(1, exp_step));
+      issued = expect_exec(ram_word(0, exp_addr), ram_word(1, exp_addr));
       if (!decode(
-              ram_word(0, exp_step), SCHED_DATA_W
+              ram_word(0, exp_addr), SCHED_DATA_W
           ).double_err && decode(
-              ram_word(0, exp_step), SCHED_DATA_W
-          ).data != gold_sched[exp_step])
-        fail($sformatf("schedule word %0d no longer holds its data", exp_step));
+              ram_word(0, exp_addr), SCHED_DATA_W
+          ).data != gold_sched[exp_addr])
+        fail($sformatf("schedule word %0d no longer holds its data", exp_addr));
       if (!decode(
-              ram_word(1, exp_step), WGT_DATA_W
+              ram_word(1, exp_addr), WGT_DATA_W
           ).double_err && 53'(decode(
-              ram_word(1, exp_step), WGT_DATA_W
-          ).data) != gold_wgt[exp_step])
-        fail($sformatf("weight word %0d no longer holds its data", exp_step));
+              ram_word(1, exp_addr), WGT_DATA_W
+          ).data) != gold_wgt[exp_addr])
+        fail($sformatf("weight word %0d no longer holds its data", exp_addr));
+      n_reads[exp_addr / BANK_DEPTH]++;
     end
 
     if (maint.zero) begin
@@ -379,10 +394,10 @@ module tb_tile_mem;
     if (model_ok && rst_n) begin
       if (was_running && int'(step) != step_m)
         fail($sformatf("step counter %0d, expected %0d", step, step_m));
-      if (rd_en_ahead !== exp_rd || (exp_rd && int'(rd_step_ahead) != exp_step))
+      if (rd_en_ahead !== exp_rd || (exp_rd && int'(rd_addr_ahead) != exp_addr))
         fail($sformatf(
-             "read issue %0b step %0d, expected %0b step %0d", rd_en_ahead, rd_step_ahead, exp_rd,
-             exp_step));
+             "read issue %0b word %0d, expected %0b word %0d", rd_en_ahead, rd_addr_ahead, exp_rd,
+             exp_addr));
       if (lockstep_err !== exp_err)
         fail($sformatf("lockstep error %0b, expected %0b", lockstep_err, exp_err));
       if (running !== exp_running)
@@ -441,7 +456,9 @@ module tb_tile_mem;
     prev_stop     = sync_stop;
     prev_period   = sync_period;
     rd_en_ahead   = rd_en;
-    rd_step_ahead = rd_step;
+    rd_addr_ahead = rd_addr;
+    base_reg_q    = base_wire_q;
+    base_wire_q   = sync_base;
     cyc++;
   end
 
@@ -655,7 +672,7 @@ module tb_tile_mem;
   task automatic check_clean(input string what);
     int n;
     n = clean_words();
-    if (n != 2 * MEM_DEPTH) fail($sformatf("%s: %0d of 128 words clean", what, n));
+    if (n != 2 * MEM_DEPTH) fail($sformatf("%s: %0d of %0d words clean", what, n, 2 * MEM_DEPTH));
   endtask
 
   // TESTS
@@ -739,7 +756,7 @@ module tb_tile_mem;
     n_mismatch = 0;
     drive_cmd(1, 0, 11, code_of(0, 11), TILE);
     c = mem_cmd[1];
-    c.addr = 6'd12;
+    c.addr = MEM_ADDR_W'(12);
     mem_cmd[1] = c;
     @(negedge clk);
     mem_cmd = '0;
@@ -799,6 +816,67 @@ module tb_tile_mem;
     ram_put(0, period - 1, code_of(0, period - 1));
     if (n_lockstep != 0) fail("lockstep error in a clean run");
     $display("test run II %0d done", period);
+  endtask
+
+  // BANKS
+  task automatic drive_base(input int base);
+    sync_base = {3{mem_addr_t'(base)}};
+  endtask
+
+  // Both banks hold their own random program. The base may change only in the cycle before a
+  // period sync, which the sequencer never does while running, but the tile must take it there.
+  task automatic test_banks();
+    int reads_before[MEM_BANKS];
+    int mismatch_before;
+    int upset_cycles;
+    int sync_at;
+    load_all();
+    drive_base(BANK_DEPTH);
+    cycles(3);
+    reads_before = n_reads;
+    start_run(16);
+    run_periods(3);
+    if (n_reads[0] != reads_before[0] || n_reads[1] - reads_before[1] != 3 * 15)
+      fail($sformatf("base 128: %0d bank 0 and %0d bank 1 reads, expected 0 and 45",
+                     n_reads[0] - reads_before[0], n_reads[1] - reads_before[1]));
+
+    // Bank 0 for two periods, then bank 1 again. The last step before the switch is counted
+    // here and still reads bank 1.
+    wait_cycle(next_sync - 1);
+    drive_base(0);
+    reads_before = n_reads;
+    run_periods(2);
+    wait_cycle(next_sync - 1);
+    drive_base(BANK_DEPTH);
+    run_periods(1);
+    if (n_reads[0] - reads_before[0] != 2 * 15 || n_reads[1] - reads_before[1] != 1)
+      fail($sformatf("base 0: %0d bank 0 and %0d bank 1 reads, expected 30 and 1",
+                     n_reads[0] - reads_before[0], n_reads[1] - reads_before[1]));
+
+    // One wrong copy on the wires across a period sync, then one copy register upset
+    mismatch_before = n_mismatch;
+    reads_before = n_reads;
+    sync_at = next_sync;
+    fork
+      run_periods(2);
+      begin
+        wait_cycle(sync_at - 6);
+        sync_base[1] = '0;
+        cycles(12);
+        drive_base(BANK_DEPTH);
+        cycles(3);
+        u_ctrl.base_copy_r[2] = ~u_ctrl.base_copy_r[2];
+      end
+    join
+    upset_cycles = 12 + 1;
+    if (n_reads[0] != reads_before[0]) fail("base copy upset moved a read into bank 0");
+    if (n_mismatch - mismatch_before != upset_cycles)
+      fail($sformatf("%0d mismatch cycles for %0d upset cycles of a base copy",
+                     n_mismatch - mismatch_before, upset_cycles));
+    stop_run();
+    drive_base(0);
+    cycles(3);
+    $display("test banks: %0d bank 0 and %0d bank 1 reads", n_reads[0], n_reads[1]);
   endtask
 
   task automatic test_correct_on_read();
@@ -913,9 +991,10 @@ module tb_tile_mem;
     cycles(3);
     if (n_scrub_ce - ce_before < 2 * MEM_DEPTH)
       fail($sformatf(
-           "scrub found %0d errors in %0d slots, expected at least 128",
+           "scrub found %0d errors in %0d slots, expected at least %0d",
            n_scrub_ce - ce_before,
-           PASS_SLOTS
+           PASS_SLOTS,
+           2 * MEM_DEPTH
            ));
     wait_clean("after the stopped scrub", 8, passes);
     $display(
@@ -1048,7 +1127,7 @@ module tb_tile_mem;
     flip(0, 40, 12);
     guard = 0;
     @(negedge clk);
-    while (!(maint_slot && !u_mem.u_maint.o_fix && u_mem.u_maint.o_addr == 6'd40
+    while (!(maint_slot && !u_mem.u_maint.o_fix && u_mem.u_maint.o_addr == MEM_ADDR_W'(40)
              && u_mem.u_maint.o_mem == 1'b0) && guard < 20 * PASS_SLOTS * STOPPED_SLOT) begin
       @(negedge clk);
       guard++;
@@ -1068,7 +1147,7 @@ module tb_tile_mem;
     // A pending correction is dropped by a write to its word
     flip(0, 41, 20);
     guard = 0;
-    while (!(u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == 6'd41)
+    while (!(u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == MEM_ADDR_W'(41))
            && guard < 20 * PASS_SLOTS * STOPPED_SLOT) begin
       @(negedge clk);
       guard++;
@@ -1094,7 +1173,7 @@ module tb_tile_mem;
     addr = 30 + offset;
     flip(0, addr, 7 + offset);
     guard = 0;
-    while (!(u_mem.u_maint.pend_q.armed && u_mem.u_maint.pend_q.loc.addr == 6'(addr))
+    while (!(u_mem.u_maint.pend_q.armed && u_mem.u_maint.pend_q.loc.addr == MEM_ADDR_W'(addr))
            && guard < 2 * PASS_SLOTS * STOPPED_SLOT) begin
       @(negedge clk);
       guard++;
@@ -1113,11 +1192,11 @@ module tb_tile_mem;
       fail("write not ahead of the rewrite slot");
     if (offset == 0 && !maint_slot) fail("write not in the rewrite slot");
     if (offset == 1 && !u_mem.word_q.fix) fail("write not right after the rewrite");
-    if (offset == 2 && !(u_mem.u_maint.watch_q.loc.valid && u_mem.u_maint.watch_q.loc.addr == 6'(addr)))
+    if (offset == 2 && !(u_mem.u_maint.watch_q.loc.valid && u_mem.u_maint.watch_q.loc.addr == MEM_ADDR_W'(addr)))
       fail("write not during the watch of the rewrite");
     repeat (4) begin
       wait_slot();
-      if (u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == 6'(addr))
+      if (u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == MEM_ADDR_W'(addr))
         fail($sformatf("correction of the old word still pending, offset %0d", offset));
     end
     cycles(3);
@@ -1152,7 +1231,7 @@ module tb_tile_mem;
     repeat (delay) @(negedge clk);
     next_sync = cyc + 16;
     pulse_sync(0, 3'b111);
-    if (!rd_en_ahead || rd_step_ahead != '0) fail("start did not issue step 0");
+    if (!rd_en_ahead || rd_addr_ahead != '0) fail("start did not issue step 0");
     if (delay == 0 && !u_mem.word_q.scrub) fail("scrub read not in the decode stage at the start");
     if (delay == 1 && !(u_mem.u_maint.chk_q.checked && u_mem.u_maint.chk_q.found))
       fail("scrub read not in the check stage at the start");
@@ -1171,7 +1250,7 @@ module tb_tile_mem;
     int slot_cycle;
     load_all();
     flip(0, 0, 4);
-    while (!(u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == 6'd0))
+    while (!(u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == '0))
       @(negedge clk);
     slot_cycle = last_slot;
     ii = ii_t'(16);
@@ -1227,6 +1306,10 @@ module tb_tile_mem;
     mem_cmd      = '0;
     mem_wdata    = '0;
     sync_maint   = '0;
+    sync_base    = '0;
+    base_wire_q  = '0;
+    base_reg_q   = '0;
+    n_reads      = '{default: 0};
     exec_pipe[0] = '0;
     exec_pipe[1] = '0;
     slot_ref     = 0;
@@ -1239,6 +1322,7 @@ module tb_tile_mem;
     test_run(16);
     test_run(32);
     test_run(64);
+    test_banks();
     test_correct_on_read();
     test_uncorrectable();
     test_lockstep();
@@ -1268,7 +1352,7 @@ module tb_tile_mem;
   end
 
   initial begin
-    repeat (2_000_000) @(posedge clk);
+    repeat (8_000_000) @(posedge clk);
     $fatal(1, "FAIL: time-out");
   end
 

@@ -62,7 +62,7 @@ task automatic test_slot_write(input bit armed, input bit deferred, input int of
   addr = 20 + 3 * offset + 2 * int'(armed) + int'(deferred);
   flip(0, addr, 9);
   guard = 0;
-  while (!(u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == 6'(addr)
+  while (!(u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == MEM_ADDR_W'(addr)
            && u_mem.u_maint.pend_q.armed == armed) && guard < 2 * PASS_SLOTS * STOPPED_SLOT) begin
     @(negedge clk);
     guard++;
@@ -97,7 +97,7 @@ task automatic test_slot_write(input bit armed, input bit deferred, input int of
 
   repeat (4) begin
     wait_slot();
-    if (u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == 6'(addr))
+    if (u_mem.u_maint.pend_q.loc.valid && u_mem.u_maint.pend_q.loc.addr == MEM_ADDR_W'(addr))
       fail($sformatf("correction of the old word pending, armed %0b deferred %0b offset %0d",
                      armed, deferred, offset));
   end
