@@ -9,10 +9,11 @@ module tb_cfg;
   localparam int SEED = 32'h5eed_c0f6;
   localparam int RANDOM_WRITES = 3000;
   localparam int RANDOM_CYCLES = 4000;
-  localparam reg_addr_t NOT_CFG[6] = '{16'h0000, 16'h0003, 16'h0004, 16'h000B, 16'h0010, 16'h0102};
+  localparam reg_addr_t NOT_CFG[6] = '{16'h0000, 16'h0003, 16'h0004, 16'h000E, 16'h0010, 16'h0102};
   localparam int II_CASES[4] = '{16, 32, 33, 64};
   localparam seq_state_e OTHER_STATES[5] = '{SEQ_INIT, SEQ_ARMED, SEQ_RUN, SEQ_DRAIN, SEQ_STOPPING};
-  localparam reg_addr_t CFG_UPSET_ADDR[4] = '{16'h0002, 16'h0008, 16'h0009, 16'h000A};
+  localparam int CFG_REGS = 5;  // CTRL, II, EGRESS_PERIODS, EGRESS_STEP, BANK
+  localparam reg_addr_t CFG_UPSET_ADDR[CFG_REGS] = '{16'h0002, 16'h0008, 16'h0009, 16'h000A, 16'h000B};
 
   logic clk;
   logic rst_n = 1'b0;
@@ -100,11 +101,13 @@ module tb_cfg;
   );
 
   // REFERENCE MODEL
-  // Register table values: CTRL 2 bits, II 16 to 64, EGRESS_PERIODS 0 to 6, EGRESS_STEP 0 to II-3.
+  // Register table values: CTRL 2 bits, II 16 to 64, EGRESS_PERIODS 0 to 6, EGRESS_STEP 0 to II-3,
+  // BANK 0 to 1.
   int unsigned m_ctrl;
   int unsigned m_ii;
   int unsigned m_periods;
   int unsigned m_step;
+  int unsigned m_bank;
   int unsigned m_link[IN_LINKS];  // pair in bits 2:0
   int unsigned m_count[COUNTERS];
   int unsigned m_frame_count[3];
@@ -134,6 +137,7 @@ module tb_cfg;
     m_ii = 32;
     m_periods = 0;
     m_step = 0;
+    m_bank = 0;
     foreach (m_link[l]) m_link[l] = l % 8;
     foreach (m_count[k]) m_count[k] = 0;
     foreach (m_frame_count[k]) m_frame_count[k] = 0;
@@ -150,12 +154,13 @@ module tb_cfg;
                                        input seq_state_e s);
     bit datapath;
     bit in_range;
-    datapath = (a == 'h08) || (a == 'h09) || (a == 'h0A) || ((a >= 'h60) && (a <= 'h6F));
+    datapath = (a == 'h08) || (a == 'h09) || (a == 'h0A) || (a == 'h0B) || ((a >= 'h60) && (a <= 'h6F));
     in_range = 1;
     if ((a >= 'h60) && (a <= 'h6F)) in_range = (d < 8);
     if (a == 'h08) in_range = (d >= 16) && (d <= 64);
     if (a == 'h09) in_range = (d <= 6);
     if (a == 'h0A) in_range = (d + 3 <= m_ii);
+    if (a == 'h0B) in_range = (d < 2);
     return datapath && ((s != SEQ_CONFIG) || !in_range);
   endfunction
 
@@ -172,6 +177,7 @@ module tb_cfg;
           'h08: m_ii = wdata;
           'h09: m_periods = wdata;
           'h0A: m_step = wdata;
+          'h0B: m_bank = wdata;
           'h0C: m_sig = (m_sig & 'hFF00) | wdata;
           'h0D: m_sig = (m_sig & 'h00FF) | (wdata << 8);
           default: if ((addr >= 'h60) && (addr <= 'h6F)) m_link[addr-'h60] = wdata;
@@ -282,6 +288,7 @@ module tb_cfg;
     check_eq("o_cfg.egress_step", cfg.egress_step, m_step);
     check_eq("o_cfg.run_req", cfg.run_req, m_ctrl & 1);
     check_eq("o_cfg.latent_signed", cfg.latent_signed, m_ctrl >> 1);
+    check_eq("o_cfg.bank", cfg.bank, m_bank);
     check_eq("o_refused", cfg_refused, m_refused_pulse);
     check_eq("o_signature", signature, m_sig);
     for (int l = 0; l < IN_LINKS; l++) begin
@@ -292,6 +299,7 @@ module tb_cfg;
     read_cfg('h08, 1, m_ii, "II");
     read_cfg('h09, 1, m_periods, "EGRESS_PERIODS");
     read_cfg('h0A, 1, m_step, "EGRESS_STEP");
+    read_cfg('h0B, 1, m_bank, "BANK");
     read_cfg('h0C, 1, m_sig & 'hFF, "SIGNATURE low");
     read_cfg('h0D, 1, m_sig >> 8, "SIGNATURE high");
     foreach (NOT_CFG[i]) read_cfg(NOT_CFG[i], 0, 0, $sformatf("no store hit at 0x%04h", NOT_CFG[i]));
@@ -371,11 +379,17 @@ module tb_cfg;
         1: u_cfg.u_egress_periods.copy1_r = value[2:0];
         default: u_cfg.u_egress_periods.copy2_r = value[2:0];
       endcase
-      default:
+      3:
       case (copy)
         0: u_cfg.u_egress_step.copy0_r = value[STEP_W-1:0];
         1: u_cfg.u_egress_step.copy1_r = value[STEP_W-1:0];
         default: u_cfg.u_egress_step.copy2_r = value[STEP_W-1:0];
+      endcase
+      default:
+      case (copy)
+        0: u_cfg.u_bank.copy0_r = value[0];
+        1: u_cfg.u_bank.copy1_r = value[0];
+        default: u_cfg.u_bank.copy2_r = value[0];
       endcase
     endcase
   endtask
@@ -390,12 +404,14 @@ module tb_cfg;
         8'(u_cfg.u_egress_periods.copy1_r),
         8'(u_cfg.u_egress_periods.copy0_r)
       };
-      default:
+      3:
       return {
         8'(u_cfg.u_egress_step.copy2_r),
         8'(u_cfg.u_egress_step.copy1_r),
         8'(u_cfg.u_egress_step.copy0_r)
       };
+      default:
+      return {8'(u_cfg.u_bank.copy2_r), 8'(u_cfg.u_bank.copy1_r), 8'(u_cfg.u_bank.copy0_r)};
     endcase
   endfunction
 
@@ -475,6 +491,16 @@ module tb_cfg;
       write('h0A, 0, SEQ_CONFIG, 0);
       write('h0A, 255, SEQ_CONFIG, 1);
     end
+
+    // BANK boundaries
+    write('h0B, 1, SEQ_CONFIG, 0);
+    write('h0B, 2, SEQ_CONFIG, 1);
+    write('h0B, 3, SEQ_CONFIG, 1);
+    write('h0B, 'h81, SEQ_CONFIG, 1);
+    write('h0B, 255, SEQ_CONFIG, 1);
+    write('h0B, 0, SEQ_CONFIG, 0);
+    write('h0B, 2, SEQ_CONFIG, 1);
+    write('h0B, 1, SEQ_CONFIG, 0);
   endtask
 
   task automatic test_states();
@@ -482,11 +508,14 @@ module tb_cfg;
     write('h08, 40, SEQ_CONFIG, 0);
     write('h09, 3, SEQ_CONFIG, 0);
     write('h0A, 20, SEQ_CONFIG, 0);
+    write('h0B, 1, SEQ_CONFIG, 0);
     foreach (OTHER_STATES[i]) begin
       s = OTHER_STATES[i];
       write('h08, 48, s, 1);
       write('h09, 4, s, 1);
       write('h0A, 10, s, 1);
+      write('h0B, 0, s, 1);
+      write('h0B, 1, s, 1);
       write('h02, 'hFF, s, 0);
       write('h02, 'h02, s, 0);
       write('h02, 'h01, s, 0);
@@ -503,13 +532,14 @@ module tb_cfg;
     bit exp;
     for (int n = 0; n < RANDOM_WRITES; n++) begin
       case ($urandom_range(
-          5
+          6
       ))
         0: a = 'h02;
         1: a = 'h08;
         2: a = 'h09;
         3: a = 'h0A;
         4: a = 'h60 + $urandom_range(15);
+        5: a = 'h0B;
         default: a = $urandom_range(15);
       endcase
       case ($urandom_range(
@@ -517,7 +547,9 @@ module tb_cfg;
       ))
         0: d = $urandom_range(255);
         1: d = $urandom_range(70);
-        default: d = (a == 'h0A) ? m_ii - 4 + $urandom_range(3) : $urandom_range(12, 20);
+        default:
+        d = (a == 'h0A) ? m_ii - 4 + $urandom_range(3) : (a == 'h0B) ? $urandom_range(2) :
+            $urandom_range(12, 20);
       endcase
       d &= 'hFF;
       s   = ($urandom_range(3) == 0) ? 3'($urandom_range(5)) : 3'd1;
@@ -581,11 +613,12 @@ module tb_cfg;
     write('h08, 48, SEQ_CONFIG, 0);
     write('h09, 5, SEQ_CONFIG, 0);
     write('h0A, 44, SEQ_CONFIG, 0);
-    for (int r = 0; r < 4; r++) begin
+    write('h0B, 1, SEQ_CONFIG, 0);
+    for (int r = 0; r < CFG_REGS; r++) begin
       for (int c = 0; c < 3; c++) begin
         copies = cfg_copies(r);
         good = copies[0];
-        bad = good[II_W-1:0] ^ ((r == 0) ? 7'h03 : (r == 2) ? 7'h05 : 7'h15);
+        bad = good[II_W-1:0] ^ ((r == 0) ? 7'h03 : (r == 2) ? 7'h05 : (r == 4) ? 7'h01 : 7'h15);
         config_before = m_count[CNT_CONFIG_UPSETS];
 
         upset_cfg_copy(r, c, bad);
@@ -595,12 +628,13 @@ module tb_cfg;
         check_eq("o_cfg.egress_periods voted", cfg.egress_periods, m_periods);
         check_eq("o_cfg.egress_step voted", cfg.egress_step, m_step);
         check_eq("o_cfg.run_req voted", cfg.run_req, m_ctrl & 1);
+        check_eq("o_cfg.bank voted", cfg.bank, m_bank);
 
         // The store's mismatch is wired to CONFIG_UPSETS and lasts one cycle. The first read
         // edge takes the voted value of the upset register and repairs the copy.
         extra_config_upset = 1;
         read_cfg(CFG_UPSET_ADDR[r], 1, (r == 0) ? m_ctrl : (r == 1) ? m_ii : (r == 2) ? m_periods :
-                 m_step, $sformatf("reg %0d under a copy %0d upset", r, c));
+                 (r == 3) ? m_step : m_bank, $sformatf("reg %0d under a copy %0d upset", r, c));
         copies = cfg_copies(r);
         check_eq($sformatf("reg %0d copy %0d repaired", r, c), copies[c], good);
         check_eq($sformatf("reg %0d copy %0d: mismatch gone", r, c), cfg_mismatch, 0);
@@ -790,6 +824,7 @@ module tb_cfg;
     // Reset returns every register to its table value
     write('h08, 20, SEQ_CONFIG, 0);
     write('h02, 3, SEQ_CONFIG, 0);
+    write('h0B, 1, SEQ_CONFIG, 0);
     write('h6B, 'h06, SEQ_CONFIG, 0);
     events = '1;
     alarm_set = 1'b1;
