@@ -48,25 +48,49 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        against a model of its own
    * - ``tile_mem``
      - tile control and memory controller
-     - zeroing, read-ahead timing, wrap at II 16, 32, 64, reserved step, correction on
-       read, an uncorrectable error in either word idles the whole step (MAC, route-only and
-       send-only steps), lockstep reload, write-back one slot after arming, scrub bound,
-       stuck bit, a write to a word whose rewrite is armed, a write to a word with a pending
-       correction at the tile input one cycle before, in and after the slot's access cycle,
-       armed and not, and after a slot access deferred by a command, a start while a scrub
-       read is in flight; the testbench gives the maintenance syncs in place of the
-       sequencer
+     - zeroing of all 256 words, read-ahead timing, wrap at II 16, 32, 64, reserved step,
+       correction on read, an uncorrectable error in either word idles the whole step (MAC,
+       route-only and send-only steps), lockstep reload, write-back one slot after arming,
+       scrub bound, stuck bit, a write to a word whose rewrite is armed, a write to a word
+       with a pending correction at the tile input one cycle before, in and after the slot's
+       access cycle, armed and not, and after a slot access deferred by a command, a start
+       while a scrub read is in flight; the testbench gives the maintenance syncs in place
+       of the sequencer
    * - ``array``
      - 4x4 array
      - one hop per step, lane and group accumulation through the output buffer, egress
        timing, lockstep assertion, memory commands refused while running, alarm latency, a
        read-back sweep of every tile and both memories with clean, single-error and
        double-error words
+   * - ``tile_mem``, ``array``
+     - program banks
+     - Both banks hold their own program. In ``array`` the two programs place the same steps
+       with their own weights and requantization, and the same frames run first at base 0
+       and then at base 128. Each run is bit-exact against its own bank, and the bench checks
+       that the two banks give different egress words. In ``tile_mem`` every read is checked
+       at the base plus the step, step 0 at the base itself, with the base moved to the
+       other bank in the cycle before a period sync and back again
+   * - ``tile_mem``, ``array``
+     - base copy upsets
+     - one copy of the base wrong on the wires across a period sync and one copy register of
+       a tile flipped while running. The voted base is used, so execution is unchanged, and
+       the mismatch flag is raised for each upset cycle and no other
+   * - ``fe_seq``
+     - sequencer base copies
+     - all three copies of the base equal 128 times the bank of the cycle before, from reset
+       on, with one run in bank 1
+   * - ``cfg``, ``i2c``
+     - ``BANK`` register
+     - written in ``CONFIG`` and refused in every other state and for the values 2, 3,
+       0x81 and 255, with the refusal pulse and the old value kept, read back through the
+       registered read port and over I2C, an upset of each copy voted out, repaired by the
+       next read edge and counted in ``CONFIG_UPSETS``, and reset to 0. Tile memory words at
+       both ends of both banks are written and read over I2C
    * - ``maint``
      - sequencer and 4x4 array
      - zeroing, rewrites in four tiles found in one period fall in the reserved step of the
-       next period and repeat that slot's address once, every tile scrubs all 128 words
-       within 256 periods while errors keep arriving in several tiles and one tile has a
+       next period and repeat that slot's address once, every tile scrubs all 512 words
+       within 1,024 periods while errors keep arriving in several tiles and one tile has a
        stuck bit, a configuration write that takes the slot of an armed rewrite while the
        other tiles scrub, a start one cycle after a stopped slot and one in the cycle of a
        slot
