@@ -6,7 +6,7 @@ jobs=${2:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-600}
 sby_file=dv/formal/rp_formal.sby
 # Longest first, so that seq_cover does not run alone at the end
-tasks=(seq_cover array seq array_cover tmr)
+tasks=(seq_cover array seq array_cover tmr tmr_bank)
 mkdir -p "$out"
 
 for tool in sby yosys yices-smt2; do

@@ -1,4 +1,4 @@
-// Formal harness of a small array: tile step counters follow the syncs in lockstep under one upset.
+// Formal harness of a small array: tile steps and reads follow the syncs under one upset.
 module rp_formal_array
   import rp_pkg::*;
 #(
@@ -7,12 +7,14 @@ module rp_formal_array
     parameter int II_MIN      = 8,
     parameter int II          = 8,
     parameter int UPSET_W     = 12,
-    parameter int SYNC_UPSETS = 9    // upset_sel 1 to 9 hit the sync copies on the way in
+    parameter int SYNC_UPSETS = 9    // upset_sel 1 to 9 flip sync copies, the next ones base copies
 ) (
     input logic                         i_clk,
     input logic                         i_rst_n,
     input logic                         i_go,
     input logic                         i_halt,
+    input logic                         i_bank_write,
+    input logic                         i_bank,
     input logic     [2*(ROWS+COLS)-1:0] i_edge_valid,
     input link_t    [2*(ROWS+COLS)-1:0] i_edge_data,
     input mem_cmd_t                     i_mem_cmd,
@@ -35,8 +37,9 @@ module rp_formal_array
   logic            period;
   logic [2:0][2:0] sync_copy;  // start, stop, period
   logic [2:0][2:0] sync_flip;
+  logic            base_moved_r;
 
-  assign start  = !run_r && i_go;
+  assign start  = !run_r && i_go && !base_moved_r;
   assign stop   = run_r && i_halt;
   assign period = start || (run_r && !i_halt && (phase_r == '0));
 
@@ -65,6 +68,33 @@ module rp_formal_array
   assign sync_copy[0] = {3{start}} ^ sync_flip[0];
   assign sync_copy[1] = {3{stop}} ^ sync_flip[1];
   assign sync_copy[2] = {3{period}} ^ sync_flip[2];
+
+  // BASE SOURCE
+  // The bank is written only while the array is stopped and never in a start cycle. The base
+  // then moves at least a cycle ahead of the next start, as it does in the sequencer.
+  logic            bank_write;
+  mem_addr_t       base_r;
+  mem_addr_t [2:0] base_copy;
+  mem_addr_t [2:0] base_flip;
+
+  assign bank_write = !run_r && !i_go && i_bank_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_r       <= '0;
+      base_moved_r <= 1'b0;
+    end else begin
+      if (bank_write) base_r <= {i_bank, (MEM_ADDR_W - 1)'(0)};
+      base_moved_r <= bank_write;
+    end
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : g_base_copy
+    for (genvar b = 0; b < MEM_ADDR_W; b++) begin : g_bit
+      assign base_flip[k][b] = (upset_sel == UPSET_W'(SYNC_UPSETS + MEM_ADDR_W * k + b + 1));
+    end
+    assign base_copy[k] = base_r ^ base_flip[k];
+  end
 
   // MAINTENANCE SOURCE
   // A running array gets the slot in the last phase of each period, which the tiles see in
@@ -115,6 +145,7 @@ module rp_formal_array
       .i_sync_stop   (sync_copy[1]),
       .i_sync_period (sync_copy[2]),
       .i_sync_maint  ({3{maint}}),
+      .i_sync_base   (base_copy),
       .i_ii          (ii_t'(II)),
       .i_mem_cmd     ({3{i_mem_cmd}}),
       .i_mem_wdata   (i_mem_wdata),
@@ -194,6 +225,40 @@ module rp_formal_array
     end
   end
 
+  // REFERENCE READ
+  // Every read of a period must use the base sent with its start or period sync. A read leaves
+  // a cycle ahead of its issue, so it is checked in the next cycle against the step issued
+  // then, which is 0 after a sync and the reference step otherwise.
+  logic      [TILE_COUNT-1:0] tile_rd_en;
+  mem_addr_t [TILE_COUNT-1:0] tile_rd_addr;
+  logic      [TILE_COUNT-1:0] read_en_r;
+  mem_addr_t [TILE_COUNT-1:0] read_addr_r;
+  mem_addr_t                  period_base_r;
+  mem_addr_t                  expected_addr;
+  logic                       expected_read;
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      assign tile_rd_en[r*COLS+c]   = u_array.g_row[r].g_col[c].u_tile.rd_en;
+      assign tile_rd_addr[r*COLS+c] = u_array.g_row[r].g_col[c].u_tile.rd_addr;
+    end
+  end
+
+  assign expected_addr = period_base_r + (sync_seen ? '0 : mem_addr_t'(expected_step_r));
+  assign expected_read = expected_running && !stop_seen_r &&
+                         (sync_seen || (32'(expected_step_r) != II - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      period_base_r <= '0;
+      read_en_r     <= '0;
+    end else begin
+      if (start || period) period_base_r <= base_r;
+      read_en_r <= tile_rd_en;
+    end
+    read_addr_r <= tile_rd_addr;
+  end
+
   // ASSERTIONS
   // A stop away from phase 0 is a soft reset, which the tiles report as a lockstep error
   // two cycles later at the array output.
@@ -212,6 +277,12 @@ module rp_formal_array
         assert (u_array.tile_running[t] == expected_running);
       end
       assert (running == expected_running);
+      for (int t = 0; t < TILE_COUNT; t++) begin
+        assert (read_en_r[t] == expected_read);
+        if (read_en_r[t]) begin
+          assert (read_addr_r[t] == expected_addr);
+        end
+      end
       assert (!lockstep_err || soft_stop_r[1]);
     end
   end
@@ -226,6 +297,7 @@ module rp_formal_array
 
   always_comb begin
     cover (after_reset_r && sync_upset_seen_r && period_seen_r && expected_run_r);
+    cover (after_reset_r && read_en_r[0] && read_addr_r[0][MEM_ADDR_W-1]);
   end
 
 endmodule

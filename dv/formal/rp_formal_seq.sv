@@ -105,6 +105,7 @@ module rp_formal_seq
       .o_sync_stop   (),
       .o_sync_period (),
       .o_sync_maint  (),
+      .o_sync_base   (),
       .o_eg_cap      (eg_cap),
       .o_tok_rd      (tok_rd),
       .o_token       (token),
@@ -164,14 +165,15 @@ module rp_formal_seq
     if (!first_r && !configuring) begin
       assume (i_cfg.egress_periods == cfg_past_r.egress_periods);
       assume (i_cfg.egress_step == cfg_past_r.egress_step);
+      assume (i_cfg.bank == cfg_past_r.bank);
       assume (i_link_cfg == link_cfg_past_r);
     end
     if (upset_seen_r) begin
       assume (upset_sel == '0);
     end
 `ifdef RP_COVER_QUIET_INIT
-    // The zeroing walk takes 64 cycles after reset, which the cover solver cannot get through
-    // with resets and upsets free. Covers therefore see no reset, soft reset or upset in it.
+    // The cover solver does not get through the zeroing walk after reset with resets and
+    // upsets free, so covers see no reset, soft reset or upset in it.
     if (!first_r && (state == SEQ_INIT)) begin
       assume (i_rst_n && !i_soft_reset && (upset_sel == '0));
     end

@@ -71,8 +71,15 @@ package rp_pkg;
   localparam int TOKEN_IDX_W = 3;
 
   // SRAM
+`ifdef RP_FORMAL_SMALL_MEM
+  // The formal flow shrinks the memories to shorten the zeroing walk after reset. Both banks
+  // stay, and each still holds a program at the II of the proofs.
+  localparam int MEM_DEPTH = 16;
+  localparam int MEM_ADDR_W = 4;
+`else
   localparam int MEM_DEPTH = 256;
   localparam int MEM_ADDR_W = 8;
+`endif
   localparam int MEM_W = 64;
   localparam int MEM_BANKS = 2;
   localparam int BANK_DEPTH = MEM_DEPTH / MEM_BANKS;  // program of one bank, in steps
