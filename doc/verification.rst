@@ -446,18 +446,37 @@ clock edge, and are read by name from the coverage database.
 Formal
 ------
 
-``make formal`` runs SymbiYosys on five tasks of ``dv/formal/rp_formal.sby`` at a reduced
+``make formal`` runs SymbiYosys on six tasks of ``dv/formal/rp_formal.sby`` at a reduced
 size: the array at 2x2 tiles, and the path from the front-end port through the sequencer to
-the uplink formatter, both at II 8 with ``II_MIN`` set to 8. The target fails unless every task ends in PASS, so a failed, undecided or
-timed-out proof fails it.
+the uplink formatter, both at II 8 with ``II_MIN`` set to 8. The target fails unless every
+task ends in PASS, so a failed, undecided or timed-out proof fails it.
+
+The tile memories are also reduced. The formal flow defines ``RP_FORMAL_SMALL_MEM``, and
+``rp_pkg`` then sets ``MEM_DEPTH`` to 16 and ``MEM_ADDR_W`` to 4 in place of 256 and 8. No
+other flow reads the define. We shrink the memories because the zeroing walk after reset
+takes one cycle per word, and the covers of ``seq_cover`` lie behind it. At 64 words that
+walk already made ``seq_cover`` the longest task, and at 256 words it would be four times as
+long. The reduced memory keeps what the proofs depend on:
+
+* two banks of 8 words, with the bank in the top address bit as at full size, so a base of
+  0 or 8 reaches both banks
+* a bank as deep as one program at II 8, so base plus step never leaves the bank (the step
+  is added in 4 bits, which is exact for steps 0 to 7)
+* a scrub pointer over both memories and both banks, 32 words in place of 512
 
 Upsets are injected into the elaborated netlist. After flattening, Yosys ``mutate`` places an
-inverter on the output of every bit of every copy flop (the three copies of each
-``rp_tmr_reg`` and the sync and maintenance copy registers of the tiles), each selected by its own value of a
-free input ``upset_sel``. The harness lets ``upset_sel`` be nonzero in one cycle at most. A
-copy is rewritten in every cycle, so inverting its output for one cycle is the same as an
-upset of the stored bit. The array harness also flips one of the nine sync copies that arrive
-from the sequencer.
+inverter on the output of every bit of every copy flop, each selected by its own value of a
+free input ``upset_sel``. The copy flops are the three copies of each ``rp_tmr_reg`` and the
+sync, maintenance, base and memory command copy registers of the tiles. A copy register
+that is an array of copies or a struct is split into one cell per element, and those cell
+names end in the element, so the array task selects them with a second pattern. The harness
+lets ``upset_sel`` be nonzero in one cycle at most. A copy is rewritten in every cycle, so
+inverting its output for one cycle is the same as an upset of the stored bit.
+
+The sync and base copies of the sequencer (``g_sync[k]``) are left open in the ``seq``
+harness. The array harness takes their place and flips one bit of the copies that arrive
+from the sequencer instead: one of the nine start, stop and period copies, or one of the 12
+base copy bits.
 
 .. list-table::
    :header-rows: 1
@@ -473,6 +492,12 @@ from the sequencer.
        plain register loaded with the same inputs in every cycle, exactly one copy bit
        differs from it in the upset cycle and none in the next, and ``o_mismatch`` is high in
        the upset cycle only.
+     - ``abc pdr``
+     - unbounded
+   * - ``tmr_bank``
+     - ``rp_tmr_reg``, 1 bit, reset value 0
+     - As ``tmr``, for the width and reset value of the ``BANK`` register in
+       ``rp_cfg_store``.
      - ``abc pdr``
      - unbounded
    * - ``seq``
@@ -493,16 +518,21 @@ from the sequencer.
      - as ``seq``
      - A frame in flight during an upset of the sequencer phase counter leaves, and a frame
        in flight when a strobe arrives one cycle early leaves. Both are reached after the
-       64-cycle zeroing walk, in 73 and 74 cycles.
+       16-cycle zeroing walk, in 25 and 26 cycles.
      - ``smtbmc yices`` cover
-     - depth 130, the first 64 steps unrolled but not checked
+     - depth 60, the first 16 steps unrolled but not checked
    * - ``array``
      - ``rp_array``, 2x2
      - Every tile step counter and run bit equals a reference model driven by the syncs, so
-       all tiles stay in lockstep. No lockstep error is reported except after a stop away
-       from phase 0, which is a soft reset. This holds with one upset in any copy flop of the
-       tiles or in any sync copy from the sequencer. The sync source starts at any time,
-       sends a period sync at every phase 0 and stops at any phase. The maintenance source
+       all tiles stay in lockstep. Every tile reads its memories in exactly the cycles the
+       model expects, and every read addresses the base sent with the last start or period
+       sync plus the step it issues next. No lockstep error is reported except after a stop
+       away from phase 0, which is a soft reset. This holds with one upset in any copy flop
+       of the tiles or in any sync or base copy from the sequencer. The sync source starts
+       at any time, sends a period sync at every phase 0 and stops at any phase. The bank
+       is free, but it is written only while the array is stopped and never in the cycle
+       before a start, so the base moves at least a cycle ahead of the start sync as it does
+       in the sequencer. The maintenance source
        gives a slot in the last phase of every running period and, while stopped, in any
        cycle without a start, with at least three cycles without a slot after each one and
        a free arm flag and address. All input links are free. Reset may come at any time.
@@ -510,7 +540,8 @@ from the sequencer.
      - unbounded
    * - ``array_cover``
      - as ``array``
-     - A sync copy upset while running followed by a period sync is reached.
+     - A sync copy upset while running followed by a period sync is reached, in 10 cycles,
+       and a read of bank 1 is reached, in 4 cycles.
      - ``smtbmc yices`` cover
      - depth 24
 
@@ -538,23 +569,27 @@ What the proofs leave out:
 * Reconfiguration with the derandomizer full is simulated only (``trig_derand_full``). The
   derandomizer is in the trigger raw-frame pipeline, outside both harnesses.
 * II is fixed at 8. Other periods are simulated only.
+* The tile memories have 16 words in place of 256, as described above.
 * In ``seq_cover`` no reset, soft reset or upset comes during the zeroing walk
-  (``RP_COVER_QUIET_INIT``), because the solver does not get through the 64 cycles with them
-  free. The ``seq`` proof has no such restriction.
+  (``RP_COVER_QUIET_INIT``), because the solver did not get through the walk of 64 cycles
+  with them free. This has not been tried again at 16 cycles. The ``seq`` proof has no such
+  restriction.
 * The array harness holds the ``zero`` flag of the maintenance sync low, so the zeroing walk
   after reset is not in the ``array`` proof. It is simulated in ``maint`` and ``array``.
   The armed flags that the array returns are left open there, and the ``seq`` harness leaves
   the sequencer's maintenance sync open, so the pointer hold is simulated only.
 * The configuration and the link settings are assumed constant outside ``INIT`` and
-  ``CONFIG``, as the configuration store enforces. The gain table port is idle, and the
-  edge links of the port are left open.
+  ``CONFIG``, as the configuration store enforces. The array harness likewise writes the
+  bank only while the array is stopped. The store itself is in neither harness, so no formal
+  task covers the refusal of a ``BANK`` write outside ``CONFIG`` or above 1. The gain table
+  port is idle, and the edge links of the port are left open.
 * The tag of a golden frame without a strobe is taken from the port output, not counted
   independently.
 * Upsets are injected into triplicated registers and sync copies only. Other flops, such as
   the tag register of the port and the datapath, are not upset. The configuration store,
   the decode register of the tile memories and the compute control registers rely on the
-  ``tmr`` proof, because each of them is an ``rp_tmr_reg`` whose voted output is all that its
-  neighbours read.
+  ``tmr`` and ``tmr_bank`` proofs, because each of them is an ``rp_tmr_reg`` whose voted
+  output is all that its neighbours read.
 
 The same properties are written as concurrent assertions, each file bound into its module:
 
@@ -570,7 +605,8 @@ The same properties are written as concurrent assertions, each file bound into i
      - ``array``, ``fe_seq``, ``top_*``, ``trig_*``
    * - ``dv/formal/rp_array_sva.sv``
      - all tile steps and run bits equal, a running tile at step 1 two cycles after a start
-       or period sync
+       or period sync, all tiles reading in the same cycles at the same address, and every
+       read at the base of the last start or period sync plus its step
      - ``array``, ``top_*``, ``trig_*``
    * - ``dv/formal/rp_sequencer_sva.sv``
      - shadow tokens as in the ``seq`` task, at any II
