@@ -555,10 +555,11 @@ with the shadow, that ``o_expect`` is high exactly in phase 0 of ``RUN``, and th
 frame is presented in phase 1. These hold at II 8 only, because the phase and period are
 compared with slices of the age.
 
-The target runs as many tasks at a time as the machine has cores, longest first. On a loaded
-machine the longest were ``seq_cover`` (341 s), ``array`` (92 s) and ``seq`` (71 s). The
-``seq_cover`` task is the longest, because its covers lie behind the zeroing walk, and it must
-stay under the 600 s limit of ``scripts/formal.sh``.
+The target runs as many tasks at a time as the machine has cores, longest first. With two
+tasks at a time, on a machine also busy with a simulation build, the whole target took 91 s.
+The tasks took 72 s (``array``), 65 s (``array_cover``), 27 s (``seq_cover``), 16 s
+(``seq``) and 1 s each (``tmr`` and ``tmr_bank``). Every task must stay under the 600 s
+limit of ``scripts/formal.sh``.
 
 What the proofs leave out:
 

@@ -5,8 +5,8 @@ out=${1:-build/formal}
 jobs=${2:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-600}
 sby_file=dv/formal/rp_formal.sby
-# Longest first, so that seq_cover does not run alone at the end
-tasks=(seq_cover array seq array_cover tmr tmr_bank)
+# Longest first, so that a long task does not run alone at the end
+tasks=(array array_cover seq_cover seq tmr tmr_bank)
 mkdir -p "$out"
 
 for tool in sby yosys yices-smt2; do
