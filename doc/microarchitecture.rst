@@ -122,8 +122,16 @@ The step rules of ``rp_tile_ctrl`` are written once, as a function of the run bi
 the voted syncs and II. Applied to the counter state, they give the next counter state and the
 lockstep error. To read one cycle ahead, they are applied again to the next state of the
 counter and to the sync copies at the tile input, which the copy registers take at the end of
-the cycle (``o_rd_en``, ``o_rd_step``). The read of the first application is the step issued
-in the cycle, and the assertions check that it equals the read-ahead of the cycle before. The
+the cycle (``o_rd_en``, ``o_rd_addr``). The read of the first application is the step issued
+in the cycle, and the assertions check that it equals the read-ahead of the cycle before.
+
+The read address is the bank base plus the step. The base arrives in three copies beside the
+syncs and is held in copy registers and voted like them. The sequencer moves it one cycle
+ahead of the period sync, so in the sync's arrival cycle, when the read of step 0 leaves, the
+copy registers already hold the new base. The read-ahead therefore adds the voted base of the
+copy registers to the next counter state, which does not depend on the sync inputs, and the
+sync at the input only selects between that sum and the base alone for step 0. No adder sits
+behind the broadcast inputs. The
 counter, the run bit and every output seen outside the tile keep the timing of the copy
 registers. The read address of step ``s`` wraps at II by compare. In the SRAM cycle of step
 II-1 the port is free for maintenance and the decode register loads an idle word.
@@ -651,8 +659,8 @@ size.
      - Floorplan
      - Macros
    * - ``rp_tile``
-     - die 900 x 660 um, pins on the left and right edges only
-     - two 64x64 SRAMs, the schedule RAM at the bottom and the weight RAM at the top
+     - die 900 x 770 um, pins on the left and right edges only
+     - two 256x64 SRAMs, the schedule RAM at the bottom and the weight RAM at the top
    * - ``rp_raw_pipe``
      - die 1480 x 640 um, pins on the left and right edges only
      - banks 0 and 2 (256x64 and 256x48) at the bottom, bank 1 (256x64) at the top
@@ -1188,11 +1196,15 @@ triplicated register.
      - in
      - ``ii_t``
      - voted II
-   * - ``o_rd_en``, ``o_rd_step``
+   * - ``i_sync_base``
+     - in
+     - ``mem_addr_t [2:0]``
+     - three copies of the bank base, from the cycle before the period sync
+   * - ``o_rd_en``, ``o_rd_addr``
      - out
-     - ``logic``, ``step_t``
-     - SRAM read of an execution step in this cycle and its step (never II-1), one cycle
-       before the step's issue cycle
+     - ``logic``, ``mem_addr_t``
+     - SRAM read of an execution step in this cycle and its word, base plus step (never
+       step II-1), one cycle before the step's issue cycle
    * - ``o_maint``
      - out
      - ``maint_t``
@@ -1230,7 +1242,7 @@ triplicated register.
      - Dir
      - Type
      - Description
-   * - ``i_rd_en``, ``i_rd_step``, ``i_maint``, ``i_maint_next``, ``i_running``,
+   * - ``i_rd_en``, ``i_rd_addr``, ``i_maint``, ``i_maint_next``, ``i_running``,
        ``i_running_next``
      - in
      -
@@ -1652,6 +1664,11 @@ simulator refuse a ``link`` line with a nonzero delay.
      - out
      - ``maint_t [2:0]``
      - registered copies of the maintenance sync; ``INIT`` ends with the last zeroing slot
+   * - ``o_sync_base``
+     - out
+     - ``mem_addr_t [2:0]``
+     - registered copies of the bank base, 128 times the configured bank, kept processes
+       like the sync copies
    * - ``o_eg_cap``
      - out
      - ``logic [1:0]``
