@@ -83,7 +83,17 @@ function automatic logic [GOLDEN_CODE_W-1:0] bd_read_golden(int k);
 endfunction
 
 // TILE MEMORIES
-task automatic bd_write_mem(int tile, bit weight, int addr, logic [63:0] word);
+// ADDR is a step of BANK, which is word BANK_DEPTH * BANK + ADDR of the memory. With the
+// default bank 0, ADDR is the word address itself, 0 to MEM_DEPTH-1.
+function automatic int bd_word(int bank, int addr);
+  int word = BANK_DEPTH * bank + addr;
+  if (bank < 0 || bank >= BANKS || addr < 0 || word >= MEM_DEPTH)
+    $fatal(1, "FAIL: no tile memory word %0d of bank %0d", addr, bank);
+  return word;
+endfunction
+
+task automatic bd_write_mem(int tile, bit weight, int addr, logic [63:0] word, int bank = 0);
+  addr = bd_word(bank, addr);
   case (tile)
     0: `RP_BD_TILE_WRITE(0, 0)
     1: `RP_BD_TILE_WRITE(0, 1)
@@ -105,8 +115,9 @@ task automatic bd_write_mem(int tile, bit weight, int addr, logic [63:0] word);
   endcase
 endtask
 
-function automatic logic [63:0] bd_read_mem(int tile, bit weight, int addr);
+function automatic logic [63:0] bd_read_mem(int tile, bit weight, int addr, int bank = 0);
   logic [63:0] word;
+  addr = bd_word(bank, addr);
   case (tile)
     0: `RP_BD_TILE_READ(0, 0)
     1: `RP_BD_TILE_READ(0, 1)

@@ -6,7 +6,7 @@ localparam int CAMPAIGN_CLASSES = 5;
 localparam int CLASS_SRAM_SINGLE = 3;
 localparam int CLASS_SRAM_DOUBLE = 4;
 localparam int TABLE_REHIT_GAP = 20000;
-localparam int SCRUB_PASS = 256;  // maintenance slots for one pass over both memories
+localparam int JUDGE_MARGIN = 2000;  // cycles kept after the last scrub deadline for the drain and the report
 
 string campaign_label[CAMPAIGN_CLASSES] = '{"control", "configuration", "datapath", "SRAM single", "SRAM double"};
 int campaign_count[CAMPAIGN_CLASSES];
@@ -14,6 +14,9 @@ longint assertions_back = -1;
 int doubles_executed;
 int doubles_scrubbed;
 int doubles_missed;
+int doubles_late;  // scrub-only double errors whose pass bound ended after the traffic
+longint campaign_stop = -1;  // end of the upsets and of the traffic
+longint scrub_deadline = -1;  // latest pass bound of a scrub-only double error
 bit scrub_busy;  // a double error waits for scrub
 bit exec_double_live;
 int exec_increments;  // ECC_UNCORRECTED counts caused by executed double errors
@@ -66,6 +69,8 @@ task automatic campaign_flop(int class_sel, ref longint table_hit[int], input lo
 endtask
 
 // TILE MEMORIES
+// ADDR is a word address, 0 to MEM_DEPTH-1. A word is executed when it lies in the active bank
+// below step II-1; every other word, in either bank, is read by scrub alone.
 // A double error in an executed word flags the frames in flight and is then repaired
 task automatic double_executed(int tile, bit weight, int addr, logic [MEM_W-1:0] flips);
   longint avoid[$];
@@ -73,8 +78,9 @@ task automatic double_executed(int tile, bit weight, int addr, logic [MEM_W-1:0]
   longint clean;
   logic [MEM_W-1:0] original;
   int counted;
+  int step = addr - BANK_DEPTH * active_bank;
 
-  avoid.push_back(exec_cycle(0, addr) - 2);
+  avoid.push_back(exec_cycle(0, step) - 2);
   plant = safe_cycle(cycle + 1, avoid);
   clean = safe_cycle(plant + cfg_ii, avoid);
   wait_until(plant);
@@ -83,8 +89,8 @@ task automatic double_executed(int tile, bit weight, int addr, logic [MEM_W-1:0]
   original = bd_read_mem(tile, weight, addr);
   bd_write_mem(tile, weight, addr, original ^ flips);
   for (longint p = (plant - slot(0)) / cfg_ii - 1; p <= (clean - slot(0)) / cfg_ii + 1; p++)
-    if (exec_cycle(int'(p), addr) - 2 >= plant && exec_cycle(int'(p), addr) - 2 < clean)
-      sb.add_ecc_execution(exec_cycle(int'(p), addr));
+    if (exec_cycle(int'(p), step) - 2 >= plant && exec_cycle(int'(p), step) - 2 < clean)
+      sb.add_ecc_execution(exec_cycle(int'(p), step));
   wait_until(clean);
   bd_write_mem(tile, weight, addr, original);
   repeat (2 * SAFE_DISTANCE) @(negedge clk);
@@ -94,13 +100,20 @@ task automatic double_executed(int tile, bit weight, int addr, logic [MEM_W-1:0]
 endtask
 
 // A double error in a word that only scrub reads must be counted within one scrub pass. Counts
-// from executed double errors in the meantime are taken off.
+// from executed double errors in the meantime are taken off. The check keeps its whole pass
+// bound even when that ends after the traffic: the array stays in RUN, so scrub goes on one slot
+// a period, and the campaign waits for it. A bound that the watchdog would cut is a failure.
 task automatic double_scrubbed(int tile, bit weight, int addr, logic [MEM_W-1:0] flips);
   logic [MEM_W-1:0] original = bd_read_mem(tile, weight, addr);
   int start = bd_counter(CNT_ECC_UNCORRECTED) - exec_increments;
   longint limit = cycle + longint'(SCRUB_PASS + 2) * cfg_ii;
   bit found = 0;
 
+  if (limit > scrub_deadline) scrub_deadline = limit;
+  if (campaign_stop >= 0 && limit > campaign_stop) doubles_late++;
+  sb.check(max_cycles <= 0 || limit + JUDGE_MARGIN < max_cycles,
+           $sformatf("double error in tile %0d word %0d planted at cycle %0d: its pass bound ends at cycle %0d, after the watchdog at %0d",
+                     tile, addr, cycle, limit, max_cycles));
   @(negedge clk);
   bd_write_mem(tile, weight, addr, original ^ flips);
   while (!found && cycle < limit) begin
@@ -127,10 +140,10 @@ task automatic tile_upset(bit double_error, ref longint sram_hit[string]);
   do begin
     tile = $urandom_range(0, TILES - 1);
     weight = 1'($urandom_range(0, 1));
-    addr = $urandom_range(0, STEPS - 1);
+    addr = $urandom_range(0, MEM_DEPTH - 1);
     key = $sformatf("%0d/%0d/%0d", tile, weight, addr);
-  end while ((sram_hit.exists(key) && cycle - sram_hit[key] < SRAM_REHIT_GAP) ||
-             (double_error && scrub_busy && addr >= cfg_ii - 1));
+  end while ((sram_hit.exists(key) && cycle - sram_hit[key] < tile_rehit_gap()) ||
+             (double_error && scrub_busy && !executed_word(addr)));
   sram_hit[key] = cycle;
   width = weight ? WGT_DATA_W + WGT_ECC_W : SCHED_DATA_W + SCHED_ECC_W;
   flips = bit_flips(double_error ? 2 : 1, width);
@@ -139,7 +152,7 @@ task automatic tile_upset(bit double_error, ref longint sram_hit[string]);
   if (!double_error) begin
     @(negedge clk);
     bd_write_mem(tile, weight, addr, bd_read_mem(tile, weight, addr) ^ flips);
-  end else if (addr < cfg_ii - 1) double_executed(tile, weight, addr, flips);
+  end else if (executed_word(addr)) double_executed(tile, weight, addr, flips);
   else begin
     scrub_busy = 1;
     fork
@@ -157,6 +170,7 @@ task automatic campaign_run(longint stop, longint hold);
   longint sram_hit[string];
   longint table_hit[int];
 
+  campaign_stop = stop;
   while (cycle + UPSET_SPACING < stop) begin
     int class_sel = $urandom_range(0, CAMPAIGN_CLASSES - 1);
     repeat (UPSET_SPACING - 1) @(negedge clk);
@@ -174,6 +188,8 @@ task automatic campaign_report();
   sb.check(alarm === (doubles_executed > 0), $sformatf("alarm %b after %0d executed double errors", alarm, doubles_executed));
   $display("tile double errors: %0d in executed words (%0d uncorrectable executions booked), %0d found by scrub, %0d missed",
            doubles_executed, sb.ecc_exec.size(), doubles_scrubbed, doubles_missed);
+  $display("tile double errors: %0d read by scrub alone had a pass bound of %0d periods past the end of the traffic at cycle %0d; the last bound ended at cycle %0d and every one was waited for",
+           doubles_late, SCRUB_PASS + 2, campaign_stop, scrub_deadline);
   $display("flop list: %0d registers, %0d control, %0d configuration and %0d datapath bits", FLOP_REGS,
            FLOP_CLASS_BITS[FLOP_CLASS_CONTROL], FLOP_CLASS_BITS[FLOP_CLASS_CONFIG], FLOP_CLASS_BITS[FLOP_CLASS_DATAPATH]);
 endtask

@@ -266,7 +266,7 @@ task automatic golden_bring_up();
   golden_run_start = cycle + 3;
   golden_modelled = cycle;
   rp_model_table_reset();
-  wait_state(SEQ_CONFIG, 200, "end of INIT");
+  wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
   load_configuration();
   load_golden(golden_cells);
   for (int k = 0; k < FE_WORDS; k++) begin

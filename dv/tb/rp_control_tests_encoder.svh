@@ -96,7 +96,7 @@ task automatic cut_on_word(int word);
   rst_n = 1;
 
   // INIT with reset values and a quiet uplink
-  wait_state(SEQ_CONFIG, 200, "end of INIT after reset");
+  wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT after reset");
   check_core_config(8'(CTRL_RESET), II_RESET, 0, 0, reset_links(), $sformatf("word %0d, after reset", word));
   check_counter(CNT_DROPPED, 0, "DROPPED");
   uplink_quiet = 0;
@@ -159,7 +159,7 @@ task automatic test_drain_stop();
   u_i2c.half = 8;
   u_i2c.negedge_drive = 1;
   apply_reset(4);
-  wait_state(SEQ_CONFIG, 200, "end of INIT");
+  wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
   load_configuration();
 
   // Bus time of a one-byte write, from a CTRL write that keeps its value
@@ -265,7 +265,7 @@ task automatic test_reset_sync_upset();
   u_up.flush();
   repeat (2) @(negedge clk);
   rst_n = 1;
-  wait_state(SEQ_CONFIG, 200, "end of INIT after reset");
+  wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT after reset");
   uplink_quiet = 0;
   sb.check(quiet_violations == 0, $sformatf("%0d uplink words after reset", quiet_violations));
   load_configuration();
@@ -313,9 +313,10 @@ task automatic response_command(bit write, int addr, int index, int bit_sel, int
     sb.check(bd_read_mem(RESPONSE_TILE, 1, addr) == expected,
              $sformatf("%s: weight word %0d holds %h, written %h", what, addr, bd_read_mem(RESPONSE_TILE, 1, addr),
                        expected));
-    wgt_image[RESPONSE_TILE][addr] = expected;
+    if (addr < STEPS) wgt_image[RESPONSE_TILE][addr] = expected;
   end else begin
-    logic [SCHED_DATA_W-1:0] expected = sched_image[RESPONSE_TILE][addr][SCHED_DATA_W-1:0];
+    logic [MEM_W-1:0] code = image_word(RESPONSE_TILE, 0, addr);
+    logic [SCHED_DATA_W-1:0] expected = code[SCHED_DATA_W-1:0];
     logic [STAGING_W-1:0] seen = '0;
     host_fetch(ADDR_MEM_DATA_FIRST, SCHED_DATA_BYTES, "staging bytes");
     for (int k = 0; k < SCHED_DATA_BYTES; k++) seen[8*k+:8] = u_i2c.data_buf[k];
@@ -331,7 +332,7 @@ task automatic test_mem_response_upset();
   u_i2c.half = 8;
   u_i2c.negedge_drive = 1;
   apply_reset(4);
-  wait_state(SEQ_CONFIG, 200, "end of INIT");
+  wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
   load_configuration();
   response_flops(flops);
   sb.check(flops.size() > 0, "no done or refused response flop in the flop list");
@@ -345,7 +346,7 @@ task automatic test_mem_response_upset();
       // Command in flight
       for (int offset = RESPONSE_OFFSET_FIRST; offset <= RESPONSE_OFFSET_LAST; offset++) begin
         bit write = commands % 2 == 1;
-        response_command(write, $urandom_range(0, STEPS - 1), flops[i], b, offset,
+        response_command(write, $urandom_range(0, MEM_DEPTH - 1), flops[i], b, offset,
                          $sformatf("%s %s, upset at S %0d", write ? "write" : "read", name, offset));
         commands++;
       end
@@ -355,7 +356,7 @@ task automatic test_mem_response_upset();
       flip_flop(flops[i], b);
       repeat (RESPONSE_IDLE_GAP) @(negedge clk);
       check_mem_answer($sformatf("idle %s, last answer", name));
-      response_command(0, $urandom_range(0, STEPS - 1), flops[i], b, RESPONSE_OFFSET_LAST + 1,
+      response_command(0, $urandom_range(0, MEM_DEPTH - 1), flops[i], b, RESPONSE_OFFSET_LAST + 1,
                        $sformatf("read after idle %s", name));
       commands++;
     end

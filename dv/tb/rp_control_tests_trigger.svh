@@ -13,7 +13,7 @@ task automatic test_reset_sync_upset();
   frames = reset_sync_frames(flops);
 
   apply_reset(4);
-  wait_state(SEQ_CONFIG, 200, "end of INIT");
+  wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
   load_configuration();
   set_scorer(1, 60, ctrl_signed[CTRL_LATENT_SIGNED]);
   for (int i = 0; i < SCORER_BYTES; i++) scorer[i] = u_i2c.data_buf[i];
@@ -48,7 +48,7 @@ task automatic test_reset_sync_upset();
   u_ro.flush();
   repeat (2) @(negedge clk);
   rst_n = 1;
-  wait_state(SEQ_CONFIG, 200, "end of INIT after reset");
+  wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT after reset");
   host_fetch(ADDR_SCORE_MEAN_FIRST, SCORER_BYTES, "scorer after reset");
   for (int i = 0; i < SCORER_BYTES; i++)
     sb.check(u_i2c.data_buf[i] == 0, $sformatf("scorer register %h reads %h after reset", ADDR_SCORE_MEAN_FIRST + i,

@@ -71,15 +71,23 @@
     value = {data[1], data[0]};
   endtask
 
+  // MEM_ADDR of word ADDR of BANK: for a tile memory bit 7 is the bank, the tables take ADDR alone
+  function automatic logic [7:0] mem_addr_byte(logic [1:0] kind, int addr, int bank);
+    if (kind == MEM_KIND_SCHED || kind == MEM_KIND_WGT) return 8'(bd_word(bank, addr));
+    return 8'(addr);
+  endfunction
+
+  byte unsigned mem_status_seen;  // MEM_STATUS after the last host_read_mem
+
   // Writes one memory word through the staging bytes and checks MEM_STATUS
-  task automatic host_write_mem(logic [1:0] kind, int tile, int addr, logic [255:0] data, int width);
+  task automatic host_write_mem(logic [1:0] kind, int tile, int addr, logic [255:0] data, int width, int bank = 0);
     byte unsigned bytes[$];
     byte unsigned status;
     for (int k = 0; k < (width + 7) / 8; k++) bytes.push_back(data[8*k+:8]);
     host_write(ADDR_MEM_DATA_FIRST, bytes, "staging bytes");
     bytes.delete();
     bytes.push_back({kind, 4'(tile)});
-    bytes.push_back(8'(addr));
+    bytes.push_back(mem_addr_byte(kind, addr, bank));
     bytes.push_back(8'(1 << MEM_CMD_WRITE));
     host_write(ADDR_MEM_TARGET, bytes, "memory command");
     host_read_byte(ADDR_MEM_STATUS, status);
@@ -87,16 +95,18 @@
              $sformatf("memory write kind %0d tile %0d word %0d: MEM_STATUS %b", kind, tile, addr, status));
   endtask
 
-  task automatic host_read_mem(logic [1:0] kind, int tile, int addr, int width, output logic [255:0] data);
+  task automatic host_read_mem(logic [1:0] kind, int tile, int addr, int width, output logic [255:0] data,
+                               input int bank = 0);
     byte unsigned bytes[$];
     byte unsigned status;
     bytes.push_back({kind, 4'(tile)});
-    bytes.push_back(8'(addr));
+    bytes.push_back(mem_addr_byte(kind, addr, bank));
     bytes.push_back(8'(1 << MEM_CMD_READ));
     host_write(ADDR_MEM_TARGET, bytes, "memory read command");
     host_read_byte(ADDR_MEM_STATUS, status);
     sb.check(status[MEM_STATUS_DONE] && !status[MEM_STATUS_REFUSED],
              $sformatf("memory read kind %0d tile %0d word %0d: MEM_STATUS %b", kind, tile, addr, status));
+    mem_status_seen = status;
     host_read(ADDR_MEM_DATA_FIRST, MEM_DATA_BYTES, bytes);
     data = '0;
     foreach (bytes[k]) data[8*k+:8] = bytes[k];

@@ -1,5 +1,9 @@
   localparam int GAIN_CODE_W = 153;
   localparam int SAFE_DISTANCE = 3;  // cycles kept between a backdoor write and the event it must not race
+  // INIT zeroes all MEM_DEPTH words, one a cycle, after the release of reset
+  localparam int INIT_LIMIT = MEM_DEPTH + 136;
+  // A full scrub pass over both memories of both banks, in maintenance slots (one a period while running)
+  localparam int SCRUB_PASS = 4 * MEM_DEPTH;
 
   // CLOCK AND RESET
   logic clk = 0;
@@ -43,6 +47,7 @@
   logic [7:0] ctrl_signed;
 
   longint armed_strobe;  // cycle 0 of the frame accepted in ARMED
+  int active_bank;  // BANK as the bench last set it
 
   // CONFIGURATION FILE
   function automatic void read_cfg(string path);
@@ -113,17 +118,46 @@
   task automatic apply_reset(int cycles);
     @(negedge clk);
     rst_n = 0;
+    active_bank = 0;
     repeat (cycles) @(negedge clk);
     rst_n = 1;
   endtask
 
-  task automatic load_configuration();
-    @(negedge clk);
+  // The image of the case into BANK of every tile memory, step s at word BANK_DEPTH * BANK + s
+  task automatic load_tiles(int bank);
     for (int t = 0; t < TILES; t++)
       for (int s = 0; s < STEPS; s++) begin
-        bd_write_mem(t, 0, s, sched_image[t][s]);
-        bd_write_mem(t, 1, s, wgt_image[t][s]);
+        bd_write_mem(t, 0, s, sched_image[t][s], bank);
+        bd_write_mem(t, 1, s, wgt_image[t][s], bank);
       end
+  endtask
+
+  // Tile words of BANK against the image of the case, every word past the image being zero
+  function automatic int tiles_differ(int bank);
+    int bad = 0;
+    for (int t = 0; t < TILES; t++)
+      for (int s = 0; s < BANK_DEPTH; s++) begin
+        if (bd_read_mem(t, 0, s, bank) != (s < STEPS ? sched_image[t][s] : '0)) bad++;
+        if (bd_read_mem(t, 1, s, bank) != (s < STEPS ? wgt_image[t][s] : '0)) bad++;
+      end
+    return bad;
+  endfunction
+
+  // Word ADDR of a tile memory with only the case loaded into bank 0: its image, or zero
+  function automatic logic [MEM_W-1:0] image_word(int tile, bit weight, int addr);
+    if (addr >= STEPS) return '0;
+    return weight ? wgt_image[tile][addr] : sched_image[tile][addr];
+  endfunction
+
+  // Word ADDR of a tile memory is executed in the active bank
+  function automatic bit executed_word(int addr);
+    return addr >= BANK_DEPTH * active_bank && addr - BANK_DEPTH * active_bank < cfg_ii - 1;
+  endfunction
+
+  // Loads the tiles into BANK (the bank is not selected here) and every setting by backdoor
+  task automatic load_configuration(int bank = 0);
+    @(negedge clk);
+    load_tiles(bank);
     for (int k = 0; k < FE_WORDS; k++) bd_write_gain(k, gain_image[k]);
     bd_write_datapath(cfg_ii, cfg_egress_periods, cfg_egress_step);
     bd_write_links(cfg_link);

@@ -69,7 +69,7 @@ task automatic raw_upset(bit double_error, ref longint hit[int]);
 endtask
 
 task automatic campaign_sram(bit double_error, ref longint sram_hit[string]);
-  int tile_bits = TILES * STEPS * TILE_WORD_BITS;
+  int tile_bits = TILES * MEM_DEPTH * TILE_WORD_BITS;
   int raw_bits = RAW_DEPTH * RAW_ROW_W;
   if ($urandom_range(0, tile_bits + raw_bits - 1) < raw_bits) raw_upset(double_error, raw_hit);
   else tile_upset(double_error, sram_hit);

@@ -6,8 +6,15 @@
 localparam int UPSET_SPACING = 500;
 localparam int UPSET_CYCLES = 200000;
 // A word hit again before scrub has repaired it would hold a double error, which this
-// campaign does not cover, so a word is hit at most once in this window.
+// campaign does not cover, so a word is hit at most once in this window. A tile word that is
+// not executed is repaired only by scrub, whose pass over both banks of both memories takes up
+// to SCRUB_PASS periods, so a tile word waits at least that long (tile_rehit_gap).
 localparam int SRAM_REHIT_GAP = 20000;
+
+function automatic longint tile_rehit_gap();
+  longint pass = longint'(SCRUB_PASS + 4) * cfg_ii;
+  return pass > SRAM_REHIT_GAP ? pass : SRAM_REHIT_GAP;
+endfunction
 
 int upset_count[string];
 
@@ -127,9 +134,9 @@ task automatic inject_upset(ref longint sram_hit[string]);
       string key;
       do begin
         weight = 1'($urandom_range(0, 1));
-        addr = $urandom_range(0, STEPS - 1);
+        addr = $urandom_range(0, MEM_DEPTH - 1);
         key = $sformatf("%0d/%0d/%0d", tile, weight, addr);
-      end while (sram_hit.exists(key) && cycle - sram_hit[key] < SRAM_REHIT_GAP);
+      end while (sram_hit.exists(key) && cycle - sram_hit[key] < tile_rehit_gap());
       sram_hit[key] = cycle;
       width = weight ? WGT_DATA_W + WGT_ECC_W : SCHED_DATA_W + SCHED_ECC_W;
       word = bd_read_mem(tile, weight, addr);

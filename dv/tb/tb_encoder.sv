@@ -68,6 +68,7 @@ module tb_encoder;
   );
 
   `include "rp_tb_host.svh"
+  `include "rp_bank.svh"
   `include "rp_flop_list.svh"
 
   // TEST STATE
@@ -81,7 +82,7 @@ module tb_encoder;
   // SEQUENCING HELPERS
   task automatic bring_up();
     apply_reset(4);
-    wait_state(SEQ_CONFIG, 200, "end of INIT");
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
     load_configuration();
     arm();
   endtask
@@ -427,7 +428,7 @@ module tb_encoder;
 
     // Strobes right after reset and in INIT are dropped
     u_fe.stray_strobes(released + 2, 3);
-    wait_state(SEQ_CONFIG, 200, "end of INIT after reset");
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT after reset");
     check_counter(CNT_DROPPED, 3, "DROPPED");
     load_configuration();
     uplink_quiet = 0;
@@ -649,7 +650,7 @@ module tb_encoder;
     repeat (3) @(negedge clk);
     rst_n = 1;
 
-    wait_state(SEQ_CONFIG, 200, "end of INIT after reset");
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT after reset");
     uplink_quiet = 0;
     sb.check(quiet_violations == 0, $sformatf("%0d uplink words after reset", quiet_violations));
     load_configuration();
@@ -673,7 +674,7 @@ module tb_encoder;
 
     u_i2c.half = 8;
     apply_reset(4);
-    wait_state(SEQ_CONFIG, 200, "end of INIT");
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
 
     // REGISTERS
     bytes = '{8'(cfg_ii), 8'(cfg_egress_periods), 8'(cfg_egress_step)};
@@ -791,10 +792,9 @@ module tb_encoder;
     check_counter(CNT_DROPPED, 0, "DROPPED");
     check_counter(CNT_TAG_ERRORS, 0, "TAG_ERRORS");
     check_counter(CNT_LOCKSTEP_ERRORS, 0, "LOCKSTEP_ERRORS");
-    for (int t = 0; t < TILES; t++)
-      for (int s = 0; s < STEPS; s++)
-        sb.check(bd_read_mem(t, 0, s) == sched_image[t][s] && bd_read_mem(t, 1, s) == wgt_image[t][s],
-                 $sformatf("%s: tile %0d word %0d changed by soft reset", when, t, s));
+    sb.check(tiles_differ(0) == 0 && tiles_differ(1) == 0,
+             $sformatf("%s: %0d words of bank 0 and %0d of bank 1 changed by soft reset", when, tiles_differ(0),
+                       tiles_differ(1)));
     sb.check(`RP_BD_CFG.u_ii.copy0_r == cfg_ii && `RP_BD_CFG.u_egress_step.copy0_r == cfg_egress_step &&
              `RP_BD_CFG.u_egress_periods.copy0_r == cfg_egress_periods, $sformatf("%s: datapath registers changed", when));
   endtask
@@ -975,7 +975,7 @@ module tb_encoder;
     u_i2c.half = 8;
     u_i2c.negedge_drive = 1;
     apply_reset(4);
-    wait_state(SEQ_CONFIG, 200, "end of INIT");
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
     load_configuration();
     load_golden(cells);
     begin
@@ -1068,12 +1068,12 @@ module tb_encoder;
           // Every other word keeps its contents, and the planted one is repaired within three periods
           wait_until(slot(period + 3));
           clean = 1;
-          for (int s = 0; s < STEPS; s++) begin
-            if (s != addr && bd_read_mem(TILE, 0, s) != sched_image[TILE][s]) begin
+          for (int s = 0; s < MEM_DEPTH; s++) begin
+            if (s != addr && bd_read_mem(TILE, 0, s) != image_word(TILE, 0, s)) begin
               clean = 0;
               sb.check(0, $sformatf("bit %0d, offset %0d: schedule word %0d changed to %h", b, offset, s, bd_read_mem(TILE, 0, s)));
             end
-            if (bd_read_mem(TILE, 1, s) != wgt_image[TILE][s]) begin
+            if (bd_read_mem(TILE, 1, s) != image_word(TILE, 1, s)) begin
               clean = 0;
               sb.check(0, $sformatf("bit %0d, offset %0d: weight word %0d changed to %h", b, offset, s, bd_read_mem(TILE, 1, s)));
             end
@@ -1127,7 +1127,7 @@ module tb_encoder;
     u_i2c.half = 8;
     u_i2c.negedge_drive = 1'b1;
     apply_reset(4);
-    wait_state(SEQ_CONFIG, 200, "end of INIT");
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
 
     // The netlist testbench loads the same words into the SRAM macros at this line.
     if (vector_stim != 0) $fdisplay(vector_stim, "load");
@@ -1154,6 +1154,206 @@ module tb_encoder;
       $fclose(vector_expect);
       vector_stim = 0;
     end
+  endtask
+
+  // PROGRAM BANKS
+  function automatic void bank_case_selected();
+    check_image_codes();
+  endfunction
+
+  // Frames of the selected case on the active bank, started and stopped over I2C
+  task automatic run_bank(string label);
+    int packets = sb.packets;
+    host_arm();
+    u_fe.run(BANK_FRAMES);
+    drain();
+    sb.check(sb.pending.size() == 0 && sb.packets - packets == BANK_FRAMES,
+             $sformatf("%s: %0d packets for %0d frames", label, sb.packets - packets, BANK_FRAMES));
+    host_stop({"stop after ", label});
+    $display("cycle %0d: %s: %0d frames on bank %0d, bit-exact", cycle, label, BANK_FRAMES, active_bank);
+  endtask
+
+  // Network A in bank 0 and network B in bank 1, run A, B and A again without loading the
+  // memories again; the settings of each are written over I2C with the bank
+  task automatic test_bank_select();
+    localparam int HOST_TILE = 5;
+
+    u_i2c.half = 8;
+    apply_reset(4);
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
+    sb.check(nonzero_words() == 0, $sformatf("%0d tile words not zero after INIT", nonzero_words()));
+    check_bank_reads(0, "after reset");
+
+    // B into bank 1, two words of one tile over I2C
+    select_case(net_b_path, cfg_b_path);
+    load_tiles(1);
+    host_bank1_words(HOST_TILE);
+    sb.check(tiles_differ(1) == 0, $sformatf("%0d words of bank 1 differ from %s", tiles_differ(1), cfg_b_path));
+
+    // A into bank 0 with its settings by backdoor
+    select_case(net_path, cfg_path);
+    load_configuration(0);
+    sb.check(tiles_differ(0) == 0, $sformatf("%0d words of bank 0 differ from %s", tiles_differ(0), cfg_path));
+    check_bank_reads(0, "bank 0 loaded");
+    run_bank("network A on bank 0");
+
+    select_case(net_b_path, cfg_b_path);
+    host_write_settings(1);
+    check_bank_reads(1, "BANK 1 written");
+    run_bank("network B on bank 1");
+    sb.check(tiles_differ(1) == 0, $sformatf("%0d words of bank 1 changed by the run", tiles_differ(1)));
+
+    select_case(net_path, cfg_path);
+    host_write_settings(0);
+    check_bank_reads(0, "BANK 0 written again");
+    sb.check(tiles_differ(0) == 0, $sformatf("%0d words of bank 0 changed while bank 1 ran", tiles_differ(0)));
+    run_bank("network A on bank 0 again");
+
+    check_counter(CNT_LOCKSTEP_ERRORS, 0, "LOCKSTEP_ERRORS");
+    check_counter(CNT_ECC_CORRECTED, 0, "ECC_CORRECTED");
+    check_counter(CNT_ECC_UNCORRECTED, 0, "ECC_UNCORRECTED");
+    check_counter(CNT_DROPPED, 0, "DROPPED");
+    sb.check(sb.ecc_flagged == 0 && alarm === 1'b0, $sformatf("%0d frames with the ECC flag, alarm %b", sb.ecc_flagged,
+                                                             alarm));
+  endtask
+
+  // BANK writes refused in RUN and above 1, frames unaffected
+  task automatic test_bank_refused();
+    byte unsigned refused_values[3] = '{8'd2, 8'h81, 8'hFF};
+
+    bit traffic_stop = 0;
+
+    u_i2c.half = 8;
+    bring_up();
+    fork
+      while (!traffic_stop) u_fe.run(1);
+      begin
+        wait_until(slot(8));
+        host_write_byte(ADDR_BANK, 8'd1, "BANK 1 in RUN");
+        sb.check(bd_state() == SEQ_RUN, $sformatf("state %0d at the BANK write, expected RUN", bd_state()));
+        check_bank_reads(0, "BANK 1 written in RUN");
+        check_refused(1, "BANK 1 written in RUN");
+        host_write_byte(ADDR_BANK, 8'd0, "BANK 0 in RUN");
+        check_bank_reads(0, "BANK 0 written in RUN");
+        check_refused(1, "BANK 0 written in RUN");
+        repeat (4 * cfg_ii) @(negedge clk);
+        traffic_stop = 1;
+      end
+    join
+    drain();
+    check_counter(CNT_LOCKSTEP_ERRORS, 0, "LOCKSTEP_ERRORS");
+    host_stop("stop after the writes in RUN");
+
+    // Values above 1 in CONFIG
+    foreach (refused_values[i]) begin
+      host_write_byte(ADDR_BANK, refused_values[i], "BANK out of range");
+      check_bank_reads(0, $sformatf("BANK %h written in CONFIG", refused_values[i]));
+      check_refused(1, $sformatf("BANK %h written in CONFIG", refused_values[i]));
+    end
+    host_write_byte(ADDR_BANK, 8'd1, "BANK 1 in CONFIG");
+    check_bank_reads(1, "BANK 1 written in CONFIG");
+    check_refused(0, "BANK 1 written in CONFIG");
+    host_write_byte(ADDR_BANK, 8'h03, "BANK 3 in CONFIG");
+    check_bank_reads(1, "BANK 3 written over BANK 1");
+    check_refused(1, "BANK 3 written over BANK 1");
+    host_write_byte(ADDR_BANK, 8'd0, "BANK 0 in CONFIG");
+    check_bank_reads(0, "BANK 0 written in CONFIG");
+    check_refused(0, "BANK 0 written in CONFIG");
+
+    run_bank("bank 0 after the refused writes");
+    check_counter(CNT_ECC_UNCORRECTED, 0, "ECC_UNCORRECTED");
+  endtask
+
+  // A single and a double error planted in bank 1 while bank 0 runs: scrub finds both within
+  // its pass bound, repairs the single one and counts the double one, and no frame is flagged
+  task automatic test_bank_scrub();
+    localparam int SINGLE_TILE = 3;
+    localparam int DOUBLE_TILE = 12;
+    int single_step = -1;
+    int double_step = BANK_DEPTH - 1;  // the last word of the memory
+    logic [MEM_W-1:0] single_clean;
+    logic [MEM_W-1:0] double_clean;
+    logic [MEM_W-1:0] single_flip;
+    logic [MEM_W-1:0] double_flips;
+    int corrected_before;
+    int uncorrected_before;
+    longint planted;
+    longint limit;
+    longint found_single = -1;
+    longint repaired = -1;
+    longint found_double = -1;
+    bit traffic_stop = 0;
+    logic [255:0] data;
+    byte unsigned status;
+
+    u_i2c.half = 8;
+    apply_reset(4);
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
+    select_case(net_b_path, cfg_b_path);
+    load_tiles(1);
+    for (int s = 0; s < STEPS && single_step < 0; s++) if (sched_image[SINGLE_TILE][s] != '0) single_step = s;
+    sb.check(single_step >= 0, $sformatf("tile %0d of %s has no schedule word", SINGLE_TILE, cfg_b_path));
+    if (single_step < 0) finish_test();
+    single_clean = bd_read_mem(SINGLE_TILE, 0, single_step, 1);
+    double_clean = bd_read_mem(DOUBLE_TILE, 1, double_step, 1);
+    single_flip = bit_flips(1, SCHED_DATA_W + SCHED_ECC_W);
+    double_flips = bit_flips(2, WGT_DATA_W + WGT_ECC_W);
+
+    select_case(net_path, cfg_path);
+    load_configuration(0);
+    arm();
+    fork
+      while (!traffic_stop) u_fe.run(1);
+      begin
+        wait_until(slot(4) + cfg_ii / 2);
+        corrected_before = bd_counter(CNT_ECC_CORRECTED);
+        uncorrected_before = bd_counter(CNT_ECC_UNCORRECTED);
+        bd_write_mem(SINGLE_TILE, 0, single_step, single_clean ^ single_flip, 1);
+        bd_write_mem(DOUBLE_TILE, 1, double_step, double_clean ^ double_flips, 1);
+        planted = cycle;
+        limit = planted + longint'(SCRUB_PASS + 2) * cfg_ii;
+        $display("cycle %0d: bank 1 schedule word %0d of tile %0d flipped by %h, weight word %0d of tile %0d by %h", cycle,
+                 single_step, SINGLE_TILE, single_flip, double_step, DOUBLE_TILE, double_flips);
+        while ((found_single < 0 || repaired < 0 || found_double < 0) && cycle < limit + 4 * cfg_ii) begin
+          @(negedge clk);
+          if (found_single < 0 && bd_counter(CNT_ECC_CORRECTED) > corrected_before) found_single = cycle;
+          if (repaired < 0 && bd_read_mem(SINGLE_TILE, 0, single_step, 1) == single_clean) repaired = cycle;
+          if (found_double < 0 && bd_counter(CNT_ECC_UNCORRECTED) > uncorrected_before) found_double = cycle;
+        end
+        repeat (4 * cfg_ii) @(negedge clk);
+        traffic_stop = 1;
+      end
+    join
+    drain();
+
+    $display("single error counted after %0d periods, repaired after %0d; double error counted after %0d periods (bound %0d)",
+             found_single < 0 ? -1 : (found_single - planted) / cfg_ii, repaired < 0 ? -1 : (repaired - planted) / cfg_ii,
+             found_double < 0 ? -1 : (found_double - planted) / cfg_ii, SCRUB_PASS);
+    sb.check(found_single >= 0 && found_single <= limit,
+             $sformatf("single error in bank 1 not counted within %0d periods", SCRUB_PASS + 2));
+    sb.check(repaired >= 0 && repaired <= limit + 3 * cfg_ii,
+             $sformatf("single error in bank 1 not repaired within %0d periods", SCRUB_PASS + 5));
+    sb.check(found_double >= 0 && found_double <= limit,
+             $sformatf("double error in bank 1 not counted within %0d periods", SCRUB_PASS + 2));
+    check_counter(CNT_ECC_CORRECTED, corrected_before + 1, "ECC_CORRECTED");
+    check_counter(CNT_ECC_UNCORRECTED, uncorrected_before + 1, "ECC_UNCORRECTED");
+    sb.check(bd_read_mem(DOUBLE_TILE, 1, double_step, 1) == (double_clean ^ double_flips),
+             "the uncorrectable word of bank 1 was rewritten");
+    sb.check(sb.ecc_flagged == 0, $sformatf("%0d frames with the ECC flag", sb.ecc_flagged));
+    sb.check(alarm === 1'b0, "alarm raised by an uncorrectable word that is not executed");
+    host_read_byte(ADDR_STATUS, status);
+    sb.check(!status[STATUS_ALARM] && !status[STATUS_STUCK], $sformatf("STATUS %b after scrub", status));
+
+    // Read back over I2C in CONFIG
+    host_stop("stop after scrub");
+    host_read_mem(MEM_KIND_SCHED, SINGLE_TILE, single_step, SCHED_DATA_W, data, 1);
+    sb.check(data == 256'(single_clean[SCHED_DATA_W-1:0]) && !mem_status_seen[MEM_STATUS_CE] &&
+             !mem_status_seen[MEM_STATUS_UE],
+             $sformatf("repaired word reads %h, MEM_STATUS %b; expected %h and no error", data, mem_status_seen,
+                       single_clean[SCHED_DATA_W-1:0]));
+    host_read_mem(MEM_KIND_WGT, DOUBLE_TILE, double_step, WGT_DATA_W, data, 1);
+    sb.check(mem_status_seen[MEM_STATUS_UE], $sformatf("uncorrectable word read with MEM_STATUS %b", mem_status_seen));
+    bd_write_mem(DOUBLE_TILE, 1, double_step, double_clean, 1);
   endtask
 
   `include "rp_control_tests_encoder.svh"
@@ -1185,6 +1385,8 @@ module tb_encoder;
     if (rp_model_load(net_path) != 0) $fatal(1, "FAIL: model cannot load %s", net_path);
     last = rp_model_layers() - 1;
     ctrl_signed = rp_model_relu(last, 0) ? 8'h00 : 8'h02;
+    cfg_path = cfg;
+    bank_cases();
     read_cfg(cfg);
     sb.configure(cfg_ii, cfg_egress_periods, cfg_egress_step);
     check_image_codes();
@@ -1213,6 +1415,9 @@ module tb_encoder;
       "soft_reset": test_soft_reset();
       "soft_reset_slot": test_soft_reset_slot();
       "gate_vectors": test_gate_vectors();
+      "bank_select": test_bank_select();
+      "bank_refused": test_bank_refused();
+      "bank_scrub": test_bank_scrub();
       "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset", "selftest_golden_ecc",
           "selftest_golden_double":
         run_control_test(test_name);

@@ -95,6 +95,7 @@ module tb_trigger;
   );
 
   `include "rp_tb_host.svh"
+  `include "rp_bank.svh"
 
   `include "rp_upsets.svh"
 
@@ -117,6 +118,7 @@ module tb_trigger;
 
   // TEST STATE
   string test_name;
+  string net_path;
   int unsigned seed;
   int unsigned scorer_state;
   longint max_cycles;
@@ -246,7 +248,7 @@ module tb_trigger;
 
   task automatic bring_up(int prescale_value, int pass_percent);
     apply_reset(4);
-    wait_state(SEQ_CONFIG, 200, "end of INIT");
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
     load_configuration();
     set_scorer(prescale_value, pass_percent, ctrl_signed[CTRL_LATENT_SIGNED]);
     arm();
@@ -623,7 +625,7 @@ module tb_trigger;
         sb.check(u_i2c.data_buf[0] == 8'd1, $sformatf("VARIANT reads %0d after reset", u_i2c.data_buf[0]));
       end
     join
-    wait_state(SEQ_CONFIG, 200, "end of INIT after reset");
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT after reset");
     sb.check(bd_counter(CNT_DROPPED) == 3, $sformatf("DROPPED %0d after reset, expected 3", bd_counter(CNT_DROPPED)));
     host_fetch(ADDR_SCORE_SHIFT, 4, "scorer after reset");
     for (int i = 0; i < 4; i++)
@@ -648,7 +650,7 @@ module tb_trigger;
     logic [15:0] signature;
 
     apply_reset(4);
-    wait_state(SEQ_CONFIG, 200, "end of INIT");
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
     load_configuration();
     load_golden(cells);
     begin
@@ -685,6 +687,71 @@ module tb_trigger;
     u_fe.start_at(next_slot());
     u_fe.run(200);
     final_checks();
+  endtask
+
+  // PROGRAM BANKS
+  function automatic void bank_case_selected();
+    missing_after = LATENCY_LIMIT + RAW_SLACK + 16;
+    if (tsb.schedule_latency() > LATENCY_LIMIT) missing_after = tsb.schedule_latency() + RAW_SLACK + 16;
+  endfunction
+
+  // Frames of the selected case on the active bank, started and stopped over I2C
+  task automatic run_bank(string label);
+    int outputs = tsb.outputs_seen;
+    host_arm();
+    u_fe.run(BANK_FRAMES);
+    drain();
+    sb.check(tsb.outputs_seen - outputs == BANK_FRAMES, $sformatf("%s: %0d trigger outputs for %0d frames", label,
+                                                                  tsb.outputs_seen - outputs, BANK_FRAMES));
+    host_stop({"stop after ", label});
+    $display("cycle %0d: %s: %0d frames on bank %0d, decisions and scores as the model gives them", cycle, label,
+             BANK_FRAMES, active_bank);
+  endtask
+
+  // Network A in bank 0 and network B in bank 1, run A, B and A again without loading the
+  // memories again; the settings and the scorer of each are written over I2C with the bank
+  task automatic test_bank_select();
+    localparam int HOST_TILE = 5;
+
+    u_i2c.half = 8;
+    apply_reset(4);
+    wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
+    sb.check(nonzero_words() == 0, $sformatf("%0d tile words not zero after INIT", nonzero_words()));
+    check_bank_reads(0, "after reset");
+
+    select_case(net_b_path, cfg_b_path);
+    load_tiles(1);
+    host_bank1_words(HOST_TILE);
+    sb.check(tiles_differ(1) == 0, $sformatf("%0d words of bank 1 differ from %s", tiles_differ(1), cfg_b_path));
+
+    select_case(net_path, cfg_path);
+    load_configuration(0);
+    set_scorer(0, 60, ctrl_signed[CTRL_LATENT_SIGNED]);
+    check_bank_reads(0, "bank 0 loaded");
+    run_bank("network A on bank 0");
+
+    select_case(net_b_path, cfg_b_path);
+    host_write_settings(1);
+    set_scorer(0, 60, ctrl_signed[CTRL_LATENT_SIGNED]);
+    check_bank_reads(1, "BANK 1 written");
+    run_bank("network B on bank 1");
+    sb.check(tiles_differ(1) == 0, $sformatf("%0d words of bank 1 changed by the run", tiles_differ(1)));
+
+    select_case(net_path, cfg_path);
+    host_write_settings(0);
+    set_scorer(0, 60, ctrl_signed[CTRL_LATENT_SIGNED]);
+    check_bank_reads(0, "BANK 0 written again");
+    sb.check(tiles_differ(0) == 0, $sformatf("%0d words of bank 0 changed while bank 1 ran", tiles_differ(0)));
+    run_bank("network A on bank 0 again");
+
+    final_checks();
+    sb.check(bd_counter(CNT_LOCKSTEP_ERRORS) == 0 && bd_counter(CNT_ECC_CORRECTED) == 0 &&
+             bd_counter(CNT_ECC_UNCORRECTED) == 0 && bd_counter(CNT_DROPPED) == 0,
+             $sformatf("LOCKSTEP_ERRORS %0d, ECC_CORRECTED %0d, ECC_UNCORRECTED %0d, DROPPED %0d, expected 0",
+                       bd_counter(CNT_LOCKSTEP_ERRORS), bd_counter(CNT_ECC_CORRECTED), bd_counter(CNT_ECC_UNCORRECTED),
+                       bd_counter(CNT_DROPPED)));
+    sb.check(tsb.flag_count[FLAG_ECC] == 0 && alarm === 1'b0, $sformatf("%0d decisions with the ECC flag, alarm %b",
+                                                                       tsb.flag_count[FLAG_ECC], alarm));
   endtask
 
 `define RP_FLOP_TOP dut
@@ -728,6 +795,9 @@ module tb_trigger;
     last = rp_model_layers() - 1;
     ctrl_signed = rp_model_relu(last, 0) ? 8'h00 : 8'h02;
     if (flip != 0) ctrl_signed ^= 8'h02;
+    net_path = net;
+    cfg_path = cfg;
+    bank_cases();
     read_cfg(cfg);
     sb.configure(cfg_ii, cfg_egress_periods, cfg_egress_step);
     if (tsb.schedule_latency() > LATENCY_LIMIT) missing_after = tsb.schedule_latency() + RAW_SLACK + 16;
@@ -751,6 +821,7 @@ module tb_trigger;
       "selftest": test_selftest();
       "derand_full_ii16": test_derand_full_ii16();
       "upset_full": test_upset_full();
+      "bank_select": test_bank_select();
       "reset_sync_upset", "selftest_golden_ecc", "selftest_golden_double": run_control_test(test_name);
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
