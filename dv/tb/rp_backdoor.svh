@@ -87,7 +87,7 @@ endfunction
 // default bank 0, ADDR is the word address itself, 0 to MEM_DEPTH-1.
 function automatic int bd_word(int bank, int addr);
   int word = BANK_DEPTH * bank + addr;
-  if (bank < 0 || bank >= BANKS || addr < 0 || word >= MEM_DEPTH)
+  if (bank < 0 || bank >= MEM_BANKS || addr < 0 || word >= MEM_DEPTH)
     $fatal(1, "FAIL: no tile memory word %0d of bank %0d", addr, bank);
   return word;
 endfunction

@@ -60,6 +60,8 @@ function automatic void check_core_config(logic [7:0] ctrl, int ii, int egress_p
            $sformatf("%s: II, EGRESS_PERIODS, EGRESS_STEP copies differ from %0d, %0d, %0d", when, ii, egress_periods,
                      egress_step));
   sb.check(`RP_CTL_COPIES_HOLD(u_link_cfg, links), $sformatf("%s: LINK_CFG copies differ from the loaded links", when));
+  sb.check(`RP_CTL_COPIES_HOLD(u_bank, active_bank), $sformatf("%s: BANK copies %0d %0d %0d, expected %0d", when,
+           `RP_BD_CFG.u_bank.copy0_r, `RP_BD_CFG.u_bank.copy1_r, `RP_BD_CFG.u_bank.copy2_r, active_bank));
 endfunction
 
 function automatic link_cfg_t [IN_LINKS-1:0] reset_links();

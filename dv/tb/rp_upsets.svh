@@ -106,6 +106,7 @@ task automatic upset_core_register(int which);
     12: `RP_UP_COPY(`RP_BD_CFG.u_egress_step)
     13: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_scrub)
     14: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_slot)
+    15: `RP_UP_COPY(`RP_BD_CFG.u_bank)
     default: `RP_UP_COPY(`RP_BD_CORE.u_array.u_alarm)
   endcase
 endtask
@@ -122,7 +123,7 @@ task automatic inject_upset(ref longint sram_hit[string]);
       upset_count["tile control"]++;
     end
     1: begin
-      upset_core_register($urandom_range(0, 15));
+      upset_core_register($urandom_range(0, 16));
       upset_count["sequencer, front end and configuration"]++;
     end
     2: begin
