@@ -1277,6 +1277,9 @@ module tb_encoder;
     logic [MEM_W-1:0] double_flips;
     int corrected_before;
     int uncorrected_before;
+    int corrected_after;
+    int uncorrected_after;
+    longint exited;
     longint planted;
     longint limit;
     longint found_single = -1;
@@ -1320,6 +1323,9 @@ module tb_encoder;
           if (repaired < 0 && bd_read_mem(SINGLE_TILE, 0, single_step, 1) == single_clean) repaired = cycle;
           if (found_double < 0 && bd_counter(CNT_ECC_UNCORRECTED) > uncorrected_before) found_double = cycle;
         end
+        corrected_after = bd_counter(CNT_ECC_CORRECTED);
+        uncorrected_after = bd_counter(CNT_ECC_UNCORRECTED);
+        exited = cycle;
         repeat (4 * cfg_ii) @(negedge clk);
         traffic_stop = 1;
       end
@@ -1335,8 +1341,13 @@ module tb_encoder;
              $sformatf("single error in bank 1 not repaired within %0d periods", SCRUB_PASS + 5));
     sb.check(found_double >= 0 && found_double <= limit,
              $sformatf("double error in bank 1 not counted within %0d periods", SCRUB_PASS + 2));
-    check_counter(CNT_ECC_CORRECTED, corrected_before + 1, "ECC_CORRECTED");
-    check_counter(CNT_ECC_UNCORRECTED, uncorrected_before + 1, "ECC_UNCORRECTED");
+    // Counted once each; the double error is read again only a pass later, which takes at least
+    // MEM_DEPTH * 2 slots
+    sb.check(corrected_after - corrected_before == 1, $sformatf("ECC_CORRECTED counted %0d, expected 1",
+                                                                corrected_after - corrected_before));
+    sb.check(uncorrected_after - uncorrected_before == 1 ||
+             (uncorrected_after - uncorrected_before == 2 && exited - found_double >= longint'(2 * MEM_DEPTH) * cfg_ii),
+             $sformatf("ECC_UNCORRECTED counted %0d, expected 1", uncorrected_after - uncorrected_before));
     sb.check(bd_read_mem(DOUBLE_TILE, 1, double_step, 1) == (double_clean ^ double_flips),
              "the uncorrectable word of bank 1 was rewritten");
     sb.check(sb.ecc_flagged == 0, $sformatf("%0d frames with the ECC flag", sb.ecc_flagged));
