@@ -109,11 +109,26 @@ task automatic host_arm();
   u_fe.start_at(armed_strobe);
 endtask
 
-// Bank 1 words of TILE written over I2C with MEM_ADDR bit 7 and read back: the first non-zero
-// word of each memory in the image of the selected case. Bank 0 must keep its word.
-task automatic host_bank1_words(int tile);
+// Bank 1 words of one tile written over I2C with MEM_ADDR bit 7 and read back: the first
+// non-zero word of each memory in the image of the selected case, in the first tile from FIRST
+// on that has both. Bank 0 must keep its words.
+task automatic host_bank1_words(int first);
   logic [255:0] data;
   int words = 0;
+  int tile = -1;
+
+  for (int n = 0; n < TILES && tile < 0; n++) begin
+    int t = (first + n) % TILES;
+    bit has_sched = 0;
+    bit has_wgt = 0;
+    for (int s = 0; s < STEPS; s++) begin
+      if (sched_image[t][s] != '0) has_sched = 1;
+      if (wgt_image[t][s] != '0) has_wgt = 1;
+    end
+    if (has_sched && has_wgt) tile = t;
+  end
+  sb.check(tile >= 0, "no tile of the case has both a schedule and a weight word");
+  if (tile < 0) return;
 
   for (int weight = 0; weight < 2; weight++)
     for (int s = 0; s < STEPS; s++) begin

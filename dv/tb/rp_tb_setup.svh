@@ -154,9 +154,30 @@
     return addr >= BANK_DEPTH * active_bank && addr - BANK_DEPTH * active_bank < cfg_ii - 1;
   endfunction
 
+  // END OF INIT
+  // INIT now lasts 256 cycles, so it ends next to the first scrub of the gain and golden tables
+  // (due after running edge 256), and the zero write of the last tile word lands at the first
+  // CONFIG edge. A backdoor write in those cycles races the design's own writes, so backdoor
+  // loads wait INIT_SETTLE cycles after the end of INIT.
+  localparam int INIT_SETTLE = 8;
+  longint init_end = -1;  // negedge at which CONFIG was first seen after INIT
+  bit in_init;
+
+  always @(negedge clk)
+    if (bd_state() == SEQ_INIT) in_init = 1;
+    else if (in_init) begin
+      in_init = 0;
+      init_end = cycle;
+    end
+
+  task automatic settle_after_init();
+    @(negedge clk);
+    while (init_end >= 0 && cycle < init_end + INIT_SETTLE) @(negedge clk);
+  endtask
+
   // Loads the tiles into BANK (the bank is not selected here) and every setting by backdoor
   task automatic load_configuration(int bank = 0);
-    @(negedge clk);
+    settle_after_init();
     load_tiles(bank);
     for (int k = 0; k < FE_WORDS; k++) bd_write_gain(k, gain_image[k]);
     bd_write_datapath(cfg_ii, cfg_egress_periods, cfg_egress_step);

@@ -1186,6 +1186,7 @@ module tb_encoder;
 
     // B into bank 1, two words of one tile over I2C
     select_case(net_b_path, cfg_b_path);
+    settle_after_init();
     load_tiles(1);
     host_bank1_words(HOST_TILE);
     sb.check(tiles_differ(1) == 0, $sformatf("%0d words of bank 1 differ from %s", tiles_differ(1), cfg_b_path));
@@ -1293,6 +1294,7 @@ module tb_encoder;
     apply_reset(4);
     wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
     select_case(net_b_path, cfg_b_path);
+    settle_after_init();
     load_tiles(1);
     for (int s = 0; s < STEPS && single_step < 0; s++) if (sched_image[SINGLE_TILE][s] != '0) single_step = s;
     sb.check(single_step >= 0, $sformatf("tile %0d of %s has no schedule word", SINGLE_TILE, cfg_b_path));

@@ -720,6 +720,7 @@ module tb_trigger;
     check_bank_reads(0, "after reset");
 
     select_case(net_b_path, cfg_b_path);
+    settle_after_init();
     load_tiles(1);
     host_bank1_words(HOST_TILE);
     sb.check(tiles_differ(1) == 0, $sformatf("%0d words of bank 1 differ from %s", tiles_differ(1), cfg_b_path));
