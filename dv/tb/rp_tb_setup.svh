@@ -143,6 +143,14 @@
     return bad;
   endfunction
 
+  // Non-zero tile words of BANK
+  function automatic int bank_nonzero(int bank);
+    int count = 0;
+    for (int t = 0; t < TILES; t++)
+      for (int s = 0; s < BANK_DEPTH; s++) count += int'(bd_read_mem(t, 0, s, bank) != '0) + int'(bd_read_mem(t, 1, s, bank) != '0);
+    return count;
+  endfunction
+
   // Word ADDR of a tile memory with only the case loaded into bank 0: its image, or zero
   function automatic logic [MEM_W-1:0] image_word(int tile, bit weight, int addr);
     if (addr >= STEPS) return '0;

@@ -792,9 +792,9 @@ module tb_encoder;
     check_counter(CNT_DROPPED, 0, "DROPPED");
     check_counter(CNT_TAG_ERRORS, 0, "TAG_ERRORS");
     check_counter(CNT_LOCKSTEP_ERRORS, 0, "LOCKSTEP_ERRORS");
-    sb.check(tiles_differ(0) == 0 && tiles_differ(1) == 0,
-             $sformatf("%s: %0d words of bank 0 and %0d of bank 1 changed by soft reset", when, tiles_differ(0),
-                       tiles_differ(1)));
+    sb.check(tiles_differ(0) == 0 && bank_nonzero(1) == 0,
+             $sformatf("%s: %0d words of bank 0 changed by soft reset, %0d of the empty bank 1 not zero", when,
+                       tiles_differ(0), bank_nonzero(1)));
     sb.check(`RP_BD_CFG.u_ii.copy0_r == cfg_ii && `RP_BD_CFG.u_egress_step.copy0_r == cfg_egress_step &&
              `RP_BD_CFG.u_egress_periods.copy0_r == cfg_egress_periods, $sformatf("%s: datapath registers changed", when));
   endtask
