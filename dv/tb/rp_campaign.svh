@@ -188,7 +188,7 @@ task automatic campaign_report();
   sb.check(alarm === (doubles_executed > 0), $sformatf("alarm %b after %0d executed double errors", alarm, doubles_executed));
   $display("tile double errors: %0d in executed words (%0d uncorrectable executions booked), %0d found by scrub, %0d missed",
            doubles_executed, sb.ecc_exec.size(), doubles_scrubbed, doubles_missed);
-  $display("tile double errors: %0d read by scrub alone had a pass bound of %0d periods past the end of the traffic at cycle %0d; the last bound ended at cycle %0d and every one was waited for",
+  $display("tile double errors: %0d read by scrub alone had their bound of %0d periods end after the traffic (cycle %0d), and were waited for in RUN up to cycle %0d",
            doubles_late, SCRUB_PASS + 2, campaign_stop, scrub_deadline);
   $display("flop list: %0d registers, %0d control, %0d configuration and %0d datapath bits", FLOP_REGS,
            FLOP_CLASS_BITS[FLOP_CLASS_CONTROL], FLOP_CLASS_BITS[FLOP_CLASS_CONFIG], FLOP_CLASS_BITS[FLOP_CLASS_DATAPATH]);
