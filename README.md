@@ -25,7 +25,11 @@ reads accepted raw frames out on a 16-bit port.
 
 - 16 tiles of 8 MAC lanes (8-bit unsigned activations, 6-bit signed weights, 24-bit lane
   accumulators), a five-port registered crossbar per tile with 16-bit links, and a
-  64-step schedule per tile, issued two cycles ahead from a registered SRAM codeword.
+  schedule of up to 64 steps a period, issued two cycles ahead from a registered SRAM
+  codeword.
+- Two program banks in every tile: the schedule and weight memories hold 256 words, 128 for
+  each bank, and `BANK` selects in `CONFIG` the bank that runs. The sequencer sends the
+  bank's base with the period syncs in three copies, and every tile reads base plus step.
 - Group accumulation of each four-lane group into a capture register, a partner-partial
   add, a two-stage requantizer (12-bit multiplier, shift 0 to 31, round half to even, ReLU
   or signed saturation), and a four-word output buffer that the crossbar reads.
@@ -56,30 +60,31 @@ The documents are in `doc/`: the interface specification (ports, registers and t
 to verify from), the microarchitecture notes, the verification plan and the design review
 table. Software sees the register map through `sw/rp_regs.h`.
 
-## Release 1.0
+## Release state
 
-This tree is release 1.0. Both variants have every feature of the requirements, the tests
-find no hang and no data corruption beyond what the requirement allows a datapath upset, and
-every layout unit of both variants passes at both corners from the sources of this tree. The
-encoder area target is missed (known issues).
+Release 1.0 is commit 5bd4e56. This tree adds the program banks of the tile memories, the
+first part of the hitless reload of the requirements' later work. The swap while running,
+its prologue and the banked network settings are not built yet (known issues), so this tree
+is not a release. Main keeps passing `.ci/run`.
 
-The figures are from commit 3cabe64, which holds the RTL, tests and scripts of this tree
-(later commits change documents only). The synthesis and gate-level runs were made on
-ff0f062, which differs from it only in the `make pnr-flops` target, and the layouts on the
-commits of the layout table.
+Rows marked *this tree* were measured again on the RTL of this tree (the `make test` runs of
+the program banks). The other figures are those of release 1.0, from commit 3cabe64, with
+the synthesis and gate-level runs on ff0f062 and the layouts on the commits of the layout
+table. They were not run again for the 256-word memories, and the known issues say which of
+them the banks change.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
-| Encoder latency, reference network at II 32 | at most 80 cycles after the last input word, the same on every frame | 56 cycles on every one of 300 random frames, bit-exact against the C model | `make test` (`top_refnet_ii32`) |
-| MAC-slot utilization, reference network at II 32 | at least 75% | 78.1% (3,200 network MACs in 4,096 slots); the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
+| Encoder latency, reference network at II 32 | at most 80 cycles after the last input word, the same on every frame | *this tree*: 56 cycles on every one of 300 random frames, bit-exact against the C model | `make test` (`top_refnet_ii32`) |
+| MAC-slot utilization, reference network at II 32 | at least 75% | *this tree*: 78.1% (3,200 network MACs in 4,096 slots); the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
 | Trigger latency | at most 96 cycles after the last input word | 73 cycles on the reference network at II 32, 51 cycles on dense 64 -> 16 | `make test` (`trig_refnet_ii32`, `trig_random`) |
-| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | encoder, dense 64 -> 16: 396 upsets (81 control, 78 configuration, 75 datapath, 80 single and 82 double SRAM), 6,250 frames, 5 corrupted, each by a datapath upset, 51 double errors in executed words flagged, 31 found by scrub, none missed; reference network at II 32: 396 upsets, 11 frames corrupted, each by a datapath upset, 52 double errors flagged, none missed; trigger variant: 397 upsets, 11 frames corrupted, each by a datapath upset, 36 double errors flagged, none missed, and 6 packets with a planted double store error flagged uncorrectable | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
+| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks: encoder, dense 64 -> 16: 396 upsets (90 control, 74 configuration, 75 datapath, 86 single and 71 double SRAM), 6,250 frames, 5 corrupted, each by a datapath upset, 51 double errors in executed words flagged, 20 found by scrub, none missed; reference network at II 32: 396 upsets, 15 frames corrupted, each by a datapath upset, 45 double errors flagged, 23 found by scrub, none missed; release 1.0, trigger variant: 397 upsets, 11 frames corrupted, each by a datapath upset, 36 double errors flagged, none missed, and 6 packets with a planted double store error flagged uncorrectable | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: 3.64 mm2, with 32 SRAM macros of 1.62 mm2 (known issues) | `make synth` |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass | `make formal` |
 | Coverage, per variant | 90% of lines and branches, every cover point | encoder 97.5% of lines (971 of 996), 94.1% of branches, 9 of 9 cover points; trigger 97.7% of lines (1,184 of 1,212), 94.2% of branches, 14 of 14 cover points | `make coverage` |
 | Mutants | 30 one-line faults, half in control logic, at most two waived | 47 rows (26 in control logic), all run in CI: 46 killed, 1 proved equivalent by eqy, none waived | `make mutants-ci` |
-| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units pass (layout table below) | `make pnr-unit`, `syn/pnr_report.py` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units passed on release 1.0; *this tree*: the tile with its 256x64 macros passes (layout table below), and the other units were not laid out again (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | encoder +3.349 ns, trigger variant +2.891 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 400 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 907 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
@@ -89,9 +94,9 @@ A release needs every feature, no known data corruption or hang, and `make pnr` 
 
 | Release condition | State |
 |---|---|
-| Every feature of both variants | built and tested at the top level (features above) |
+| Every feature of both variants | release 1.0: built and tested at the top level; this tree: the hitless swap of the program banks is not built yet |
 | No known data corruption or hang | none is known; no item of the known-issues list is one, and the frames that the campaigns find corrupted are each tied to a datapath upset, as the requirement allows |
-| `make pnr` clean | every one of the 13 units passes, and `syn/pnr_report.py` finds each unit laid out from the sources of this tree |
+| `make pnr` clean | release 1.0: every one of the 13 units; this tree: the tile passes, the other units have to be laid out again |
 
 ## Build and test
 
@@ -140,7 +145,7 @@ decisions and readout contents come from the C reference model in `dv/model/`.
 
 The encoder is too large for one flow run, so `make pnr` lays it out unit by unit from one
 config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`). The
-units are the tile (`rp_tile`, with its two 64x64 SRAMs), `rp_fe_port`, `rp_edge_reg`,
+units are the tile (`rp_tile`, with its two 256x64 SRAMs), `rp_fe_port`, `rp_edge_reg`,
 `rp_selftest`, `rp_sequencer`, `rp_upset_mon`, `rp_regfile`, `rp_i2c_target`,
 `rp_cfg_store`, `rp_egress` and `rp_uplink_fmt`, and for the trigger variant `rp_scorer` and
 `rp_raw_pipe` with its three SRAMs. Together they hold every cell of both variants except
@@ -166,6 +171,7 @@ first.
 
 | Figure | Measured | Make target |
 |---|---|---|
+| Program banks (*this tree*) | dense 64 -> 16 in bank 0 and local64_late in bank 1, run A, B and A again with only `BANK` and the settings written: 3 x 40 frames bit-exact on the encoder, and the same on the trigger variant with its scorer settings; `BANK` refused outside `CONFIG` and above 1 with the frames unchanged; planted single and double errors in bank 1 found by scrub within the 1,024-period pass bound, no frame flagged | `make test` (`top_bank_select`, `trig_bank_select`, `top_bank_refused`, `top_bank_scrub`) |
 | Reference network at II 48 | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
 | Reference network at II 64 | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Latency, dense 64 -> 16 at II 32 | 34 cycles on every frame | `make test` (`top_dense_random`) |
@@ -178,14 +184,14 @@ first.
 | Reset synchronizer upsets in traffic | each of the six chain flops upset once in traffic on either variant: 28 of 28 frames exact, configuration unchanged, and `i_rst_n` still resets the block | `make test` (`top_reset_sync_upset`, `trig_reset_sync_upset`, `tmr`) |
 | Memory-command response upsets | every copy bit of the response registers of two tiles and the array upset around a `MEM_CMD` write and with no command in flight (180 commands): `MEM_STATUS` reads done only, data exact | `make test` (`top_mem_response_upset`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
-| Upset campaign, reference network at II 32, by class | 396 upsets (75 control, 83 configuration, 89 datapath, 68 single and 81 double SRAM); 6,250 frames, 11 corrupted, each tied to a datapath upset; 52 double errors in executed words flagged, 29 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
+| Upset campaign, reference network at II 32, by class | *this tree*: 396 upsets (81 control, 86 configuration, 80 datapath, 81 single and 68 double SRAM, the SRAM upsets over all 256 words of both banks); 6,250 frames, 15 corrupted, each tied to a datapath upset; 45 double errors in executed words flagged, 23 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
 | Upset campaign, trigger variant, by class (reference network at II 32) | 397 upsets (72 control, 76 configuration, 65 datapath, 95 single SRAM with 21 in the raw store, 89 double SRAM with 29 in the raw store); 6,250 decisions and 2,880 packets, 11 frames corrupted, each tied to a datapath upset; 36 double errors in executed tile words flagged, 24 found by scrub, none missed | `make test` (`trig_upset_full`) |
 
 ### Layout by unit
 
 | Unit | Area um2 | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted | Latest output / limit (ns) | Layout run on |
 |---|---|---|---|---|---|---|---|---|
-| `rp_tile` | 330,846 | 62% | 0.687 / 2.069 | 0.242 / 0.003 | 0 | 0 | 1.568 / 2.700 (`o_lockstep_err`) | 84c9507 |
+| `rp_tile` | 423,783 | 68% | 0.324 / 1.700 | 0.176 / 0.084 | 0 | 0 | 2.376 / 2.700 (`o_scrub_ce`) | 0f50dcc |
 | `rp_fe_port` | 309,825 | 55% | 0.000 / 0.000 (latch) | 0.737 / 0.253 | 0 | 0 | 7.079 / 7.300 (`o_far_data`) | f5a1b4d |
 | `rp_edge_reg` | 7,628 | 54% | 0.113 / 0.751 | 0.658 / 0.244 | 0 | 0 | 1.015 / 3.800 (`o_link_data`) | 84c9507 |
 | `rp_selftest` | 179,544 | 61% | 0.000 / 0.000 (latch) | 0.776 / 0.199 | 0 | 0 | 2.706 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
@@ -199,10 +205,14 @@ first.
 | `rp_scorer` | 156,490 | 60% | 0.485 / 2.726 | 0.688 / 0.225 | 0 | 0 | 3.420 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
 | `rp_raw_pipe` | 489,846 | 57% | 0.217 / 2.619 | 0.189 / 0.064 | 0 | 0 | 3.648 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
 
-The figures are those of `syn/pnr_report.py` over all 13 runs, which checks that each unit
-was laid out from the sources of this tree. The units ran `make pnr-unit` side by side on
-eight cores, the front end on f5a1b4d and the others on 84c9507, and each unit's sources
-hash the same on its commit as in this tree. Setup and hold are the worst slack at each
+The tile row is from `make pnr-unit UNIT=rp_tile` on 0f50dcc, the first commit with the
+256x64 macros, on a die of 900 x 770 um. Its sources differ from this tree only in the
+`RP_FORMAL_SMALL_MEM` branch of `rp_pkg`, which only the formal flow defines, but
+`syn/pnr_report.py` hashes the whole package and so does not count the run as one of this
+tree. The other rows are those of release 1.0, run side by side on eight cores, the front
+end on f5a1b4d and the others on 84c9507. The package and the flow configuration changed
+since, and so did `rp_sequencer`, `rp_cfg_store` and `rp_regfile`, so the report's source
+check fails for every unit of this tree (known issues). Setup and hold are the worst slack at each
 corner after detailed route, and the latest output is the worst arrival of any output at
 the slow corner against its budget. The front end and the self-test hold their gain and
 golden tables in latches, and their worst setup path ends at a latch that borrows time,
@@ -215,6 +225,28 @@ their timing is a figure before placement only.
 
 ## Known issues
 
+- Hitless reload: the program banks, the base in the tile read and `BANK` are built, but the
+  swap while running, the prologue, the banked network settings and the shadow-bank host
+  access in the reserved step are not. The network settings (`EGRESS_PERIODS`,
+  `EGRESS_STEP`, `LINK_CFG`, `CTRL` bit 1, `SIGNATURE` and the scorer registers) are held
+  once, so a change of `BANK` in `CONFIG` must be followed by the settings of that bank's
+  network (`top_bank_select`, `trig_bank_select`). Memory commands are accepted in
+  `CONFIG` only, as before.
+- Layout and synthesis after the program banks: only the tile was laid out again (layout
+  table). `rp_sequencer` (base copies), `rp_cfg_store` (`BANK`) and `rp_regfile` (8-bit
+  `MEM_ADDR`) changed and were not, and `syn/pnr_report.py` finds no unit laid out from this
+  tree, because the package and the flow configuration changed too. `make synth`,
+  `make synth-trigger`, `make synth-tile` and the gate-level runs were not run again, so
+  their rows, the area rows and the macro count are those of release 1.0, with 64x64 tile
+  macros.
+- The first scrub of the gain and golden tables comes 256 cycles after reset, which is now
+  where `INIT` ends. A backdoor write of a table word in the cycle of a scrub write-back is
+  overwritten by it, because the table writes every word it reads back through its write
+  register. The benches therefore load by backdoor eight cycles after `INIT` at the
+  earliest. Host writes over I2C take the table's write port and do not meet this.
+- The scrub pass bound is now 1,024 periods. In the full campaigns a double error that only
+  scrub can find is waited for up to that bound after the traffic, and the campaign
+  reports it.
 - Area: 3.64 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
   after three attempts and not worked on for this release. One tile is 0.186 mm2
   (`make synth-tile`) against a share of about 0.105 mm2. A floor from the library's cells
@@ -298,7 +330,10 @@ their timing is a figure before placement only.
   `make synth`.
 - Formal: the proofs run at II 8 only, with the tile SRAMs free, the zeroing walk held off
   in the array harness, and upsets in triplicated registers and sync copies only (the
-  verification plan lists what is left out).
+  verification plan lists what is left out). The formal builds define `RP_FORMAL_SMALL_MEM`,
+  which gives 16-word tile memories (two banks of 8 steps) to keep the zeroing walk short. No
+  formal task checks the refusal of a `BANK` write outside `CONFIG`; the `cfg` unit test
+  does.
 - `top_drain_stop` reads the DRAIN and STOPPING states by backdoor, because one I2C read
   lasts longer than either state. `top_mem_response_upset` does not observe which of its
   upset cycles hit a response in flight.
