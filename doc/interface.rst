@@ -485,7 +485,7 @@ The sequencer states are:
      - Meaning
    * - ``INIT``
      - 0
-     - After reset. Every tile memory word is written with the zero codeword (64 cycles).
+     - After reset. Every tile memory word is written with the zero codeword (256 cycles).
        No register access completes before it ends.
    * - ``CONFIG``
      - 1

@@ -243,7 +243,10 @@ their timing is a figure before placement only.
   where `INIT` ends. A backdoor write of a table word in the cycle of a scrub write-back is
   overwritten by it, because the table writes every word it reads back through its write
   register. The benches therefore load by backdoor eight cycles after `INIT` at the
-  earliest. Host writes over I2C take the table's write port and do not meet this.
+  earliest. Host writes over I2C take the table's write port and do not meet this. The zero
+  write of the last tile word reaches the tiles in the first cycle of `CONFIG`, one cycle
+  after the sequencer leaves `INIT`. No host command can arrive that early over I2C, but a
+  backdoor write of that word in that cycle is lost, which the same wait avoids.
 - The scrub pass bound is now 1,024 periods. In the full campaigns a double error that only
   scrub can find is waited for up to that bound after the traffic, and the campaign
   reports it.
