@@ -1,5 +1,8 @@
   localparam int GAIN_CODE_W = 153;
   localparam int SAFE_DISTANCE = 3;  // cycles kept between a backdoor write and the event it must not race
+  // A variable bound keeps the tile loops rolled, because each unrolled pass would copy the
+  // backdoor's case over every tile memory into the test process.
+  int tile_count = TILES;
   // INIT zeroes all MEM_DEPTH words, one a cycle, after the release of reset
   localparam int INIT_LIMIT = MEM_DEPTH + 136;
   // A full scrub pass over both memories of both banks, in maintenance slots (one a period while running)
@@ -125,7 +128,7 @@
 
   // The image of the case into BANK of every tile memory, step s at word BANK_DEPTH * BANK + s
   task automatic load_tiles(int bank);
-    for (int t = 0; t < TILES; t++)
+    for (int t = 0; t < tile_count; t++)
       for (int s = 0; s < STEPS; s++) begin
         bd_write_mem(t, 0, s, sched_image[t][s], bank);
         bd_write_mem(t, 1, s, wgt_image[t][s], bank);
@@ -135,7 +138,7 @@
   // Tile words of BANK against the image of the case, every word past the image being zero
   function automatic int tiles_differ(int bank);
     int bad = 0;
-    for (int t = 0; t < TILES; t++)
+    for (int t = 0; t < tile_count; t++)
       for (int s = 0; s < BANK_DEPTH; s++) begin
         if (bd_read_mem(t, 0, s, bank) != (s < STEPS ? sched_image[t][s] : '0)) bad++;
         if (bd_read_mem(t, 1, s, bank) != (s < STEPS ? wgt_image[t][s] : '0)) bad++;
@@ -146,7 +149,7 @@
   // Non-zero tile words of BANK
   function automatic int bank_nonzero(int bank);
     int count = 0;
-    for (int t = 0; t < TILES; t++)
+    for (int t = 0; t < tile_count; t++)
       for (int s = 0; s < BANK_DEPTH; s++) count += int'(bd_read_mem(t, 0, s, bank) != '0) + int'(bd_read_mem(t, 1, s, bank) != '0);
     return count;
   endfunction
