@@ -247,6 +247,12 @@ their timing is a figure before placement only.
   write of the last tile word reaches the tiles in the first cycle of `CONFIG`, one cycle
   after the sequencer leaves `INIT`. No host command can arrive that early over I2C, but a
   backdoor write of that word in that cycle is lost, which the same wait avoids.
+- CI time: the bank tests made the encoder testbench's test process larger, and its one
+  large generated C++ file now takes gcc much longer to compile at `-O1` than on release
+  1.0 (over 80 minutes of one core before the tile loops of the backdoor were kept rolled).
+  `.ci/run` was not timed to the end on this tree, on 8 cores or on 2, so the 120-minute
+  limit on 2 cores is not shown to hold. The release 1.0 figure in the table above does not
+  apply to this tree.
 - The scrub pass bound is now 1,024 periods. In the full campaigns a double error that only
   scrub can find is waited for up to that bound after the traffic, and the campaign
   reports it.
