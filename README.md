@@ -65,7 +65,7 @@ table. Software sees the register map through `sw/rp_regs.h`.
 Release 1.0 is commit 5bd4e56. This tree adds the program banks of the tile memories, the
 first part of the hitless reload of the requirements' later work. The swap while running,
 its prologue and the banked network settings are not built yet (known issues), so this tree
-is not a release. Main keeps passing `.ci/run`.
+is not a release.
 
 Rows marked *this tree* were measured again on the RTL of this tree (the `make test` runs of
 the program banks). The other figures are those of release 1.0, from commit 3cabe64, with
