@@ -32,13 +32,7 @@ endfunction
 
 // Non-zero words of every tile memory, both banks
 function automatic int nonzero_words();
-  int count = 0;
-  for (int t = 0; t < tile_count; t++)
-    for (int a = 0; a < MEM_DEPTH; a++) begin
-      if (bd_read_mem(t, 0, a) != '0) count++;
-      if (bd_read_mem(t, 1, a) != '0) count++;
-    end
-  return count;
+  return bank_nonzero(0) + bank_nonzero(1);
 endfunction
 
 task automatic check_bank_reads(int expected, string when);

@@ -150,7 +150,10 @@
   function automatic int bank_nonzero(int bank);
     int count = 0;
     for (int t = 0; t < tile_count; t++)
-      for (int s = 0; s < BANK_DEPTH; s++) count += int'(bd_read_mem(t, 0, s, bank) != '0) + int'(bd_read_mem(t, 1, s, bank) != '0);
+      for (int s = 0; s < BANK_DEPTH; s++) begin
+        if (bd_read_mem(t, 0, s, bank) != '0) count++;
+        if (bd_read_mem(t, 1, s, bank) != '0) count++;
+      end
     return count;
   endfunction
 

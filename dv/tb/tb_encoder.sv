@@ -116,7 +116,7 @@ module tb_encoder;
   // The loaded words must be the codewords of their data
   function automatic void check_image_codes();
     int bad = 0;
-    for (int t = 0; t < tile_count; t++)
+    for (int t = 0; t < TILES; t++)
       for (int s = 0; s < STEPS; s++) begin
         if (MEM_W'(secded_encode(256'(sched_image[t][s][SCHED_DATA_W-1:0]), SCHED_DATA_W)) != sched_image[t][s]) bad++;
         if (MEM_W'(secded_encode(256'(wgt_image[t][s][WGT_DATA_W-1:0]), WGT_DATA_W)) != wgt_image[t][s]) bad++;
@@ -224,7 +224,7 @@ module tb_encoder;
   endfunction
 
   function automatic void saturate_image();
-    for (int t = 0; t < tile_count; t++)
+    for (int t = 0; t < TILES; t++)
       for (int s = 0; s < STEPS; s++) begin
         wgt_data_t word = wgt_fields(t, s);
         if (wgt_image[t][s] == '0) continue;
@@ -329,7 +329,7 @@ module tb_encoder;
     for (int r = 0; r < ROWS && sched_tile < 0; r++)
       if (sched_image[r*COLS+COLS-1][sched_addr] != '0) sched_tile = r * COLS + COLS - 1;
     if (sched_tile < 0) sched_tile = COLS - 1;
-    for (int t = 0; t < tile_count && wgt_tile < 0; t++)
+    for (int t = 0; t < TILES && wgt_tile < 0; t++)
       for (int s = 0; s < cfg_ii - 1 && wgt_tile < 0; s++)
         if (mac_step(t, s)) begin
           wgt_tile = t;
@@ -478,7 +478,7 @@ module tb_encoder;
     int nonzero;
     int slots = TILES * LANES * cfg_ii;
 
-    for (int t = 0; t < tile_count; t++)
+    for (int t = 0; t < TILES; t++)
       for (int s = 0; s < cfg_ii - 1; s++)
         if (mac_step(t, s))
           for (int lane = 0; lane < LANES; lane++) begin
@@ -536,7 +536,7 @@ module tb_encoder;
     int tile = -1;
     int addr = -1;
 
-    for (int t = 0; t < tile_count && tile < 0; t++)
+    for (int t = 0; t < TILES && tile < 0; t++)
       for (int s = FE_WORDS; s < cfg_ii - 1 && tile < 0; s++)
         if (!mac_step(t, s) && sched_image[t][s] != '0) begin
           tile = t;
