@@ -69,13 +69,18 @@ else
   rm -rf "$out/rtl"
   mkdir -p "$out/rtl"
   cat >"$out/rtl/macro_paths.svh" <<'SVH'
-  `include "rp_backdoor.svh"
+  `include "rp_backdoor_paths.svh"
+`define RP_BD_TILE_BODY(row, col) `RP_BD_TILE_WRITE(row, col)
   task automatic load_memories();
     for (int tile = 0; tile < TILES; tile++)
-      for (int step = 0; step < STEPS; step++) begin
-        bd_write_mem(tile, 0, step, sched_image[tile][step]);
-        bd_write_mem(tile, 1, step, wgt_image[tile][step]);
-      end
+      for (int addr = 0; addr < STEPS; addr++)
+        for (int weight = 0; weight < 2; weight++) begin
+          logic [63:0] word = weight ? wgt_image[tile][addr] : sched_image[tile][addr];
+          case (tile)
+            `RP_BD_EACH_TILE
+            default: $fatal(1, "no tile %0d", tile);
+          endcase
+        end
   endtask
 SVH
   verilator --binary --timing --assert -Wno-fatal -O2 --x-initial unique --x-assign unique --timescale 1ns/1ps \

@@ -10,7 +10,6 @@ localparam int JUDGE_MARGIN = 2000;  // cycles kept after the last scrub deadlin
 
 string campaign_label[CAMPAIGN_CLASSES] = '{"control", "configuration", "datapath", "SRAM single", "SRAM double"};
 int campaign_count[CAMPAIGN_CLASSES];
-longint assertions_back = -1;
 int doubles_executed;
 int doubles_scrubbed;
 int doubles_missed;
@@ -21,11 +20,7 @@ bit scrub_busy;  // a double error waits for scrub
 bit exec_double_live;
 int exec_increments;  // ECC_UNCORRECTED counts caused by executed double errors
 
-// ASSERTION WINDOW
 // An upset can break the design's own assertions for a while, so they are off up to BACK
-always @(negedge clk)
-  if (cycle == assertions_back) $asserton;
-
 task automatic assertions_off_until(longint back);
   $assertoff;
   if (assertions_back < back) assertions_back = back;
@@ -63,9 +58,7 @@ task automatic campaign_flop(int class_sel, ref longint table_hit[int], input lo
     assertions_off_until(cycle + hold);
   end
   $display("cycle %0d: upset %s bit %0d (%s)", cycle, flop_name[index], bit_sel, campaign_label[class_sel]);
-  flop_force(index, bit_sel);
-  #1;
-  flop_release(index);
+  bd_flip_flop(index, bit_sel);
 endtask
 
 // TILE MEMORIES

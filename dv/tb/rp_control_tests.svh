@@ -38,12 +38,6 @@ function automatic void response_flops(ref int found[$]);
   end
 endfunction
 
-// Inverts one bit between two edges, as the campaign does
-task automatic flip_flop(int index, int bit_sel);
-  flop_force(index, bit_sel);
-  #1;
-  flop_release(index);
-endtask
 
 // CONFIGURATION REGISTERS
 `define RP_CTL_COPIES_HOLD(register, value) \
@@ -96,7 +90,7 @@ task automatic upset_reset_sync(int flops[$], int first_period, output int upset
       wait_until(slot(period) + $urandom_range(1, cfg_ii - 2));
       $display("cycle %0d: upset %s bit %0d in state %0d", cycle, flop_name[flops[i]], b, bd_state());
       $assertoff;
-      flip_flop(flops[i], b);
+      bd_flip_flop(flops[i], b);
       repeat (2) @(negedge clk);
       $asserton;
       upsets++;

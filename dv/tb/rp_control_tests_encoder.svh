@@ -11,24 +11,6 @@ localparam int STAGING_W = 8 * SCHED_DATA_BYTES;  // bytes fetched after a read,
 localparam int MEM_STATUS_FIELDS = 5;
 localparam logic [7:0] MEM_STATUS_ANSWER = 8'(1 << MEM_STATUS_DONE);
 
-// UPLINK CAPTURE
-logic [31:0] capture_words[$];
-bit capture_first[$];
-bit capture_on;
-logic cut_sample;
-int cut_cover_hits;
-
-always @(negedge clk)
-  if (capture_on && up_valid === 1'b1) begin
-    capture_words.push_back(up_data);
-    capture_first.push_back(up_first);
-  end
-
-// Same event as cp_reset_cuts_packet, counted here so that the test shows it
-always @(posedge clk) begin
-  if (!rst_n && cut_sample) cut_cover_hits++;
-  cut_sample <= rst_n && up_valid && !up_first;
-end
 
 function automatic void expected_packet(rp_frame f, output logic [31:0] words[5]);
   words[0] = {HEADER_MARK, f.tag, 12'h000, f.flags};
@@ -136,10 +118,6 @@ task automatic test_reset_cut_words();
 endtask
 
 // RUN CLEARED IN DRAIN
-seq_state_e state_trail[$];
-
-always @(negedge clk)
-  if (state_trail.size() == 0 || bd_state() != state_trail[$]) state_trail.push_back(seq_state_e'(bd_state()));
 
 task automatic test_drain_stop();
   longint started;
@@ -303,7 +281,7 @@ task automatic response_command(bit write, int addr, int index, int bit_sel, int
   timed_write(ADDR_MEM_CMD, 8'(1 << (write ? MEM_CMD_WRITE : MEM_CMD_READ)), acted);
   if (offset <= RESPONSE_OFFSET_LAST) begin
     wait_until(acted + offset);
-    flip_flop(index, bit_sel);
+    bd_flip_flop(index, bit_sel);
   end
   wait (!i2c_request);
 
@@ -353,7 +331,7 @@ task automatic test_mem_response_upset();
 
       // No command in flight: the last answer stands and the next command is served
       repeat (RESPONSE_IDLE_GAP) @(negedge clk);
-      flip_flop(flops[i], b);
+      bd_flip_flop(flops[i], b);
       repeat (RESPONSE_IDLE_GAP) @(negedge clk);
       check_mem_answer($sformatf("idle %s, last answer", name));
       response_command(0, $urandom_range(0, MEM_DEPTH - 1), flops[i], b, RESPONSE_OFFSET_LAST + 1,

@@ -2,25 +2,11 @@
 
 // RAW STORE
 // An SRAM upset goes to a tile memory or the raw store by their bit counts
-localparam int RAW_DEPTH = 256;
-localparam int RAW_ROW_W = 176;  // three banks of 64, 64 and 48 bits
-localparam int RAW_CODE_W = FE_W + 9;
 localparam int TILE_WORD_BITS = SCHED_DATA_W + SCHED_ECC_W + WGT_DATA_W + WGT_ECC_W;
 
 int raw_count[CAMPAIGN_CLASSES];
 int raw_live;  // raw store upsets in a row of a frame not yet decided or read out
 longint raw_hit[int];
-
-function automatic logic [RAW_ROW_W-1:0] raw_row_read(int addr);
-  return {dut.u_raw_pipe.u_store.g_bank[2].u_ram.mem_r[addr], dut.u_raw_pipe.u_store.g_bank[1].u_ram.mem_r[addr],
-          dut.u_raw_pipe.u_store.g_bank[0].u_ram.mem_r[addr]};
-endfunction
-
-function automatic void raw_row_write(int addr, logic [RAW_ROW_W-1:0] row);
-  dut.u_raw_pipe.u_store.g_bank[0].u_ram.mem_r[addr] = row[63:0];
-  dut.u_raw_pipe.u_store.g_bank[1].u_ram.mem_r[addr] = row[127:64];
-  dut.u_raw_pipe.u_store.g_bank[2].u_ram.mem_r[addr] = row[175:128];
-endfunction
 
 // Tag of the live frame whose input word the row holds, or -1. Live frames wait for their
 // decision or their readout, and a frame hit already is left out to avoid a second error.

@@ -18,97 +18,16 @@ endfunction
 
 int upset_count[string];
 
-`define RP_UP_COPY(path) \
-  begin \
-    int copy_sel = $urandom_range(0, 2); \
-    int bit_sel; \
-    case (copy_sel) \
-      0: begin bit_sel = $urandom_range(0, $bits(path.copy0_r) - 1); path.copy0_r[bit_sel] = ~path.copy0_r[bit_sel]; end \
-      1: begin bit_sel = $urandom_range(0, $bits(path.copy1_r) - 1); path.copy1_r[bit_sel] = ~path.copy1_r[bit_sel]; end \
-      default: begin bit_sel = $urandom_range(0, $bits(path.copy2_r) - 1); path.copy2_r[bit_sel] = ~path.copy2_r[bit_sel]; end \
-    endcase \
-  end
-
-`define RP_UP_TILE_REG(row, col) \
-  case (which) \
-    0: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_ctrl.u_step) \
-    1: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_ctrl.u_run) \
-    2: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_dec_ctrl) \
-    3: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_stage) \
-    4: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_pend) \
-    5: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_exec_ue) \
-    6: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_watch) \
-    7: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem.u_maint.u_chk) \
-    8: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_compute.u_acc_ctrl) \
-    default: `RP_UP_COPY(`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_compute.u_rq_ctrl) \
-  endcase
-
-`define RP_UP_TILE_SYNC(row, col) \
-  `RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_ctrl.period_copy_r[copy_sel] = \
-      ~`RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_ctrl.period_copy_r[copy_sel];
-
 task automatic upset_tile_register(int tile, int which);
-  case (tile)
-    0: `RP_UP_TILE_REG(0, 0)
-    1: `RP_UP_TILE_REG(0, 1)
-    2: `RP_UP_TILE_REG(0, 2)
-    3: `RP_UP_TILE_REG(0, 3)
-    4: `RP_UP_TILE_REG(1, 0)
-    5: `RP_UP_TILE_REG(1, 1)
-    6: `RP_UP_TILE_REG(1, 2)
-    7: `RP_UP_TILE_REG(1, 3)
-    8: `RP_UP_TILE_REG(2, 0)
-    9: `RP_UP_TILE_REG(2, 1)
-    10: `RP_UP_TILE_REG(2, 2)
-    11: `RP_UP_TILE_REG(2, 3)
-    12: `RP_UP_TILE_REG(3, 0)
-    13: `RP_UP_TILE_REG(3, 1)
-    14: `RP_UP_TILE_REG(3, 2)
-    default: `RP_UP_TILE_REG(3, 3)
-  endcase
-endtask
-
-task automatic upset_tile_sync(int tile, int copy_sel);
-  case (tile)
-    0: `RP_UP_TILE_SYNC(0, 0)
-    1: `RP_UP_TILE_SYNC(0, 1)
-    2: `RP_UP_TILE_SYNC(0, 2)
-    3: `RP_UP_TILE_SYNC(0, 3)
-    4: `RP_UP_TILE_SYNC(1, 0)
-    5: `RP_UP_TILE_SYNC(1, 1)
-    6: `RP_UP_TILE_SYNC(1, 2)
-    7: `RP_UP_TILE_SYNC(1, 3)
-    8: `RP_UP_TILE_SYNC(2, 0)
-    9: `RP_UP_TILE_SYNC(2, 1)
-    10: `RP_UP_TILE_SYNC(2, 2)
-    11: `RP_UP_TILE_SYNC(2, 3)
-    12: `RP_UP_TILE_SYNC(3, 0)
-    13: `RP_UP_TILE_SYNC(3, 1)
-    14: `RP_UP_TILE_SYNC(3, 2)
-    default: `RP_UP_TILE_SYNC(3, 3)
-  endcase
+  int copy_sel = $urandom_range(0, 2);
+  int bit_sel = $urandom_range(0, tile_register_width(which) - 1);
+  bd_flip_tile_register(tile, which, copy_sel, bit_sel);
 endtask
 
 task automatic upset_core_register(int which);
-  case (which)
-    0: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_state)
-    1: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_phase)
-    2: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_period)
-    3: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_elapsed)
-    4: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_run)
-    5: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_tokens)
-    6: `RP_UP_COPY(`RP_BD_CORE.u_fe_port.u_strobe)
-    7: `RP_UP_COPY(`RP_BD_CORE.u_fe_port.u_prev_tag)
-    8: `RP_UP_COPY(`RP_BD_CORE.u_fe_port.u_inframe)
-    9: `RP_UP_COPY(`RP_BD_CFG.u_ctrl)
-    10: `RP_UP_COPY(`RP_BD_CFG.u_ii)
-    11: `RP_UP_COPY(`RP_BD_CFG.u_egress_periods)
-    12: `RP_UP_COPY(`RP_BD_CFG.u_egress_step)
-    13: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_scrub)
-    14: `RP_UP_COPY(`RP_BD_CORE.u_sequencer.u_slot)
-    15: `RP_UP_COPY(`RP_BD_CFG.u_bank)
-    default: `RP_UP_COPY(`RP_BD_CORE.u_array.u_alarm)
-  endcase
+  int copy_sel = $urandom_range(0, 2);
+  int bit_sel = $urandom_range(0, core_register_width(which) - 1);
+  bd_flip_core_register(which, copy_sel, bit_sel);
 endtask
 
 // One upset of a random class
@@ -147,7 +66,7 @@ task automatic inject_upset(ref longint sram_hit[string]);
       upset_count["SRAM bit"]++;
     end
     default: begin
-      upset_tile_sync(tile, $urandom_range(0, 2));
+      bd_flip_tile_sync(tile, $urandom_range(0, 2));
       upset_count["tile sync copy"]++;
     end
   endcase
