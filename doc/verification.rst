@@ -899,13 +899,26 @@ A mutant row copies the tree, applies its fault and builds only its test's unit 
 test take the unchanged part of the bench from ccache, because the generated files name
 their sources by relative paths. Each row prints its CPU seconds beside its result.
 
-Two benches are written with their build in mind. Verilator inlines a task at every call,
-and a task with delays cannot be kept out of line. ``tb_i2c`` therefore hands every I2C
-transfer to one process that calls the master model, and compares golden words at full
-width in a task of their own. Its generated C++ is 3.4 MB, against 49 MB with every call
-inlined, and its build with coverage takes under a minute of CPU time. ``tile_mem`` is
-converted with ``--unroll-count 1`` (in its file list), because unrolling its loops takes
-Verilator over two minutes.
+Several benches are written with their build in mind. Verilator inlines a module task at
+every call, and keeps a task out of line only when it touches no module variable. ``tb_i2c``
+therefore hands every I2C transfer to one process that calls the master model, and compares
+golden words at full width in a task of their own. Its generated C++ is 3.4 MB, against 49 MB
+with every call inlined, and its build with coverage takes under a minute of CPU time.
+``tile_mem`` is converted with ``--unroll-count 1`` (in its file list), because unrolling its
+loops takes Verilator over two minutes.
+
+The two top-level benches keep their test programs in a class, ``rp_tests``, declared in the
+bench module. Class methods are emitted as C++ functions of their own and spread over many
+files, where the same tests written as module tasks compiled to one coroutine of about
+390,000 lines, which took gcc 49 minutes on one core. A class method can read any signal of
+the design by its hierarchical name, but Verilator takes neither a blocking write to a flop of
+the design nor a force from it. Every backdoor write, register upset and flop force is
+therefore handed to one service process in ``rp_backdoor.svh``, which carries it out in the
+same time step while the caller waits. The caller makes the random choices of an upset and
+passes them on, so every draw stays in the test's own process and a seed gives the same test
+as before. The force and release of the generated flop lists run in a process of their own
+without delays, which compiles to a plain function rather than a coroutine. The monitors,
+cover points and the watchdog stay in the module.
 
 Not covered
 -----------

@@ -1,7 +1,7 @@
   localparam int GAIN_CODE_W = 153;
   localparam int SAFE_DISTANCE = 3;  // cycles kept between a backdoor write and the event it must not race
   // A variable bound keeps the tile loops rolled, because each unrolled pass would copy the
-  // backdoor's case over every tile memory into the test process.
+  // backdoor's case over every tile memory into the calling method.
   int tile_count = TILES;
   // INIT zeroes all MEM_DEPTH words, one a cycle, after the release of reset
   localparam int INIT_LIMIT = MEM_DEPTH + 136;

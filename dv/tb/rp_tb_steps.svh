@@ -1,7 +1,6 @@
   // CODEWORDS
   // Extended Hamming code of the specification, for the words the testbench rebuilds
   function automatic logic [255:0] secded_encode(logic [255:0] data, int width);
-    /* verilator no_inline_task */
     logic [255:0] word = '0;
     logic [8:0] check = '0;
     int r = 1;
