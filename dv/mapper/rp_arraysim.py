@@ -12,7 +12,8 @@ TILES = ROWS * COLS
 LANES = 8
 LINKS = 16
 FRAME_WORDS = 4
-STEPS = 64
+MEM_WORDS = 256
+BANK_WORDS = 128
 ACC_MASK = (1 << 24) - 1
 SCHED_DATA_W = 57
 WGT_DATA_W = 53
@@ -40,15 +41,27 @@ class Config:
         self.ii = 32
         self.egress_periods = 0
         self.egress_step = 0
+        self.bank = 0
+        self.prologue = 0
         self.link_pair = [link % 8 for link in range(LINKS)]
         self.link_delay = [0] * LINKS
         self.gain = [0] * FRAME_WORDS
-        self.sched = [[0] * STEPS for _ in range(TILES)]
-        self.wgt = [[0] * STEPS for _ in range(TILES)]
+        self.sched = [[0] * MEM_WORDS for _ in range(TILES)]
+        self.wgt = [[0] * MEM_WORDS for _ in range(TILES)]
 
     @property
     def egress_time(self):
         return self.egress_periods * self.ii + self.egress_step
+
+    def kernel_base(self, periods_run=None):
+        """First entry of a period, periods_run periods after the change into this bank."""
+        prologue = self.prologue if periods_run is None else min(periods_run, self.prologue)
+        return BANK_WORDS * self.bank + prologue * self.ii
+
+
+def segment_of(segments, period):
+    """Index of the last (start, config) that has started by period."""
+    return max(number for number, (start, _) in enumerate(segments) if start <= period)
 
 
 def signed(value, bits):
@@ -74,7 +87,8 @@ def load_config(path):
                     config.link_delay[link] = delay
                 elif fields[0] == "reg":
                     name = {"ii": "ii", "egress_periods": "egress_periods",
-                            "egress_step": "egress_step"}[fields[1]]
+                            "egress_step": "egress_step", "bank": "bank",
+                            "prologue": "prologue"}[fields[1]]
                     setattr(config, name, int(fields[2]))
                 elif fields[0] == "gain":
                     config.gain[int(fields[1])] = check_word(int(fields[2], 16), GAIN_DATA_W)
@@ -118,18 +132,27 @@ class ArraySim:
     def __init__(self, config, seed=0):
         self.config = config
         self.tiles = [Tile(random.Random(seed * TILES + t)) for t in range(TILES)]
-        self.words = [[decode(config.sched[t][s], SCHED_FIELDS) for s in range(STEPS)]
-                      for t in range(TILES)]
-        self.controls = [[decode(config.wgt[t][s], WGT_FIELDS) for s in range(STEPS)]
-                         for t in range(TILES)]
         self.idle = decode(0, SCHED_FIELDS)
         self.idle_control = decode(0, WGT_FIELDS)
+        self.wgt = [[0] * MEM_WORDS for _ in range(TILES)]
+        self.words = [[self.idle] * MEM_WORDS for _ in range(TILES)]
+        self.controls = [[self.idle_control] * MEM_WORDS for _ in range(TILES)]
+        self.load(config, range(MEM_WORDS))
 
-    def activations(self, cells):
+    def load(self, config, entries):
+        for t in range(TILES):
+            for entry in entries:
+                sched, wgt = config.sched[t][entry], config.wgt[t][entry]
+                self.wgt[t][entry] = wgt
+                self.words[t][entry] = decode(sched, SCHED_FIELDS) if sched else self.idle
+                self.controls[t][entry] = decode(wgt, WGT_FIELDS) if wgt else self.idle_control
+
+    @staticmethod
+    def activations(config, cells):
         result = []
         for k in range(FRAME_WORDS):
             for j in range(16):
-                entry = (self.config.gain[k] >> (9 * j)) & 0x1FF
+                entry = (config.gain[k] >> (9 * j)) & 0x1FF
                 gain, masked = entry & 0xFF, entry >> 8
                 cell = cells[16 * k + j]
                 result.append(0 if masked else min(255, (cell * gain + 128) >> 8))
@@ -146,17 +169,28 @@ class ArraySim:
             return (link - 8) * COLS + COLS - 1, E
         return (ROWS - 1) * COLS + link - 12, S
 
-    def run(self, frames):
-        """Latent bytes of every frame, one frame accepted every II cycles."""
+    def run(self, frames, changes=()):
+        """Latent bytes of every frame, one frame accepted every II cycles.
+
+        A change (boundary, config) loads the bank of config and runs it from period boundary
+        on, its prologue first. Frames from the boundary on take the settings of config."""
         ii = self.config.ii
-        egress = self.config.egress_time
+        segments = [(0, self.config)] + sorted(changes, key=lambda change: change[0])
+        for (_, before), (boundary, after) in zip(segments, segments[1:]):
+            if after.ii != ii:
+                raise ConfigError(f"change at period {boundary} from II {ii} to II {after.ii}")
+            if after.bank == before.bank:
+                raise ConfigError(f"change at period {boundary} into the running bank {after.bank}")
+        setting = [segments[segment_of(segments, period)][1] for period in range(len(frames))]
+        self.capture_times = []
 
         # edge register loads, by the cycle at whose end they happen
         loads = {}
         for period, cells in enumerate(frames):
-            acts = self.activations(cells)
+            config = setting[period]
+            acts = self.activations(config, cells)
             for link in range(LINKS):
-                pair, delay = self.config.link_pair[link], self.config.link_delay[link]
+                pair, delay = config.link_pair[link], config.link_delay[link]
                 tile, register = self.link_target(link)
                 for k in range(FRAME_WORDS):
                     # A word due past step II-2 is never presented and the register holds.
@@ -166,17 +200,29 @@ class ArraySim:
                     time = period * ii + k - 1 + delay
                     loads.setdefault(time, []).append((tile, register, word))
 
+        # egress captures, each frame at the egress time of its own network
+        captures = {}
+        for frame in range(len(frames)):
+            time = frame * ii + setting[frame].egress_time
+            self.capture_times.append(time)
+            for capture in (0, 1):
+                if time + capture in captures:
+                    raise ConfigError(f"frames {captures[time + capture][0]} and {frame} leave in one cycle")
+                captures[time + capture] = (frame, capture)
+
         captured = {}
-        end = (len(frames) - 1) * ii + egress + 2
-        for time in range(-1, end):
-            outputs = self.step(time % ii) if time >= 0 else [None] * ROWS
+        base = self.config.kernel_base()
+        for time in range(-1, max(captures, default=-1) + 1):
+            period, step = divmod(time, ii)
+            if time >= 0 and step == 0:
+                base = self.period_base(segments, period)
+            outputs = self.step(step, base) if time >= 0 else [None] * ROWS
             for tile, register, word in loads.get(time, []):
                 self.tiles[tile].inputs[register] = word
-            for capture in (0, 1):
-                frame, offset = divmod(time - egress - capture, ii)
-                if offset == 0 and 0 <= frame < len(frames):
-                    for row in range(ROWS):
-                        captured[(frame, row, capture)] = outputs[row]
+            if time in captures:
+                frame, capture = captures[time]
+                for row in range(ROWS):
+                    captured[(frame, row, capture)] = outputs[row]
 
         latents = []
         for frame in range(len(frames)):
@@ -188,7 +234,18 @@ class ArraySim:
             latents.append(result)
         return latents
 
-    def step(self, step):
+    def period_base(self, segments, period):
+        """Entry of step 0 in a period; the bank of a change is written just before its boundary."""
+        number = segment_of(segments, period)
+        start, config = segments[number]
+        if number == 0:
+            return config.kernel_base()
+        if period == start:
+            bank = range(BANK_WORDS * config.bank, BANK_WORDS * (config.bank + 1))
+            self.load(config, bank)
+        return config.kernel_base(period - start)
+
+    def step(self, step, base=0):
         reserved = step == self.config.ii - 1
         drives = []
         egress = [None] * ROWS
@@ -197,9 +254,9 @@ class ArraySim:
         # Every read below sees the state at the start of the cycle.
         for index, tile in enumerate(self.tiles):
             row, col = divmod(index, COLS)
-            word = self.idle if reserved else self.words[index][step]
-            control = self.idle_control if reserved else self.controls[index][step]
-            weights = 0 if reserved else self.config.wgt[index][step]
+            word = self.idle if reserved else self.words[index][base + step]
+            control = self.idle_control if reserved else self.controls[index][base + step]
+            weights = 0 if reserved else self.wgt[index][base + step]
             buffer_word = tile.buffer[word["ob_sel"]]
 
             def source(code):

@@ -602,6 +602,201 @@ def held16_largest_egress():
     check_mapping(network, rp_map.map_network(network, 16, rp_held.EGRESS_TIME), 24, 303)
 
 
+# NETWORK CHANGE
+# The local64_late network is mapped at II 32 with its egress one period later, so its frames
+# stay two periods in flight as in its committed case, and dense64 keeps all of a frame in one
+# period.
+
+def case_network(name):
+    return rp_net.read(os.path.join(gen_cases.CASES, f"{name}.net"))
+
+
+def write_text(text, name):
+    path = os.path.join(tempfile.mkdtemp(prefix="rp_map_"), name)
+    with open(path, "w") as handle:
+        handle.write(text)
+    return path
+
+
+def change_config(prologue, kernel, network, bank):
+    text = rp_map.format_bank(prologue, kernel, network, bank, "test")
+    return rp_arraysim.load_config(write_text(text, f"bank{bank}.cfg"))
+
+
+def run_changes(first, changes, frames, seed):
+    """Latents and expected latents of every frame across changes (boundary, config, network)."""
+    program, network = first
+    config = rp_arraysim.load_config(write_config(program, network, "first.cfg"))
+    sim = rp_arraysim.ArraySim(config, seed)
+    rng = random.Random(seed)
+    cells = [rp_net.random_cells(rng) for _ in range(frames)]
+    latents = sim.run(cells, [(boundary, config) for boundary, config, _ in changes])
+    expected = []
+    for frame, frame_cells in enumerate(cells):
+        own = network
+        for boundary, _, later in changes:
+            if frame >= boundary:
+                own = later
+        expected.append(rp_net.latent_bytes(own, frame_cells))
+    assert sim.capture_times == sorted(set(sim.capture_times)), sim.capture_times
+    return latents, expected
+
+
+def check_both_ways(old, old_net, new, new_net, counts, seed):
+    forward = rp_map.network_change(old, new)
+    back = rp_map.network_change(new, old)
+    assert (forward.count, back.count) == counts, (forward.count, back.count)
+    changes = [(5, change_config(forward, new, new_net, 1), new_net),
+               (11, change_config(back, old, old_net, 0), old_net)]
+    latents, expected = run_changes((old, old_net), changes, 17, seed)
+    for frame, (got, want) in enumerate(zip(latents, expected)):
+        assert got == want, (frame, got, want)
+    print(f"  prologue of {forward.count} and {back.count} periods, 17 frames across both changes")
+
+
+@case
+def change_local64_late_dense64_both_ways():
+    late_net, dense_net = case_network("local64_late"), case_network("dense64")
+    late = rp_map.map_network(late_net, 32, 32)
+    dense = rp_map.map_network(dense_net, 32)
+    check_both_ways(late, late_net, dense, dense_net, (late.egress_periods, dense.egress_periods), 601)
+
+
+@case
+def change_local64_egress_both_ways():
+    late_net, early_net = case_network("local64_late"), case_network("local64")
+    late = rp_map.map_network(late_net, 32, 32)
+    other = rp_map.map_network(early_net, 32, 40)
+    check_both_ways(late, late_net, other, early_net, (1, 1), 602)
+
+
+@case
+def change_refused_on_crossbar_output():
+    # The old egress leaves tile (0,2) eastwards at step 38 - 32 = 6, where the dense ring
+    # drives the same output from RING_FIRST to the end of its rotation.
+    late = rp_map.map_network(case_network("local64_late"), 32, 38)
+    dense = rp_map.map_network(case_network("dense64"), 32)
+    assert rp_structured.RING_FIRST <= 6 < rp_structured.RING_FIRST + rp_structured.RING_STEPS - 1
+    try:
+        rp_map.network_change(late, dense)
+    except rp_map.MappingError as error:
+        text = str(error)
+        assert "tile 2 " in text and "step 6 " in text and "crossbar output e" in text, text
+        print(f"  {text}")
+        return
+    raise AssertionError("a change between colliding kernels was accepted")
+
+
+def delayed_program(network, rq_delay, route_delay):
+    """The single-tile program with its requants and its routes later."""
+    program = single_tile_program(network)
+    for op in program.ops:
+        op.time += {"rq": rq_delay, "route_e": route_delay}.get(op.kind, 0)
+    for value in program.values[2:4]:
+        value.reads = [time + rq_delay for time in value.reads]
+    value_named(program, "latent pair").writes = [2 + rq_delay, 3 + rq_delay]
+    for value in program.values[4:]:
+        value.reads = [time + route_delay for time in value.reads]
+        if value.storage[1] == "W":
+            value.writes = [time + route_delay for time in value.writes]
+    program.egress_periods, program.egress_step = divmod(program.egress_time + route_delay, program.ii)
+    return program
+
+
+@case
+def change_refused_on_output_buffer():
+    # The old pair is in ob0 of tile 0 from step 12 to step 11 of the next period, and the
+    # requantizer of the first new frame writes ob0 visible at step 4.
+    network = rp_net.generate_dense64(2)
+    old = delayed_program(network, 8, 38)
+    new = delayed_program(network, 0, 8)
+    for program in (old, new):
+        assert not rp_map.check(program), rp_map.check(program)
+    try:
+        rp_map.network_change(old, new)
+    except rp_map.MappingError as error:
+        text = str(error)
+        assert "tile 0 " in text and "step 4 " in text and "output buffer word 0" in text, text
+        print(f"  {text}")
+        return
+    raise AssertionError("a change with ob0 booked twice was accepted")
+
+
+@case
+def change_refused_when_frames_reorder():
+    # Frames of held16 leave 109 cycles after entry and those of local64 25 cycles, so the
+    # first new frames would overtake the last old ones.
+    held = rp_map.map_network(rp_held.generate_held16(1), 16, rp_held.EGRESS_TIME)
+    local = rp_map.map_network(case_network("local64"), 16, 25)
+    try:
+        rp_map.network_change(held, local)
+    except rp_map.MappingError as error:
+        assert "reorders" in str(error), error
+        return
+    raise AssertionError("a change that reorders frames was accepted")
+
+
+@case
+def change_prologue_one_period_short():
+    late_net, dense_net = case_network("local64_late"), case_network("dense64")
+    late = rp_map.map_network(late_net, 32, 32)
+    dense = rp_map.map_network(dense_net, 32)
+    prologue = rp_map.network_change(late, dense)
+    assert prologue.count == 1
+    short = rp_map.Prologue(prologue.ii, prologue.periods[:-1])
+    boundary = 5
+    changes = [(boundary, change_config(short, dense, dense_net, 1), dense_net)]
+    latents, expected = run_changes((late, late_net), changes, 9, 603)
+    wrong = [frame for frame, (got, want) in enumerate(zip(latents, expected)) if got != want]
+    assert wrong == [boundary - 1], wrong
+
+
+def relay_program(network, ii=48):
+    """The single-tile latents carried down column 0 and along row 3, leaving in period 2."""
+    program = single_tile_program(network, ii)
+    program.ops = [op for op in program.ops if op.kind != "route_e"]
+    program.values = program.values[:4]
+    program.egress_periods, program.egress_step = 2, 11
+    program.egress_rows = (3,)
+    hops = [(0, 40, "s", rp_map.SRC_C, (4, "N")), (4, 80, "s", rp_map.SRC_N, (8, "N")),
+            (8, 100, "s", rp_map.SRC_N, (12, "N")), (12, 102, "e", rp_map.SRC_N, (13, "W")),
+            (13, 104, "e", rp_map.SRC_W, (14, "W")), (14, 106, "e", rp_map.SRC_W, (15, "W"))]
+    program.add_value("latent pair", (0, "ob0"), [2, 3], [40])
+    for index, (tile, time, direction, source, storage) in enumerate(hops):
+        program.add(tile, time, *rp_map.route(direction, source, 0 if source == rp_map.SRC_C else None))
+        reads = [hops[index + 1][1]] if index + 1 < len(hops) else [107, 108]
+        program.add_value(f"pair in {storage}", storage, [time], reads)
+    for time in (107, 108):
+        program.add(15, time, *rp_map.route("e", rp_map.SRC_W))
+    return program
+
+
+@case
+def bank_does_not_fit():
+    network, other = rp_net.generate_dense64(2), rp_net.generate_dense64(3)
+    relay = relay_program(network)
+    errors = rp_map.check(relay)
+    assert not errors, errors
+    cells = rp_net.random_cells(random.Random(604))
+    latents = simulate(relay, network, [cells])
+    assert latents[0][12:14] == single_tile_expected(network, cells), latents[0]
+
+    # three periods of 48 entries overflow a bank, two of 64 fill it
+    target = relay_program(other)
+    prologue = rp_map.network_change(relay, target)
+    assert prologue.count == 2
+    try:
+        rp_map.bank_image(prologue, target)
+    except rp_map.MappingError as error:
+        assert "144" in str(error) and "128" in str(error), error
+    else:
+        raise AssertionError("a bank of 144 entries was accepted")
+    late = rp_map.map_network(case_network("local64_late"), 64, 64)
+    dense = rp_map.map_network(case_network("dense64"), 64)
+    sched, _ = rp_map.bank_image(rp_map.network_change(late, dense), dense)
+    assert len(sched[0]) == rp_map.BANK_WORDS
+
+
 # COMMITTED CASES
 
 def check_cases(names):
