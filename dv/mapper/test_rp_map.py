@@ -671,6 +671,21 @@ def change_local64_egress_both_ways():
 
 
 @case
+def change_local64_ii16_to_held16():
+    # The held16 frames stay seven periods, so its later stages run for frames of the old
+    # network during the first kernel periods, and nothing of theirs may be captured.
+    local_net, held_net = case_network("local64"), case_network("held16")
+    local = rp_map.map_network(local_net, 16, 25)
+    held = rp_map.map_network(held_net, 16, rp_held.EGRESS_TIME)
+    prologue = rp_map.network_change(local, held)
+    assert prologue.count == local.egress_periods
+    changes = [(5, change_config(prologue, held, held_net, 1), held_net)]
+    latents, expected = run_changes((local, local_net), changes, 14, 605)
+    for frame, (got, want) in enumerate(zip(latents, expected)):
+        assert got == want, (frame, got, want)
+
+
+@case
 def change_refused_on_crossbar_output():
     # The old egress leaves tile (0,2) eastwards at step 38 - 32 = 6, where the dense ring
     # drives the same output from RING_FIRST to the end of its rotation.
