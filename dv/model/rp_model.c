@@ -24,14 +24,23 @@ typedef struct {
 } layer_t;
 
 typedef struct {
-  int gain[RP_MODEL_CELLS];
-  int mask[RP_MODEL_CELLS];
   int layer_count;
   layer_t layer[RP_MODEL_MAX_LAYERS];
-  int act[RP_MODEL_CELLS];
+  int act[RP_MODEL_CELLS]; /* gain stage of the last frame computed by this bank */
+} network_t;
+
+typedef struct {
+  int gain[RP_MODEL_CELLS];
+  int mask[RP_MODEL_CELLS];
+  network_t bank[RP_MODEL_BANKS];
+  int active;
 } net_t;
 
 static net_t net;
+
+static int bank_ok(int bank) { return bank >= 0 && bank < RP_MODEL_BANKS; }
+
+static network_t *active_network(void) { return &net.bank[net.active]; }
 
 /* TOKENIZER */
 typedef struct {
@@ -104,9 +113,9 @@ static int read_ints(reader_t *rd, const char *key, int count, int lo, int hi, i
 }
 
 /* NETWORK */
-static void free_net(void) {
-  for (int l = 0; l < net.layer_count; l++) {
-    layer_t *ly = &net.layer[l];
+static void free_network(network_t *nw) {
+  for (int l = 0; l < nw->layer_count; l++) {
+    layer_t *ly = &nw->layer[l];
     free(ly->weight);
     free(ly->mult);
     free(ly->shift);
@@ -115,7 +124,7 @@ static void free_net(void) {
     free(ly->rounded);
     free(ly->out);
   }
-  memset(&net, 0, sizeof net);
+  memset(nw, 0, sizeof *nw);
 }
 
 static int alloc_layer(layer_t *ly, int inputs, int outputs) {
@@ -175,19 +184,19 @@ static int read_conv(reader_t *rd, layer_t *ly) {
   return 0;
 }
 
-static int parse(reader_t *rd) {
+static int parse(reader_t *rd, network_t *nw, int *gain, int *mask) {
   int width = RP_MODEL_CELLS;
 
-  if (read_ints(rd, "gain", RP_MODEL_CELLS, 0, 255, net.gain)) return -1;
-  if (read_ints(rd, "mask", RP_MODEL_CELLS, 0, 1, net.mask)) return -1;
+  if (read_ints(rd, "gain", RP_MODEL_CELLS, 0, 255, gain)) return -1;
+  if (read_ints(rd, "mask", RP_MODEL_CELLS, 0, 1, mask)) return -1;
 
   while (next_token(rd)) {
     layer_t *ly;
     int rc;
 
     if (strcmp(rd->text, "layer") != 0) return fail(rd, "expected 'layer'");
-    if (net.layer_count == RP_MODEL_MAX_LAYERS) return fail(rd, "too many layers");
-    ly = &net.layer[net.layer_count++];
+    if (nw->layer_count == RP_MODEL_MAX_LAYERS) return fail(rd, "too many layers");
+    ly = &nw->layer[nw->layer_count++];
 
     if (!next_token(rd)) return fail(rd, "unexpected end of file");
     if (strcmp(rd->text, "dense") == 0)
@@ -206,21 +215,20 @@ static int parse(reader_t *rd) {
     if (read_ints(rd, "relu", ly->outputs, 0, 1, ly->relu)) return -1;
   }
 
-  if (net.layer_count == 0) return fail(rd, "no layer");
+  if (nw->layer_count == 0) return fail(rd, "no layer");
   if (width != RP_MODEL_LATENTS) return fail(rd, "last layer does not have 16 outputs");
 
   /* A signed layer cannot feed another layer, whose inputs are unsigned */
-  for (int l = 0; l + 1 < net.layer_count; l++)
-    for (int o = 0; o < net.layer[l].outputs; o++)
-      if (!net.layer[l].relu[o]) return fail(rd, "intermediate layer without relu");
+  for (int l = 0; l + 1 < nw->layer_count; l++)
+    for (int o = 0; o < nw->layer[l].outputs; o++)
+      if (!nw->layer[l].relu[o]) return fail(rd, "intermediate layer without relu");
   return 0;
 }
 
-int rp_model_load(const char *path) {
+static int load_file(const char *path, network_t *nw, int *gain, int *mask) {
   reader_t rd = {0};
   int rc;
 
-  free_net();
   rd.path = path;
   rd.line = 1;
   rd.file = fopen(path, "r");
@@ -228,11 +236,46 @@ int rp_model_load(const char *path) {
     fprintf(stderr, "rp_model: cannot open %s\n", path);
     return -1;
   }
-  rc = parse(&rd);
+  rc = parse(&rd, nw, gain, mask);
   fclose(rd.file);
-  if (rc) free_net();
   return rc;
 }
+
+int rp_model_load(const char *path) {
+  network_t *nw = active_network();
+  int rc;
+
+  free_network(nw);
+  memset(net.gain, 0, sizeof net.gain);
+  memset(net.mask, 0, sizeof net.mask);
+  rc = load_file(path, nw, net.gain, net.mask);
+  if (rc) {
+    free_network(nw);
+    memset(net.gain, 0, sizeof net.gain);
+    memset(net.mask, 0, sizeof net.mask);
+  }
+  return rc;
+}
+
+/* The file's gain and mask table is parsed but not taken, because one table serves both banks
+   and a reload of the shadow bank must not change it under the frames of the running bank. */
+int rp_model_bank_load(int bank, const char *path) {
+  int gain[RP_MODEL_CELLS];
+  int mask[RP_MODEL_CELLS];
+  int rc;
+
+  if (!bank_ok(bank)) return -1;
+  free_network(&net.bank[bank]);
+  rc = load_file(path, &net.bank[bank], gain, mask);
+  if (rc) free_network(&net.bank[bank]);
+  return rc;
+}
+
+void rp_model_bank_select(int bank) {
+  if (bank_ok(bank)) net.active = bank;
+}
+
+int rp_model_bank_active(void) { return net.active; }
 
 /* ARITHMETIC */
 int rp_model_wrap24(long long value) {
@@ -260,13 +303,13 @@ int rp_model_gain_stage(int cell, int value) {
   return a > 255 ? 255 : a;
 }
 
-void rp_model_frame(const int *cells, int *latents) {
-  const int *act = net.act;
+static void compute(network_t *nw, const int *cells, int *latents) {
+  const int *act = nw->act;
 
-  for (int i = 0; i < RP_MODEL_CELLS; i++) net.act[i] = rp_model_gain_stage(i, cells[i] & 0x3ff);
+  for (int i = 0; i < RP_MODEL_CELLS; i++) nw->act[i] = rp_model_gain_stage(i, cells[i] & 0x3ff);
 
-  for (int l = 0; l < net.layer_count; l++) {
-    layer_t *ly = &net.layer[l];
+  for (int l = 0; l < nw->layer_count; l++) {
+    layer_t *ly = &nw->layer[l];
 
     for (int o = 0; o < ly->outputs; o++) {
       long long sum = 0;
@@ -286,12 +329,19 @@ void rp_model_frame(const int *cells, int *latents) {
     act = ly->out;
   }
 
-  for (int n = 0; n < RP_MODEL_LATENTS; n++) latents[n] = net.layer_count ? act[n] & 0xff : 0;
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) latents[n] = nw->layer_count ? act[n] & 0xff : 0;
+}
+
+void rp_model_frame(const int *cells, int *latents) { compute(active_network(), cells, latents); }
+
+void rp_model_bank_frame(int bank, const int *cells, int *latents) {
+  compute(&net.bank[bank_ok(bank) ? bank : net.active], cells, latents);
 }
 
 /* ACCESSORS */
 static const layer_t *layer_at(int layer) {
-  return layer >= 0 && layer < net.layer_count ? &net.layer[layer] : NULL;
+  const network_t *nw = active_network();
+  return layer >= 0 && layer < nw->layer_count ? &nw->layer[layer] : NULL;
 }
 
 #define CHANNEL_GETTER(name, field, type)                                                           \
@@ -307,7 +357,7 @@ CHANNEL_GETTER(mult, mult, int)
 CHANNEL_GETTER(shift, shift, int)
 CHANNEL_GETTER(relu, relu, int)
 
-int rp_model_layers(void) { return net.layer_count; }
+int rp_model_layers(void) { return active_network()->layer_count; }
 
 int rp_model_layer_inputs(int layer) {
   const layer_t *ly = layer_at(layer);
@@ -322,7 +372,7 @@ int rp_model_layer_outputs(int layer) {
 int rp_model_activation(int layer, int index) {
   const layer_t *ly;
 
-  if (layer == 0) return index >= 0 && index < RP_MODEL_CELLS ? net.act[index] : 0;
+  if (layer == 0) return index >= 0 && index < RP_MODEL_CELLS ? active_network()->act[index] : 0;
   ly = layer_at(layer - 1);
   return ly && index >= 0 && index < ly->outputs ? ly->out[index] & 0xff : 0;
 }
@@ -354,54 +404,95 @@ typedef struct {
   int threshold;
   int prescale;
   int latent_signed;
-  int count; /* prescale counter */
+  int egress_periods;
+  int egress_step;
+  int golden; /* expected signature of the golden frame */
+} settings_t;
+
+typedef struct {
+  settings_t bank[RP_MODEL_BANKS];
+  int count; /* prescale counter, shared by both banks */
 } scorer_t;
 
 static scorer_t scorer;
 
-static int latent_value(int byte) {
+static const settings_t *settings_of(int bank) { return &scorer.bank[bank_ok(bank) ? bank : net.active]; }
+
+static int latent_value(const settings_t *set, int byte) {
   byte &= 0xFF;
-  return scorer.latent_signed && byte > 127 ? byte - 256 : byte;
+  return set->latent_signed && byte > 127 ? byte - 256 : byte;
+}
+
+void rp_model_bank_trig_config(int bank, const int *means, const int *weights, int shift, int threshold, int prescale,
+                               int latent_signed) {
+  settings_t *set;
+
+  if (!bank_ok(bank)) return;
+  set = &scorer.bank[bank];
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) {
+    set->mean[n] = means[n] & 0xFF;
+    set->weight[n] = weights[n] & 0xFF;
+  }
+  set->shift = shift & 31;
+  set->threshold = threshold & 0xFF;
+  set->prescale = prescale & 0xFF;
+  set->latent_signed = latent_signed != 0;
 }
 
 void rp_model_trig_config(const int *means, const int *weights, int shift, int threshold, int prescale,
                           int latent_signed) {
-  for (int n = 0; n < RP_MODEL_LATENTS; n++) {
-    scorer.mean[n] = means[n] & 0xFF;
-    scorer.weight[n] = weights[n] & 0xFF;
-  }
-  scorer.shift = shift & 31;
-  scorer.threshold = threshold & 0xFF;
-  scorer.prescale = prescale & 0xFF;
-  scorer.latent_signed = latent_signed != 0;
+  rp_model_bank_trig_config(net.active, means, weights, shift, threshold, prescale, latent_signed);
 }
 
-long long rp_model_score_sum(const int *latents) {
+void rp_model_bank_egress(int bank, int periods, int step) {
+  if (!bank_ok(bank)) return;
+  scorer.bank[bank].egress_periods = periods;
+  scorer.bank[bank].egress_step = step;
+}
+
+void rp_model_bank_golden(int bank, int signature) {
+  if (bank_ok(bank)) scorer.bank[bank].golden = signature & 0xFFFF;
+}
+
+long long rp_model_bank_score_sum(int bank, const int *latents) {
+  const settings_t *set = settings_of(bank);
   long long sum = 0;
 
   for (int n = 0; n < RP_MODEL_LATENTS; n++) {
-    long long d = latent_value(latents[n]) - latent_value(scorer.mean[n]);
-    sum += scorer.weight[n] * d * d;
+    long long d = latent_value(set, latents[n]) - latent_value(set, set->mean[n]);
+    sum += set->weight[n] * d * d;
   }
   return sum;
 }
 
-int rp_model_score(const int *latents) {
-  long long score = rp_model_score_sum(latents) >> scorer.shift;
+int rp_model_bank_score(int bank, const int *latents) {
+  long long score = rp_model_bank_score_sum(bank, latents) >> settings_of(bank)->shift;
   return score > 255 ? 255 : (int)score;
 }
 
-int rp_model_trig_decide(const int *latents, int flags, int *score, int *pass, int *phase) {
+long long rp_model_score_sum(const int *latents) { return rp_model_bank_score_sum(net.active, latents); }
+
+int rp_model_score(const int *latents) { return rp_model_bank_score(net.active, latents); }
+
+/* The counter is read and advanced with the prescale of the frame's own bank. It is not cleared
+   by a swap, so a swap between banks with the same settings leaves every decision unchanged and
+   a smaller prescale in the new bank takes effect at the next advance, as a register write does. */
+int rp_model_bank_trig_decide(int bank, const int *latents, int flags, int *score, int *pass, int *phase) {
+  const settings_t *set = settings_of(bank);
   int keep;
 
-  *score = rp_model_score(latents);
-  *pass = *score > scorer.threshold;
+  *score = rp_model_bank_score(bank, latents);
+  *pass = *score > set->threshold;
   *phase = scorer.count;
   if (flags & RP_MODEL_FLAG_SELFTEST) return 0;
 
   keep = *pass && scorer.count == 0 && !(flags & RP_MODEL_FLAG_INVALID);
-  scorer.count = scorer.prescale <= 1 || scorer.count + 1 >= scorer.prescale ? 0 : scorer.count + 1;
+  scorer.count = set->prescale <= 1 || scorer.count + 1 >= set->prescale ? 0 : scorer.count + 1;
   return keep;
+}
+
+int rp_model_trig_decide(const int *latents, int flags, int *score, int *pass, int *phase) {
+  return rp_model_bank_trig_decide(net.active, latents, flags, score, pass, phase);
 }
 
 int rp_model_trig_phase(void) { return scorer.count; }
@@ -578,6 +669,81 @@ int rp_model_raw_records(void) { return raw.records - raw.decided; }
 
 int rp_model_raw_queued(void) { return raw.queued - raw.packets; }
 
+/* SWAP SCHEDULE */
+typedef struct {
+  long long frame;
+  int bank;
+} swap_t;
+
+typedef struct {
+  int first_bank;
+  swap_t *swap; /* in frame order */
+  int swaps;
+  int capacity;
+  long long next; /* sequence number of the next frame to decide */
+} schedule_t;
+
+static schedule_t schedule;
+
+int rp_model_swap_reset(int bank) {
+  if (!bank_ok(bank)) return -1;
+  free(schedule.swap);
+  memset(&schedule, 0, sizeof schedule);
+  schedule.first_bank = bank;
+  return 0;
+}
+
+int rp_model_swap_at(long long frame, int bank) {
+  swap_t *last = schedule.swaps ? &schedule.swap[schedule.swaps - 1] : NULL;
+
+  if (!bank_ok(bank) || frame < schedule.next || (last && frame < last->frame)) return -1;
+  if (last && frame == last->frame) {
+    last->bank = bank;
+    return 0;
+  }
+  if (grow((void **)&schedule.swap, &schedule.capacity, schedule.swaps + 1, sizeof(swap_t))) return -1;
+  schedule.swap[schedule.swaps].frame = frame;
+  schedule.swap[schedule.swaps].bank = bank;
+  schedule.swaps++;
+  return 0;
+}
+
+int rp_model_swap_bank(long long frame) {
+  int bank = schedule.first_bank;
+
+  for (int k = 0; k < schedule.swaps && schedule.swap[k].frame <= frame; k++) bank = schedule.swap[k].bank;
+  return bank;
+}
+
+long long rp_model_swap_next(void) { return schedule.next; }
+
+int rp_model_swap_frame(long long frame, const int *cells, int *latents) {
+  int bank = rp_model_swap_bank(frame);
+
+  rp_model_bank_frame(bank, cells, latents);
+  return bank;
+}
+
+int rp_model_swap_decide(const int *latents, int flags, int *score, int *pass, int *phase) {
+  int bank = rp_model_swap_bank(schedule.next);
+
+  schedule.next++;
+  return rp_model_bank_trig_decide(bank, latents, flags, score, pass, phase);
+}
+
+int rp_model_swap_golden(long long frame, const int *cells, int *signature) {
+  int latents[RP_MODEL_LATENTS];
+  int bank = rp_model_swap_frame(frame, cells, latents);
+
+  *signature = rp_model_signature(latents);
+  return *signature == scorer.bank[bank].golden;
+}
+
+int rp_model_swap_egress_time(long long frame, int ii) {
+  const settings_t *set = &scorer.bank[rp_model_swap_bank(frame)];
+  return ii * set->egress_periods + set->egress_step;
+}
+
 /* CONFIGURATION TABLE ERRORS */
 typedef struct {
   int errors[2][RP_MODEL_TABLE_WORDS];
@@ -638,6 +804,176 @@ int rp_model_scrub_word(int n) { return n % RP_MODEL_TABLE_WORDS; }
 static int expect(int ok, const char *what) {
   if (!ok) fprintf(stderr, "rp_model: self-check failed: %s\n", what);
   return ok ? 0 : 1;
+}
+
+/* Test networks of the bank check, with the gain at 128 so that a_i = (c_i + 1) / 2. Bank 0 gives
+   z_n = 2 a_n - a_(n+16) with ReLU. Bank 1 sums the gain stage in eight groups of eight cells and
+   gives h_n for n < 8 and -h_(n-8) for the upper eight, signed. */
+static int test_layer(network_t *nw, int inputs, int outputs, int relu) {
+  layer_t *ly = &nw->layer[nw->layer_count++];
+
+  if (alloc_layer(ly, inputs, outputs)) return -1;
+  for (int o = 0; o < outputs; o++) {
+    ly->mult[o] = 1;
+    ly->relu[o] = relu;
+  }
+  return 0;
+}
+
+static int test_networks(void) {
+  network_t *first = &net.bank[0];
+  network_t *second = &net.bank[1];
+  layer_t *ly;
+
+  if (test_layer(first, RP_MODEL_CELLS, RP_MODEL_LATENTS, 1) || test_layer(second, RP_MODEL_CELLS, 8, 1) ||
+      test_layer(second, 8, RP_MODEL_LATENTS, 0))
+    return -1;
+
+  ly = &first->layer[0];
+  for (int o = 0; o < RP_MODEL_LATENTS; o++) {
+    ly->weight[o * RP_MODEL_CELLS + o] = 2;
+    ly->weight[o * RP_MODEL_CELLS + o + 16] = -1;
+  }
+  ly = &second->layer[0];
+  for (int h = 0; h < 8; h++)
+    for (int i = 8 * h; i < 8 * h + 8; i++) ly->weight[h * RP_MODEL_CELLS + i] = 1;
+  ly = &second->layer[1];
+  for (int o = 0; o < RP_MODEL_LATENTS; o++) ly->weight[o * 8 + o % 8] = o < 8 ? 1 : -1;
+  return 0;
+}
+
+static int clamp(int value, int lo, int hi) { return value < lo ? lo : value > hi ? hi : value; }
+
+static void test_cells(int frame, int *cells) {
+  for (int i = 0; i < RP_MODEL_CELLS; i++) cells[i] = (37 * frame + 11 * i + 19) % 32;
+}
+
+static void test_latents(int bank, const int *cells, int *latents) {
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) {
+    int z;
+
+    if (bank == 0) {
+      z = clamp(2 * ((cells[n] + 1) / 2) - (cells[n + 16] + 1) / 2, 0, 255);
+    } else {
+      int sum = 0;
+      for (int i = 8 * (n % 8); i < 8 * (n % 8) + 8; i++) sum += (cells[i] + 1) / 2;
+      z = clamp(n < 8 ? sum : -sum, -128, 127);
+    }
+    latents[n] = z & 0xFF;
+  }
+}
+
+/* Bank 0 scores latent 0 unsigned with shift 2, bank 1 latent 8 signed with shift 5 */
+static int test_score(int bank, const int *latents) {
+  int z = bank == 0 ? latents[0] : latents[8] > 127 ? latents[8] - 256 : latents[8];
+  int sum = bank == 0 ? (z * z) >> 2 : (z * z) >> 5;
+  return sum > 255 ? 255 : sum;
+}
+
+static int same_latents(const int *a, const int *b) {
+  for (int n = 0; n < RP_MODEL_LATENTS; n++)
+    if (a[n] != b[n]) return 0;
+  return 1;
+}
+
+/* Swaps at frames 3, 4 and 6 and a self-test frame at 5. The networks, the gain table and the
+   schedule are put back here, and the scorer by the caller. */
+static int bank_check(void) {
+  static const int bank_of[8] = {0, 0, 0, 1, 0, 0, 1, 1};
+  static const int phase_of[8] = {0, 1, 0, 1, 2, 0, 0, 1};
+  static const int trig_of[8] = {1, 0, 1, 0, 0, 0, 1, 0};
+  net_t saved_net = net;
+  schedule_t saved_schedule = schedule;
+  int cells[RP_MODEL_CELLS];
+  int expected[RP_MODEL_LATENTS];
+  int latents[RP_MODEL_LATENTS];
+  int single[RP_MODEL_LATENTS];
+  int means[RP_MODEL_LATENTS] = {0};
+  int weights[RP_MODEL_LATENTS] = {0};
+  int golden[RP_MODEL_BANKS];
+  int score, pass, phase, signature;
+  int failures = 0;
+
+  memset(net.bank, 0, sizeof net.bank);
+  memset(&schedule, 0, sizeof schedule);
+  for (int i = 0; i < RP_MODEL_CELLS; i++) {
+    net.gain[i] = 128;
+    net.mask[i] = 0;
+  }
+  net.active = 0;
+  scorer.count = 0;
+  failures += expect(test_networks() == 0, "test networks built");
+
+  /* Scorer settings */
+  weights[0] = 1;
+  rp_model_bank_trig_config(0, means, weights, 2, 80, 2, 0);
+  weights[0] = 0;
+  weights[8] = 1;
+  rp_model_bank_trig_config(1, means, weights, 5, 120, 3, 1);
+  rp_model_bank_egress(0, 2, 5);
+  rp_model_bank_egress(1, 3, 7);
+  for (int n = 0; n < RP_MODEL_LATENTS; n++) latents[n] = 0;
+  latents[0] = 20;
+  latents[8] = 0xE0;
+  failures += expect(rp_model_bank_score(0, latents) == 100 && rp_model_bank_score(1, latents) == 32,
+                     "same latents scored by each bank");
+
+  /* Schedule */
+  failures += expect(rp_model_swap_reset(0) == 0 && rp_model_swap_at(3, 1) == 0 && rp_model_swap_at(4, 0) == 0 &&
+                         rp_model_swap_at(6, 0) == 0 && rp_model_swap_at(6, 1) == 0 && rp_model_swap_at(5, 0) == -1 &&
+                         rp_model_swap_at(7, 2) == -1,
+                     "swap requests");
+  for (int f = 0; f < 8; f++) failures += expect(rp_model_swap_bank(f) == bank_of[f], "bank of every frame");
+  failures += expect(rp_model_swap_egress_time(2, 32) == 69 && rp_model_swap_egress_time(3, 32) == 103,
+                     "egress time by bank");
+
+  /* Frames and decisions */
+  for (int f = 0; f < 8; f++) {
+    int bank = bank_of[f];
+    int flags = f == 1 ? RP_MODEL_FLAG_INVALID : f == 5 ? RP_MODEL_FLAG_SELFTEST : 0;
+    int ok = 1;
+    int expect_score, expect_pass, trig;
+
+    test_cells(f, cells);
+    test_latents(bank, cells, expected);
+    ok &= rp_model_swap_frame(f, cells, latents) == bank && same_latents(latents, expected);
+
+    rp_model_bank_select(bank);
+    rp_model_frame(cells, single);
+    ok &= same_latents(single, expected);
+    for (int n = 0; n < RP_MODEL_LATENTS; n++) ok &= (rp_model_output(rp_model_layers() - 1, n) & 0xFF) == expected[n];
+    for (int i = 0; i < RP_MODEL_CELLS; i++) ok &= rp_model_activation(0, i) == (cells[i] + 1) / 2;
+    rp_model_bank_select(0);
+    failures += expect(ok, "latents of every frame by its bank");
+
+    expect_score = test_score(bank, expected);
+    expect_pass = expect_score > (bank == 0 ? 80 : 120);
+    trig = rp_model_swap_decide(latents, flags, &score, &pass, &phase);
+    failures += expect(score == expect_score && pass == expect_pass && phase == phase_of[f] &&
+                           trig == trig_of[f] && trig == (expect_pass && phase_of[f] == 0 && flags == 0),
+                       "decision of every frame by its bank");
+  }
+  failures += expect(rp_model_swap_next() == 8 && rp_model_swap_at(7, 0) == -1 && rp_model_trig_phase() == 2,
+                     "schedule after eight frames");
+
+  /* Golden signature by bank */
+  test_cells(100, cells);
+  for (int bank = 0; bank < RP_MODEL_BANKS; bank++) {
+    test_latents(bank, cells, expected);
+    golden[bank] = rp_model_signature(expected);
+    rp_model_bank_golden(bank, golden[bank]);
+  }
+  failures += expect(golden[0] != golden[1], "golden signatures differ");
+  failures += expect(rp_model_swap_golden(5, cells, &signature) == 1 && signature == golden[0], "self-test in bank 0");
+  failures += expect(rp_model_swap_golden(6, cells, &signature) == 1 && signature == golden[1], "self-test in bank 1");
+  rp_model_bank_golden(1, golden[0]);
+  failures += expect(rp_model_swap_golden(6, cells, &signature) == 0, "self-test against the other bank's signature");
+
+  for (int bank = 0; bank < RP_MODEL_BANKS; bank++) free_network(&net.bank[bank]);
+  net = saved_net;
+  free(schedule.swap);
+  schedule = saved_schedule;
+  return failures;
 }
 
 int rp_model_self_check(void) {
@@ -783,6 +1119,8 @@ int rp_model_self_check(void) {
                          rp_model_scrub_word(6) == 2,
                      "scrub schedule");
   rp_model_table_reset();
+
+  failures += bank_check();
 
   rp_model_trig_reset();
   scorer = saved;

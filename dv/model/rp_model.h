@@ -8,6 +8,7 @@ extern "C" {
 #define RP_MODEL_CELLS 64
 #define RP_MODEL_LATENTS 16
 #define RP_MODEL_MAX_LAYERS 8
+#define RP_MODEL_BANKS 2
 
 /* Returns 0 on success, -1 with a message on stderr otherwise */
 int rp_model_load(const char *path);
@@ -31,6 +32,17 @@ int rp_model_output(int layer, int channel);
 int rp_model_mult(int layer, int channel);
 int rp_model_shift(int layer, int channel);
 int rp_model_relu(int layer, int channel);
+
+/* NETWORK BANKS */
+/* Every function above acts on the active bank, bank 0 after start-up. Each bank keeps the
+   results of the last frame it computed. A bank number other than 0 or 1 is refused by the
+   loaders and setters and stands for the active bank elsewhere. */
+/* Network of a file into one bank. The gain and mask table stays as it is */
+int rp_model_bank_load(int bank, const char *path);
+void rp_model_bank_select(int bank);
+int rp_model_bank_active(void);
+/* Frame computed by the bank's network, leaving its results in that bank */
+void rp_model_bank_frame(int bank, const int *cells, int *latents);
 
 /* Shared arithmetic, exposed for unit checks */
 long long rp_model_round_half_even(long long product, int shift);
@@ -56,6 +68,35 @@ int rp_model_score(const int *latents);
    Returns the trigger bit and gives the score, the pass bit and the count used. */
 int rp_model_trig_decide(const int *latents, int flags, int *score, int *pass, int *phase);
 int rp_model_trig_phase(void);
+
+/* Scorer settings, egress timing and golden signature of one bank. The functions above use the
+   active bank. The prescale counter is shared by both banks, and every decision reads it and
+   advances it with the prescale of the frame's own bank. */
+void rp_model_bank_trig_config(int bank, const int *means, const int *weights, int shift, int threshold, int prescale,
+                               int latent_signed);
+void rp_model_bank_egress(int bank, int periods, int step);
+void rp_model_bank_golden(int bank, int signature);
+long long rp_model_bank_score_sum(int bank, const int *latents);
+int rp_model_bank_score(int bank, const int *latents);
+int rp_model_bank_trig_decide(int bank, const int *latents, int flags, int *score, int *pass, int *phase);
+
+/* SWAP SCHEDULE */
+/* Frames are numbered from 0 in the order the array accepts them, golden frames included. */
+/* Empties the schedule at reset, with every frame in BANK and frame 0 next to decide */
+int rp_model_swap_reset(int bank);
+/* Frames from FRAME on run in BANK. A frame already decided or before an earlier swap is
+   refused with -1. A second swap at the same frame replaces the first */
+int rp_model_swap_at(long long frame, int bank);
+int rp_model_swap_bank(long long frame);
+/* Latents of a frame by its bank's network; returns the bank */
+int rp_model_swap_frame(long long frame, const int *cells, int *latents);
+/* Decides the next frame by the settings of its bank, as rp_model_trig_decide does */
+int rp_model_swap_decide(const int *latents, int flags, int *score, int *pass, int *phase);
+long long rp_model_swap_next(void);
+/* Self-test of the golden frame at FRAME, 1 when it matches the golden signature of its bank */
+int rp_model_swap_golden(long long frame, const int *cells, int *signature);
+/* II * EGRESS_PERIODS + EGRESS_STEP of the frame's bank */
+int rp_model_swap_egress_time(long long frame, int ii);
 
 /* RAW STORE AND DERANDOMIZER */
 /* Events carry the cycle in which they are seen at the pins: the strobe, the trigger output,
