@@ -9,6 +9,13 @@ cycle-level simulator of the array written from the same specification. A mappin
 committed when its booking check passes and the simulator reproduces the network's integer
 evaluation on overlapping frames.
 
+Ahead of the hitless reload in RTL, the model already holds a network and scorer settings per
+bank and gives every frame the bank of a swap at a given frame, and the mapper builds the
+prologue of a network change with its bank image. The model's known-answer self-check, which
+the trigger bench runs at the start of every test, covers the banks with two small networks
+and swaps at three frames. The swap itself, the banked settings and the shadow-bank host
+access are not built, so no top-level test uses these parts yet.
+
 Tests
 -----
 
@@ -160,7 +167,12 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        the sixteen input links and their pair lines, and a refusal of any nonzero word delay;
        one-layer mappings reproduce the network on the simulator, the held II 16 case at the
        largest egress offset among them; the committed
-       reference-network images (II 48 and II 64) reproduce it on overlapping frames
+       reference-network images (II 48 and II 64) reproduce it on overlapping frames;
+       for the hitless reload, a network change both ways between two pairs of one-layer
+       kernels and into the held II 16 case, run across the boundary on the simulator
+       with every frame bit-exact against its own network, changes refused on a crossbar
+       output, an output buffer word and reordered frames, a prologue one period short
+       shown wrong, and a bank that does not fit
    * - ``mapper_sched``
      - scheduler
      - the model's tap lists, register writers, rings and reserved-step pauses, the ring
