@@ -139,7 +139,10 @@ at II 48 and 64 by an exact modulo scheduler written with CP-SAT (`rp_sched.py`)
 II 32 by a ring template (`rp_template.py`) in which CP-SAT places only the input words and
 the taps. Every mapping passes the booking checker and runs bit-exact on a cycle-level array
 simulator written from the specification before it is committed. Expected latents, scores,
-decisions and readout contents come from the C reference model in `dv/model/`.
+decisions and readout contents come from the C reference model in `dv/model/`. For the
+hitless reload, the mapper also builds the prologue of a network change and the image of a
+bank, the simulator runs frames across the change, and the C model holds a network and
+scorer settings per bank. These are ahead of the RTL, whose swap is not built yet.
 
 ### Layout
 
