@@ -68,27 +68,28 @@ its prologue and the banked network settings are not built yet (known issues), s
 is not a release.
 
 Rows marked *this tree* were measured again on the RTL of this tree (the `make test` runs of
-the program banks). The other figures are those of release 1.0, from commit 3cabe64, with
-the synthesis and gate-level runs on ff0f062 and the layouts on the commits of the layout
-table. They were not run again for the 256-word memories, and the known issues say which of
-them the banks change.
+the program banks and of the class-based testbenches, the CI run and the layouts run on
+c5a23e4, whose RTL is that of this tree). The other figures are those of release 1.0, from
+commit 3cabe64, with the synthesis and gate-level runs on ff0f062 and the layouts on the
+commits of the layout table. They were not run again for the 256-word memories, and the
+known issues say which of them the banks change.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
 | Encoder latency, reference network at II 32 | at most 80 cycles after the last input word, the same on every frame | *this tree*: 56 cycles on every one of 300 random frames, bit-exact against the C model | `make test` (`top_refnet_ii32`) |
 | MAC-slot utilization, reference network at II 32 | at least 75% | *this tree*: 78.1% (3,200 network MACs in 4,096 slots); the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
 | Trigger latency | at most 96 cycles after the last input word | 73 cycles on the reference network at II 32, 51 cycles on dense 64 -> 16 | `make test` (`trig_refnet_ii32`, `trig_random`) |
-| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks: encoder, dense 64 -> 16: 396 upsets (90 control, 74 configuration, 75 datapath, 86 single and 71 double SRAM), 6,250 frames, 5 corrupted, each by a datapath upset, 51 double errors in executed words flagged, 20 found by scrub, none missed; reference network at II 32: 396 upsets, 15 frames corrupted, each by a datapath upset, 45 double errors flagged, 23 found by scrub, none missed; release 1.0, trigger variant: 397 upsets, 11 frames corrupted, each by a datapath upset, 36 double errors flagged, none missed, and 6 packets with a planted double store error flagged uncorrectable | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
+| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks: encoder, dense 64 -> 16: 396 upsets (90 control, 74 configuration, 75 datapath, 86 single and 71 double SRAM), 6,250 frames, 5 corrupted, each by a datapath upset, 51 double errors in executed words flagged, 20 found by scrub, none missed; reference network at II 32: 396 upsets, 15 frames corrupted, each by a datapath upset, 45 double errors flagged, 23 found by scrub, none missed; trigger variant, reference network at II 32: 395 upsets, 13 frames corrupted, each by a datapath upset, 56 double errors in executed tile words flagged, 16 found by scrub, none missed, and 3 packets read with a planted double store error, each flagged | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: 3.64 mm2, with 32 SRAM macros of 1.62 mm2 (known issues) | `make synth` |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass | `make formal` |
 | Coverage, per variant | 90% of lines and branches, every cover point | encoder 97.5% of lines (971 of 996), 94.1% of branches, 9 of 9 cover points; trigger 97.7% of lines (1,184 of 1,212), 94.2% of branches, 14 of 14 cover points | `make coverage` |
 | Mutants | 30 one-line faults, half in control logic, at most two waived | 47 rows (26 in control logic), all run in CI: 46 killed, 1 proved equivalent by eqy, none waived | `make mutants-ci` |
-| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units passed on release 1.0; *this tree*: the tile with its 256x64 macros passes (layout table below), and the other units were not laid out again (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units passed on release 1.0; *this tree*: 8 of 13 units laid out again pass, and the tile with its 256x64 macros passed on 0f50dcc (layout table below); the other four were not run again (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | encoder +3.349 ns, trigger variant +2.891 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 400 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 907 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
-| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | 143 passed, 0 failed in 64 min 39 s from a clean clone of 3cabe64 with an empty HOME, held to 2 cores (lint 27 s, elab 23 s, test 3,333 s, coverage 4 s, formal 54 s, mutants 460 s); layout, synthesis and gate-level runs used the other cores of the machine during part of it | `bash .ci/run` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 147 passed, 0 failed in 66 min 46 s (4,006 s) from a clean clone of 73d8f0a with an empty HOME, held to 2 cores with `taskset` (lint 49 s, elab 52 s, test 2,866 s, coverage 8 s, formal 63 s, mutants 1,008 s); layouts and other test runs used the other six cores meanwhile. Half an hour is missed (known issues) | `bash .ci/run` |
 
 A release needs every feature, no known data corruption or hang, and `make pnr` clean.
 
@@ -96,7 +97,7 @@ A release needs every feature, no known data corruption or hang, and `make pnr` 
 |---|---|
 | Every feature of both variants | release 1.0: built and tested at the top level; this tree: the hitless swap of the program banks is not built yet |
 | No known data corruption or hang | none is known; no item of the known-issues list is one, and the frames that the campaigns find corrupted are each tied to a datapath upset, as the requirement allows |
-| `make pnr` clean | release 1.0: every one of the 13 units; this tree: the tile passes, the other units have to be laid out again |
+| `make pnr` clean | release 1.0: every one of the 13 units; this tree: 8 units pass, and the tile, the front end, the self-test, the scorer and the raw-frame pipeline have to be laid out again |
 
 ## Build and test
 
@@ -175,6 +176,8 @@ first.
 | Figure | Measured | Make target |
 |---|---|---|
 | Program banks (*this tree*) | dense 64 -> 16 in bank 0 and local64_late in bank 1, run A, B and A again with only `BANK` and the settings written: 3 x 40 frames bit-exact on the encoder, and the same on the trigger variant with its scorer settings; `BANK` refused outside `CONFIG` and above 1 with the frames unchanged; planted single and double errors in bank 1 found by scrub within the 1,024-period pass bound, no frame flagged | `make test` (`top_bank_select`, `trig_bank_select`, `top_bank_refused`, `top_bank_scrub`) |
+| Top-level testbench build (*this tree*), with coverage | encoder 443 s of CPU time (298 s wall), trigger 489 s (327 s), each with two build jobs in a `make test` of three jobs on eight cores; in the two-core CI run 678 s (433 s wall) and 647 s (490 s); the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on the same machine | `make test` (`build/test/time/build_top_*`) |
+| `make test` on two cores (*this tree*) | 96 passed, 0 failed in 2,866 s wall, `.ci/run` held to two cores | `bash .ci/run` |
 | Reference network at II 48 | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
 | Reference network at II 64 | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Latency, dense 64 -> 16 at II 32 | 34 cycles on every frame | `make test` (`top_dense_random`) |
@@ -188,7 +191,7 @@ first.
 | Memory-command response upsets | every copy bit of the response registers of two tiles and the array upset around a `MEM_CMD` write and with no command in flight (180 commands): `MEM_STATUS` reads done only, data exact | `make test` (`top_mem_response_upset`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Upset campaign, reference network at II 32, by class | *this tree*: 396 upsets (81 control, 86 configuration, 80 datapath, 81 single and 68 double SRAM, the SRAM upsets over all 256 words of both banks); 6,250 frames, 15 corrupted, each tied to a datapath upset; 45 double errors in executed words flagged, 23 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
-| Upset campaign, trigger variant, by class (reference network at II 32) | 397 upsets (72 control, 76 configuration, 65 datapath, 95 single SRAM with 21 in the raw store, 89 double SRAM with 29 in the raw store); 6,250 decisions and 2,880 packets, 11 frames corrupted, each tied to a datapath upset; 36 double errors in executed tile words flagged, 24 found by scrub, none missed | `make test` (`trig_upset_full`) |
+| Upset campaign, trigger variant, by class (reference network at II 32) | *this tree*: 395 upsets (66 control, 92 configuration, 77 datapath, 83 single SRAM with 14 in the raw store, 77 double SRAM with 5 in the raw store); 6,250 decisions and 2,880 packets, 13 frames corrupted, each tied to a datapath upset; 56 double errors in executed tile words flagged, 16 found by scrub, none missed; 3 packets read with a planted double store error | `make test` (`trig_upset_full`) |
 
 ### Layout by unit
 
@@ -196,26 +199,25 @@ first.
 |---|---|---|---|---|---|---|---|---|
 | `rp_tile` | 423,783 | 68% | 0.324 / 1.700 | 0.176 / 0.084 | 0 | 0 | 2.376 / 2.700 (`o_scrub_ce`) | 0f50dcc |
 | `rp_fe_port` | 309,825 | 55% | 0.000 / 0.000 (latch) | 0.737 / 0.253 | 0 | 0 | 7.079 / 7.300 (`o_far_data`) | f5a1b4d |
-| `rp_edge_reg` | 7,628 | 54% | 0.113 / 0.751 | 0.658 / 0.244 | 0 | 0 | 1.015 / 3.800 (`o_link_data`) | 84c9507 |
+| `rp_edge_reg` | 7,628 | 54% | 0.113 / 0.751 | 0.658 / 0.244 | 0 | 0 | 1.015 / 3.800 (`o_link_data`) | c5a23e4 |
 | `rp_selftest` | 179,544 | 61% | 0.000 / 0.000 (latch) | 0.776 / 0.199 | 0 | 0 | 2.706 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
-| `rp_sequencer` | 60,441 | 54% | 0.185 / 0.780 | 0.721 / 0.314 | 0 | 0 | 1.015 / 1.200 (`o_sync_maint`) | 84c9507 |
-| `rp_upset_mon` | 72,249 | 60% | 0.270 / 2.829 | 0.774 / 0.325 | 0 | 0 | 3.177 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
-| `rp_regfile` | 113,583 | 65% | 0.140 / 0.751 | 0.689 / 0.307 | 0 | 0 | 1.060 / 1.200 (`o_mem_cmd`) | 84c9507 |
-| `rp_i2c_target` | 19,606 | 61% | 1.704 / 3.090 | 0.643 / 0.263 | 0 | 0 | 2.396 / 4.100 (`o_bus_rd`) | 84c9507 |
-| `rp_cfg_store` | 32,572 | 64% | 0.175 / 1.643 | 0.675 / 0.306 | 0 | 0 | 2.525 / 2.700 (`o_cfg`) | 84c9507 |
-| `rp_egress` | 23,888 | 89% | 0.445 / 3.247 | 1.056 / 0.440 | 0 | 0 | 2.001 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
-| `rp_uplink_fmt` | 30,756 | 87% | 0.356 / 3.006 | 0.766 / 0.378 | 0 | 0 | 2.632 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
+| `rp_sequencer` | 62,209 | 54% | 0.171 / 0.770 | 0.755 / 0.305 | 0 | 0 | 1.029 / 1.200 (`o_sync_maint`) | c5a23e4 |
+| `rp_upset_mon` | 72,249 | 60% | 0.270 / 2.829 | 0.774 / 0.325 | 0 | 0 | 3.177 / 4.100 (`o_tmr_mismatch`) | c5a23e4 |
+| `rp_regfile` | 115,597 | 65% | 0.119 / 0.737 | 0.637 / 0.233 | 0 | 0 | 1.081 / 1.200 (`o_mem_cmd`) | c5a23e4 |
+| `rp_i2c_target` | 19,606 | 61% | 1.704 / 3.090 | 0.643 / 0.263 | 0 | 0 | 2.396 / 4.100 (`o_bus_rd`) | c5a23e4 |
+| `rp_cfg_store` | 33,040 | 63% | 0.210 / 1.655 | 0.652 / 0.297 | 0 | 0 | 2.490 / 2.700 (`o_cfg`) | c5a23e4 |
+| `rp_egress` | 23,888 | 89% | 0.445 / 3.247 | 1.056 / 0.440 | 0 | 0 | 2.001 / 4.100 (`o_tmr_mismatch`) | c5a23e4 |
+| `rp_uplink_fmt` | 30,756 | 87% | 0.356 / 3.006 | 0.766 / 0.378 | 0 | 0 | 2.632 / 4.100 (`o_tmr_mismatch`) | c5a23e4 |
 | `rp_scorer` | 156,490 | 60% | 0.485 / 2.726 | 0.688 / 0.225 | 0 | 0 | 3.420 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
 | `rp_raw_pipe` | 489,846 | 57% | 0.217 / 2.619 | 0.189 / 0.064 | 0 | 0 | 3.648 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
 
-The tile row is from `make pnr-unit UNIT=rp_tile` on 0f50dcc, the first commit with the
-256x64 macros, on a die of 900 x 770 um. Its sources differ from this tree only in the
-`RP_FORMAL_SMALL_MEM` branch of `rp_pkg`, which only the formal flow defines, but
-`syn/pnr_report.py` hashes the whole package and so does not count the run as one of this
-tree. The other rows are those of release 1.0, run side by side on eight cores, the front
-end on f5a1b4d and the others on 84c9507. The package and the flow configuration changed
-since, and so did `rp_sequencer`, `rp_cfg_store` and `rp_regfile`, so the report's source
-check fails for every unit of this tree (known issues). Setup and hold are the worst slack at each
+Rows run on c5a23e4 come from `make pnr-unit` on the RTL of this tree, with two cores each
+and two or three units at a time, and `syn/pnr_report.py` finds their sources equal to this
+tree's. The tile row is from 0f50dcc, the first commit with the 256x64 macros, on a die of
+900 x 770 um. Its sources differ from this tree only in the `RP_FORMAL_SMALL_MEM` branch of
+`rp_pkg`, which only the formal flow defines, but the report hashes the whole package and so
+does not count that run as one of this tree. The other rows are those of release 1.0, the
+front end on f5a1b4d and the others on 84c9507, and were not run again (known issues). Setup and hold are the worst slack at each
 corner after detailed route, and the latest output is the worst arrival of any output at
 the slow corner against its budget. The front end and the self-test hold their gain and
 golden tables in latches, and their worst setup path ends at a latch that borrows time,
@@ -234,11 +236,16 @@ their timing is a figure before placement only.
   `EGRESS_STEP`, `LINK_CFG`, `CTRL` bit 1, `SIGNATURE` and the scorer registers) are held
   once, so a change of `BANK` in `CONFIG` must be followed by the settings of that bank's
   network (`top_bank_select`, `trig_bank_select`). Memory commands are accepted in
-  `CONFIG` only, as before.
-- Layout and synthesis after the program banks: only the tile was laid out again (layout
-  table). `rp_sequencer` (base copies), `rp_cfg_store` (`BANK`) and `rp_regfile` (8-bit
-  `MEM_ADDR`) changed and were not, and `syn/pnr_report.py` finds no unit laid out from this
-  tree, because the package and the flow configuration changed too. `make synth`,
+  `CONFIG` only, as before. The mapper's prologue and bank image and the model's banks are
+  checked by the mapper tests and the model's self-check only. The model does not place the
+  bank bit in the uplink header or the readout packet, whose position is not specified yet,
+  and the mapper's simulator loads the new bank at the boundary at once.
+- Layout and synthesis after the program banks: eight units were laid out again from this
+  tree and pass (`rp_sequencer`, `rp_cfg_store`, `rp_regfile`, `rp_edge_reg`,
+  `rp_i2c_target`, `rp_egress`, `rp_uplink_fmt`, `rp_upset_mon`). `rp_selftest`,
+  `rp_scorer`, `rp_fe_port`, `rp_raw_pipe` and the tile were not run again to the end, so
+  `make pnr` is not shown clean on this tree; their rows are from earlier commits, and
+  `syn/pnr_report.py` fails on them because the package changed. `make synth`,
   `make synth-trigger`, `make synth-tile` and the gate-level runs were not run again, so
   their rows, the area rows and the macro count are those of release 1.0, with 64x64 tile
   macros.
@@ -250,12 +257,30 @@ their timing is a figure before placement only.
   write of the last tile word reaches the tiles in the first cycle of `CONFIG`, one cycle
   after the sequencer leaves `INIT`. No host command can arrive that early over I2C, but a
   backdoor write of that word in that cycle is lost, which the same wait avoids.
-- CI time: the bank tests made the encoder testbench's test process larger, and its one
-  large generated C++ file now takes gcc much longer to compile at `-O1` than on release
-  1.0 (over 80 minutes of one core before the tile loops of the backdoor were kept rolled).
-  `.ci/run` was not timed to the end on this tree, on 8 cores or on 2, so the 120-minute
-  limit on 2 cores is not shown to hold. The release 1.0 figure in the table above does not
-  apply to this tree.
+- CI time: `.ci/run` held to two cores takes 67 minutes, within the 120-minute limit but over
+  the half hour aimed at. The test stage is 48 minutes of it, most of that the upset
+  campaigns of 200,000 cycles, and the mutants take 17 minutes. On eight cores it was not
+  timed on this tree.
+- Top-level testbench builds: ten minutes of one core were aimed at. The encoder bench took
+  7.4 minutes of CPU time and the trigger bench 8.2 in a run on eight cores, but 11.3 and 10.8
+  minutes in the two-core CI run, on the same machine with other work on the other cores. The
+  rest of each build is the design itself with its coverage points, which the class-based
+  test programs do not change.
+- Testbench write service: a backdoor write, register upset or flop force from the test
+  program is carried out by one process in the same time step, after the caller has yielded,
+  and a flop flip holds that process for 1 ns, so a write queued behind it lands 1 ns later.
+  No test writes at a rising edge, so none depends on this, and every test gives the same
+  log as with the test program in module tasks, apart from the next item. Nothing reads a
+  flip back, so a flip that did not take effect would go unnoticed in a test that expects no
+  effect (`top_reset_sync_upset`, `trig_reset_sync_upset`); the campaigns show that datapath
+  flips take effect through the frames they corrupt.
+- `command` and `timed_write` fork the one-byte write and check its acknowledge in the forked
+  process. With the test program in module tasks, that check could run after the next
+  transfer had started, and the last one could be lost when the test ended. It now runs at the
+  end of its own transfer, so `top_mem_response_upset`, `top_selftest_golden_ecc`,
+  `top_selftest_golden_double`, `trig_selftest_golden_ecc` and `trig_selftest_golden_double`
+  each count one check more than before. The check still depends on the order of processes
+  within one time step.
 - The scrub pass bound is now 1,024 periods. In the full campaigns a double error that only
   scrub can find is waited for up to that bound after the traffic, and the campaign
   reports it.
