@@ -82,9 +82,9 @@ known issues say which of them the banks change.
 | Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks: encoder, dense 64 -> 16: 396 upsets (90 control, 74 configuration, 75 datapath, 86 single and 71 double SRAM), 6,250 frames, 5 corrupted, each by a datapath upset, 51 double errors in executed words flagged, 20 found by scrub, none missed; reference network at II 32: 396 upsets, 15 frames corrupted, each by a datapath upset, 45 double errors flagged, 23 found by scrub, none missed; trigger variant, reference network at II 32: 395 upsets, 13 frames corrupted, each by a datapath upset, 56 double errors in executed tile words flagged, 16 found by scrub, none missed, and 3 packets read with a planted double store error, each flagged | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: 3.64 mm2, with 32 SRAM macros of 1.62 mm2 (known issues) | `make synth` |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
-| Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass | `make formal` |
-| Coverage, per variant | 90% of lines and branches, every cover point | encoder 97.5% of lines (971 of 996), 94.1% of branches, 9 of 9 cover points; trigger 97.7% of lines (1,184 of 1,212), 94.2% of branches, 14 of 14 cover points | `make coverage` |
-| Mutants | 30 one-line faults, half in control logic, at most two waived | 47 rows (26 in control logic), all run in CI: 46 killed, 1 proved equivalent by eqy, none waived | `make mutants-ci` |
+| Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass | `make formal` |
+| Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.5% of lines (978 of 1,003), 94.4% of branches, 9 of 9 cover points; trigger 97.7% of lines (1,191 of 1,219), 94.4% of branches, 14 of 14 cover points | `make coverage` |
+| Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 47 rows (26 in control logic), all run in CI: 46 killed, 1 proved equivalent by eqy, none waived | `make mutants-ci` |
 | Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units passed on release 1.0; *this tree*: 9 of 13 units laid out again pass, and the tile with its 256x64 macros passed on 0f50dcc (layout table below); the other three were not run again (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | encoder +3.349 ns, trigger variant +2.891 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 400 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 907 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
@@ -217,9 +217,9 @@ tree's. The tile row is from 0f50dcc, the first commit with the 256x64 macros, o
 900 x 770 um. Its sources differ from this tree only in the `RP_FORMAL_SMALL_MEM` branch of
 `rp_pkg`, which only the formal flow defines, but the report hashes the whole package and so
 does not count that run as one of this tree. The other rows are those of release 1.0, the
-front end on f5a1b4d and the others on 84c9507, and were not run again (known issues). Setup and hold are the worst slack at each
-corner after detailed route, and the latest output is the worst arrival of any output at
-the slow corner against its budget. The front end and the self-test hold their gain and
+front end on f5a1b4d and the others on 84c9507, and were not run again (known issues).
+Setup and hold are the worst slack at each corner after detailed route, and the latest
+output is the worst arrival of any output at the slow corner against its budget. The front end and the self-test hold their gain and
 golden tables in latches, and their worst setup path ends at a latch that borrows time,
 which OpenSTA reports as a slack of 0.000 ns. Their worst path to a flip-flop has +0.493 ns
 (front end) and +0.396 ns (self-test) at the slow corner and +3.288 ns and +3.222 ns at the
