@@ -85,7 +85,7 @@ known issues say which of them the banks change.
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass | `make formal` |
 | Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.5% of lines (978 of 1,003), 94.4% of branches, 9 of 9 cover points; trigger 97.7% of lines (1,191 of 1,219), 94.4% of branches, 14 of 14 cover points | `make coverage` |
 | Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 47 rows (26 in control logic), all run in CI: 46 killed, 1 proved equivalent by eqy, none waived | `make mutants-ci` |
-| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units passed on release 1.0; *this tree*: 10 of 13 units laid out again pass, and the tile with its 256x64 macros passed on 0f50dcc (layout table below); the front end and the raw-frame pipeline were not run again (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units passed on release 1.0; *this tree*: 11 of 13 units laid out again pass, the tile with its 256x64 macros among them (layout table below); the front end and the raw-frame pipeline were not run again (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | encoder +3.349 ns, trigger variant +2.891 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 400 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 907 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
@@ -97,7 +97,7 @@ A release needs every feature, no known data corruption or hang, and `make pnr` 
 |---|---|
 | Every feature of both variants | release 1.0: built and tested at the top level; this tree: the hitless swap of the program banks is not built yet |
 | No known data corruption or hang | none is known; no item of the known-issues list is one, and the frames that the campaigns find corrupted are each tied to a datapath upset, as the requirement allows |
-| `make pnr` clean | release 1.0: every one of the 13 units; this tree: 10 units pass, and the tile, the front end and the raw-frame pipeline have to be laid out again |
+| `make pnr` clean | release 1.0: every one of the 13 units; this tree: 11 units pass, and the front end and the raw-frame pipeline have to be laid out again |
 
 ## Build and test
 
@@ -197,7 +197,7 @@ first.
 
 | Unit | Area um2 | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted | Latest output / limit (ns) | Layout run on |
 |---|---|---|---|---|---|---|---|---|
-| `rp_tile` | 423,783 | 68% | 0.324 / 1.700 | 0.176 / 0.084 | 0 | 0 | 2.376 / 2.700 (`o_scrub_ce`) | 0f50dcc |
+| `rp_tile` | 423,783 | 68% | 0.324 / 1.700 | 0.176 / 0.084 | 0 | 0 | 2.376 / 2.700 (`o_scrub_ce`) | c5a23e4 |
 | `rp_fe_port` | 309,825 | 55% | 0.000 / 0.000 (latch) | 0.737 / 0.253 | 0 | 0 | 7.079 / 7.300 (`o_far_data`) | f5a1b4d |
 | `rp_edge_reg` | 7,628 | 54% | 0.113 / 0.751 | 0.658 / 0.244 | 0 | 0 | 1.015 / 3.800 (`o_link_data`) | c5a23e4 |
 | `rp_selftest` | 179,544 | 61% | 0.000 / 0.000 (latch) | 0.776 / 0.199 | 0 | 0 | 2.706 / 4.100 (`o_tmr_mismatch`) | c5a23e4 |
@@ -213,11 +213,9 @@ first.
 
 Rows run on c5a23e4 come from `make pnr-unit` on the RTL of this tree, with two cores each
 and two or three units at a time, and `syn/pnr_report.py` finds their sources equal to this
-tree's. The tile row is from 0f50dcc, the first commit with the 256x64 macros, on a die of
-900 x 770 um. Its sources differ from this tree only in the `RP_FORMAL_SMALL_MEM` branch of
-`rp_pkg`, which only the formal flow defines, but the report hashes the whole package and so
-does not count that run as one of this tree. The other rows are those of release 1.0, the
-front end on f5a1b4d and the others on 84c9507, and were not run again (known issues).
+tree's. The tile, with its two 256x64 macros, is laid out on a die of 900 x 770 um. The front
+end and the raw-frame pipeline rows are those of release 1.0, on f5a1b4d and 84c9507, and were
+not run again (known issues).
 Setup and hold are the worst slack at each corner after detailed route, and the latest
 output is the worst arrival of any output at the slow corner against its budget. The front end and the self-test hold their gain and
 golden tables in latches, and their worst setup path ends at a latch that borrows time,
@@ -240,10 +238,10 @@ their timing is a figure before placement only.
   checked by the mapper tests and the model's self-check only. The model does not place the
   bank bit in the uplink header or the readout packet, whose position is not specified yet,
   and the mapper's simulator loads the new bank at the boundary at once.
-- Layout and synthesis after the program banks: ten units were laid out again from this
-  tree and pass (`rp_sequencer`, `rp_cfg_store`, `rp_regfile`, `rp_edge_reg`,
+- Layout and synthesis after the program banks: eleven units were laid out again from this
+  tree and pass (the tile, `rp_sequencer`, `rp_cfg_store`, `rp_regfile`, `rp_edge_reg`,
   `rp_i2c_target`, `rp_egress`, `rp_uplink_fmt`, `rp_upset_mon`, `rp_selftest`,
-  `rp_scorer`). `rp_fe_port`, `rp_raw_pipe` and the tile were not run again to the end, so
+  `rp_scorer`). `rp_fe_port` and `rp_raw_pipe` were not run again to the end, so
   `make pnr` is not shown clean on this tree; their rows are from earlier commits, and
   `syn/pnr_report.py` fails on them because the package changed. `make synth`,
   `make synth-trigger`, `make synth-tile` and the gate-level runs were not run again, so
