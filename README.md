@@ -213,15 +213,15 @@ first.
 
 Rows run on c5a23e4 come from `make pnr-unit` on the RTL of this tree, with two cores each
 and two or three units at a time, and `syn/pnr_report.py` finds their sources equal to this
-tree's. The tile, with its two 256x64 macros, is laid out on a die of 900 x 770 um. The front
-end and the raw-frame pipeline rows are those of release 1.0, on f5a1b4d and 84c9507, and were
-not run again (known issues).
-Setup and hold are the worst slack at each corner after detailed route, and the latest
-output is the worst arrival of any output at the slow corner against its budget. The front end and the self-test hold their gain and
-golden tables in latches, and their worst setup path ends at a latch that borrows time,
-which OpenSTA reports as a slack of 0.000 ns. Their worst path to a flip-flop has +0.493 ns
-(front end) and +0.396 ns (self-test) at the slow corner and +3.288 ns and +3.222 ns at the
-fast corner (`make pnr-flops`).
+tree's. The tile, with its two 256x64 macros, is laid out on a die of 900 x 770 um. The
+front end and the raw-frame pipeline rows are those of release 1.0, on f5a1b4d and 84c9507,
+and were not run again (known issues). Setup and hold are the worst slack at each corner
+after detailed route, and the latest output is the worst arrival of any output at the slow
+corner against its budget. The front end and the self-test hold their gain and golden tables
+in latches, and their worst setup path ends at a latch that borrows time, which OpenSTA
+reports as a slack of 0.000 ns. Their worst path to a flip-flop has +0.493 ns (front end)
+and +0.396 ns (self-test) at the slow corner and +3.288 ns and +3.222 ns at the fast corner
+(`make pnr-flops`).
 
 The synthesis targets run the OpenROAD flow's own synthesis script (`syn/orfs/synth.mk`), so
 their timing is a figure before placement only.
