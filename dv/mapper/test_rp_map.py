@@ -685,6 +685,15 @@ def change_local64_ii16_to_held16():
         assert got == want, (frame, got, want)
 
 
+def refusal(action, what):
+    """Message of the MappingError that action must raise."""
+    try:
+        action()
+    except rp_map.MappingError as error:
+        return str(error)
+    raise AssertionError(what)
+
+
 @case
 def change_refused_on_crossbar_output():
     # The old egress leaves tile (0,2) eastwards at step 38 - 32 = 6, where the dense ring
@@ -692,14 +701,9 @@ def change_refused_on_crossbar_output():
     late = rp_map.map_network(case_network("local64_late"), 32, 38)
     dense = rp_map.map_network(case_network("dense64"), 32)
     assert rp_structured.RING_FIRST <= 6 < rp_structured.RING_FIRST + rp_structured.RING_STEPS - 1
-    try:
-        rp_map.network_change(late, dense)
-    except rp_map.MappingError as error:
-        text = str(error)
-        assert "tile 2 " in text and "step 6 " in text and "crossbar output e" in text, text
-        print(f"  {text}")
-        return
-    raise AssertionError("a change between colliding kernels was accepted")
+    text = refusal(lambda: rp_map.network_change(late, dense), "a change between colliding kernels was accepted")
+    assert "tile 2 " in text and "step 6 " in text and "crossbar output e" in text, text
+    print(f"  {text}")
 
 
 def delayed_program(network, rq_delay, route_delay):
@@ -727,14 +731,9 @@ def change_refused_on_output_buffer():
     new = delayed_program(network, 0, 8)
     for program in (old, new):
         assert not rp_map.check(program), rp_map.check(program)
-    try:
-        rp_map.network_change(old, new)
-    except rp_map.MappingError as error:
-        text = str(error)
-        assert "tile 0 " in text and "step 4 " in text and "output buffer word 0" in text, text
-        print(f"  {text}")
-        return
-    raise AssertionError("a change with ob0 booked twice was accepted")
+    text = refusal(lambda: rp_map.network_change(old, new), "a change with ob0 booked twice was accepted")
+    assert "tile 0 " in text and "step 4 " in text and "output buffer word 0" in text, text
+    print(f"  {text}")
 
 
 @case
@@ -743,12 +742,8 @@ def change_refused_when_frames_reorder():
     # first new frames would overtake the last old ones.
     held = rp_map.map_network(rp_held.generate_held16(1), 16, rp_held.EGRESS_TIME)
     local = rp_map.map_network(case_network("local64"), 16, 25)
-    try:
-        rp_map.network_change(held, local)
-    except rp_map.MappingError as error:
-        assert "reorders" in str(error), error
-        return
-    raise AssertionError("a change that reorders frames was accepted")
+    text = refusal(lambda: rp_map.network_change(held, local), "a change that reorders frames was accepted")
+    assert "reorders" in text, text
 
 
 @case
@@ -800,12 +795,8 @@ def bank_does_not_fit():
     target = relay_program(other)
     prologue = rp_map.network_change(relay, target)
     assert prologue.count == 2
-    try:
-        rp_map.bank_image(prologue, target)
-    except rp_map.MappingError as error:
-        assert "144" in str(error) and "128" in str(error), error
-    else:
-        raise AssertionError("a bank of 144 entries was accepted")
+    text = refusal(lambda: rp_map.bank_image(prologue, target), "a bank of 144 entries was accepted")
+    assert "144" in text and "128" in text, text
     late = rp_map.map_network(case_network("local64_late"), 64, 64)
     dense = rp_map.map_network(case_network("dense64"), 64)
     sched, _ = rp_map.bank_image(rp_map.network_change(late, dense), dense)
