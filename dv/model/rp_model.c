@@ -241,19 +241,18 @@ static int load_file(const char *path, network_t *nw, int *gain, int *mask) {
   return rc;
 }
 
-int rp_model_load(const char *path) {
-  network_t *nw = active_network();
-  int rc;
-
-  free_network(nw);
+static void clear_active(void) {
+  free_network(active_network());
   memset(net.gain, 0, sizeof net.gain);
   memset(net.mask, 0, sizeof net.mask);
-  rc = load_file(path, nw, net.gain, net.mask);
-  if (rc) {
-    free_network(nw);
-    memset(net.gain, 0, sizeof net.gain);
-    memset(net.mask, 0, sizeof net.mask);
-  }
+}
+
+int rp_model_load(const char *path) {
+  int rc;
+
+  clear_active();
+  rc = load_file(path, active_network(), net.gain, net.mask);
+  if (rc) clear_active();
   return rc;
 }
 
