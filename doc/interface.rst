@@ -150,8 +150,11 @@ with ``o_up_first`` high on the header. An empty slot gives nothing.
      - ``[23:16]``
      - frame tag
    * -
-     - ``[15:4]``
+     - ``[15:5]``
      - zero
+   * -
+     - ``[4]``
+     - bank of the frame (see `Hitless reload`_)
    * -
      - ``[3:0]``
      - flags: bit 0 invalid, bit 1 ECC alarm, bit 2 tag gap, bit 3 self-test
@@ -160,11 +163,11 @@ with ``o_up_first`` high on the header. An empty slot gives nothing.
      - latent ``4n+m``, ``m`` = 0 to 3
 
 The latents of a frame with the invalid flag are sent as zero. Latents are bytes. With
-``CTRL.LATENT_SIGNED`` clear they are unsigned; with it set, the network is expected to
+``CTRL.LATENT_SIGNED`` of the frame's bank clear they are unsigned; with it set, the network is expected to
 end in a layer without ReLU and the bytes are two's complement (see `Step semantics`_).
 
 The header leaves a fixed number of cycles after the frame's strobe, set by the loaded
-schedule. With ``egress_time = II * EGRESS_PERIODS + EGRESS_STEP``, it leaves in cycle
+schedule. With ``egress_time = II * EGRESS_PERIODS + EGRESS_STEP`` of the frame's bank, it leaves in cycle
 ``START_LAT + egress_time + 1 + ALARM_LAT + 2``, with ``START_LAT = 5`` and
 ``ALARM_LAT = 2``. The flags are read ``ALARM_LAT`` cycles after the second egress capture
 (see `Flags`_), the frame leaves the core from a register in the next cycle, and the header
@@ -214,8 +217,8 @@ Input links. The front end drives 16 input links into the edge tiles:
    * - 12 to 15
      - S input of the tile in row 3, column ``c`` = link - 12
 
-Each link selects one activation pair ``q`` (0 to 7) in its ``LINK_CFG`` register (see
-`Registers`_). Link ``l`` carries activations ``2q`` (low byte) and ``2q+1`` (high byte) of
+Each link selects one activation pair ``q`` (0 to 7) in its ``LINK_CFG`` register of the
+frame's bank (see `Registers`_). Link ``l`` carries activations ``2q`` (low byte) and ``2q+1`` (high byte) of
 every input word of a frame. Every link presents the same word in the same step: word ``k``
 of the frame of period ``p`` is present in the link's input register during the execution
 of step ``k`` of period ``p``. The register loads in the cycle before that step and then
@@ -226,7 +229,8 @@ The four words occupy steps 0 to 3, well clear of the reserved step at any legal
 The links are driven only for the words of accepted frames and of the golden frame.
 
 Egress: the E outputs of the four tiles of column 3 are captured at steps ``EGRESS_STEP``
-and ``EGRESS_STEP+1`` of period ``p + EGRESS_PERIODS`` for the frame of period ``p``. At
+and ``EGRESS_STEP+1`` of period ``p + EGRESS_PERIODS`` for the frame of period ``p``, with
+the settings of the frame's bank. At
 the first capture link ``r`` carries latents ``4r`` (low byte) and ``4r+1``; at the second,
 latents ``4r+2`` and ``4r+3``.
 
@@ -235,14 +239,12 @@ Tile schedule
 
 Each tile holds two memories of 256 words: the schedule memory and the weight memory. They
 are split into two banks of 128 words, bank 0 at words 0 to 127 and bank 1 at words 128 to
-255, and each bank holds a network program. The array runs the program of the active bank
-(``BANK`` bit 0). Step ``s`` reads word ``base + s`` of both memories, where the base is 128
-times the active bank. The sequencer sends the base to the tiles with every period sync, in
-three copies, and the tiles vote it. The bank is chosen in ``CONFIG``, so both programs can
-be held on chip and the array changes between them with a stop and a start, without loading
-the memories again. The settings of the network (``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP``,
-``LINK_CFG``, ``CTRL`` bit 1, ``SIGNATURE`` and the scorer registers) are held once and serve
-whichever bank is active.
+255, and each bank holds a network program with its own settings (see `Hitless reload`_).
+The array runs the program of the active bank (``BANK`` bit 0). Step ``s`` reads word
+``base + s`` of both memories. The base is 128 times the active bank plus
+``PROLOGUE * II`` of that bank, the start of its kernel, except in the prologue periods after
+a swap. The sequencer sends the base to the tiles with every period sync, in three copies,
+and the tiles vote it. The bank is chosen in ``CONFIG`` or changed by a swap in ``RUN``.
 
 A memory word is a 64-bit codeword: data in the low bits, then the check bits, then zeros.
 
@@ -439,7 +441,9 @@ Reserved step and maintenance
 Step II-1 executes as idle in every tile. Its memory read slot is used for maintenance, and
 the contents of word II-1 are never executed. While the array is stopped, maintenance uses
 one slot every 32 cycles instead. No such slot is given once a start is pending, and memory
-commands take the port ahead of it. The sequencer times every slot and keeps one scrub
+commands take the port ahead of it. In ``RUN`` a memory command to the shadow bank takes the
+reserved step's slot (see `Shadow bank`_): the slot then neither scrubs nor rewrites, a
+rewrite armed for it stays armed for the next slot, and the scrub pointer holds. The sequencer times every slot and keeps one scrub
 pointer for the whole array, so every tile scrubs the same word in the same slot.
 
 * A single error found by an execution read or by scrub becomes the tile's pending
@@ -455,7 +459,8 @@ pointer for the whole array, so every tile scrubs the same word in the same slot
   is repeated when a tile rewrites in it or when a memory command takes a tile's port in it.
 * No correction is armed in a slot in which a tile rewrites, so without memory commands the
   pointer moves on at least every second slot. A full pass over the 512 words then takes at
-  most 1,024 maintenance slots, which is 1,024 periods while running.
+  most 1,024 maintenance slots, which is 1,024 periods while running. Every memory command
+  taken during the pass adds at most two slots.
 * A bit found wrong again on the first read after its rewrite is a stuck bit. It is not
   recorded again until the scrub pass in progress has ended, and it sets ``STATUS`` bit 6.
 * A memory write command to a word cancels the pending correction of that word and any read
@@ -504,8 +509,8 @@ The sequencer states are:
      - After a configure request: frames in flight leave with the invalid flag.
 
 ``INIT`` goes to ``CONFIG`` when the memories are zeroed. ``CONFIG`` goes to ``ARMED`` when
-``CTRL.RUN`` is set and ``EGRESS_STEP`` is at most II-3; otherwise the block stays in
-``CONFIG``. Clearing ``CTRL.RUN`` in ``ARMED`` returns to ``CONFIG`` at once; in ``RUN`` or
+``CTRL.RUN`` is set, the active bank's ``EGRESS_STEP`` is at most II-3 and the active bank
+fits (``(PROLOGUE + 1) * II <= 128``); otherwise the block stays in ``CONFIG``. Clearing ``CTRL.RUN`` in ``ARMED`` returns to ``CONFIG`` at once; in ``RUN`` or
 ``DRAIN`` it enters ``STOPPING``, which marks every token in flight invalid, stops the
 tiles at the next period boundary, keeps counting until the last token in flight has been
 read, and then enters ``CONFIG``. ``DRAIN`` stops the tiles at the first period boundary at
@@ -543,7 +548,7 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
      - ``CTRL``
      - RW
      - 0
-     - Bit 0 ``RUN``, bit 1 ``LATENT_SIGNED``.
+     - Bit 0 ``RUN``, bit 1 ``LATENT_SIGNED`` (banked).
    * - ``0x0003``
      - ``STATUS``
      - RO
@@ -561,6 +566,12 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
      -
      - Writing 1 to bit 0 gives a soft reset, writing 1 to bit 1 starts a self-test. Both
        bits clear themselves and read 0.
+   * - ``0x0006``
+     - ``HOST_BANK``
+     - RW
+     - 0
+     - Bit 0 the bank whose copy the banked registers read and write (see
+       `Banked settings`_). Writable in every state. Bits 7:1 read 0.
    * - ``0x0008``
      - ``II``
      - RW
@@ -570,24 +581,23 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
      - ``EGRESS_PERIODS``
      - RW
      - 0
-     - Periods from a frame's step 0 to its egress, 0 to 6.
+     - Periods from a frame's step 0 to its egress, 0 to 6. Banked.
    * - ``0x000A``
      - ``EGRESS_STEP``
      - RW
      - 0
-     - Step of the first egress capture, 0 to II-3.
+     - Step of the first egress capture, 0 to II-3. Banked.
    * - ``0x000B``
      - ``BANK``
      - RW
      - 0
-     - Bit 0 the active bank of the tile memories. Written in ``CONFIG`` only, like
-       ``II``.
+     - Bit 0 the active bank. Written in ``CONFIG`` only, like ``II``, and changed by a
+       swap in ``RUN``.
    * - ``0x000C``, ``0x000D``
      - ``SIGNATURE``
      - RW
      - 0
-     - Expected latent signature of the golden frame, low byte first. Writable in every
-       state.
+     - Expected latent signature of the golden frame, low byte first. Banked.
    * - ``0x000E``
      - ``SELFTEST_STATUS``
      - RO
@@ -605,6 +615,21 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
      - RO
      - 0
      - Signature computed by the last completed self-test, low byte first.
+   * - ``0x0026``
+     - ``PROLOGUE``
+     - RW
+     - 0
+     - Periods of the bank's prologue, 0 to 7. Banked.
+   * - ``0x0027``
+     - ``KERNEL_ID``
+     - RW
+     - 0
+     - ID of the bank's kernel. Banked.
+   * - ``0x0028``
+     - ``SOURCE_ID``
+     - RW
+     - 0
+     - ID of the kernel from which the bank's prologue was built. Banked.
    * - ``0x0050`` to ``0x0055``
      - counters
      - RO
@@ -616,12 +641,14 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
      - RW
      - link ``l``: ``{5'd0, 3'(l mod 8)}``
      - One register per input link ``l`` = address - ``0x0060``. Bits 2:0 pair, bits 7:3
-       read 0 (see `Array timing`_). Datapath configuration.
+       read 0 (see `Array timing`_). Banked.
 
-``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP``, ``BANK`` and ``LINK_CFG`` are datapath
-configuration. A write to them outside ``CONFIG``, or with a value outside its range, is
-refused: the register keeps its value and ``STATUS`` bit 5 is set. The range of ``BANK`` is
-0 to 1 and that of ``LINK_CFG`` 0 to 7, so a write with any higher bit set is refused. ``EGRESS_PERIODS`` stops at 6 because the
+``II`` and ``BANK`` are datapath configuration. A write to them outside ``CONFIG``, or with a
+value outside its range, is refused: the register keeps its value and ``STATUS`` bit 5 is
+set. The banked registers follow the rules of `Banked settings`_, with the same range checks.
+The range of ``BANK`` is 0 to 1, that of ``PROLOGUE`` and ``LINK_CFG`` 0 to 7, and that of
+``HOST_BANK`` 0 to 1, so a write with any higher bit set is refused. ``KERNEL_ID`` and
+``SOURCE_ID`` take every value. ``EGRESS_PERIODS`` stops at 6 because the
 token of a frame must be read before the frame eight periods later reuses its entry in the
 token table, and the flags are read ``ALARM_LAT`` cycles after the second capture, which
 can fall into the next period.
@@ -720,15 +747,18 @@ tile bits 3:0 of ``MEM_TARGET`` are ignored for the two tables.
 
 A command is refused, and ``MEM_STATUS`` shows refused and not done, when:
 
-* the state is not ``CONFIG``;
+* the state is neither ``CONFIG`` nor ``RUN``;
+* in ``RUN``, it addresses the gain or golden frame table or the active bank of a tile
+  memory, or a swap is pending or in progress (see `Shadow bank`_);
 * a command is still busy;
 * both command bits or neither are set;
 * it addresses a gain or golden frame word above 3;
-* the tile refuses it because it is running, or does not answer within 31 cycles.
+* the tile does not answer within 127 cycles.
 
-A tile command completes within a few cycles, a table write in the cycle of the command and a
-table read within four cycles. All of them are far below one I2C byte time, so the host can
-read ``MEM_STATUS`` directly after ``MEM_CMD``. A refused command does not set ``STATUS`` bit
+In ``CONFIG`` a tile command completes within a few cycles, a table write in the cycle of the
+command and a table read within four cycles. In ``RUN`` a tile command waits for the
+reserved step and completes within ``II + 12`` cycles. All of them are far below one I2C byte
+time, so the host can read ``MEM_STATUS`` directly after ``MEM_CMD``. A refused command does not set ``STATUS`` bit
 5, which reports refused register writes only. A soft reset does not touch a command in
 progress.
 
@@ -831,8 +861,8 @@ its reset value at the end of ``S``.
    * - Cleared
      - Kept
    * - Sequencer phase and period, every token, so every frame in flight
-     - ``CTRL``, ``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP``, ``LINK_CFG``, ``SIGNATURE`` and
-       the configuration of the trigger variant
+     - ``CTRL``, ``II``, ``HOST_BANK``, both copies of every banked setting, the active bank,
+       the clean states, ``SWAP_COUNT``, ``SWAP_REFUSED`` and the fault record
    * - Front-end alignment (in-frame window, previous tag), the gain stage and the input
        links, so no word of a frame accepted before ``S`` is presented after ``S``
      - Tile memories, gain table, golden frame table, their scrub and pending corrections
@@ -843,6 +873,8 @@ its reset value at the end of ``S``.
      - The other counters, the ``STATUS`` sticky bits and ``SIGNATURE_SEEN``
    * - ``SELFTEST_STATUS``, with a self-test in progress
      - The I2C target and the register file
+   * - A pending swap, which is cancelled, and a swap in progress, which ends
+     - 
    * - Derandomizer and readout of the trigger variant
      - The raw-frame store contents of the trigger variant
 
@@ -890,7 +922,8 @@ Self-test
 ---------
 
 The self-test sends a golden frame, held on chip, through the gain stage, the array and the
-egress, and compares a CRC of its latents with the expected signature in ``SIGNATURE``. It
+egress, and compares a CRC of its latents with the expected signature in ``SIGNATURE`` of
+the golden frame's bank. It
 runs while the block runs and takes one frame slot.
 
 The host starts it by writing 1 to ``CMD`` bit 1. The command acts in the same cycle as a
@@ -941,13 +974,297 @@ waits for (see `Configuration tables`_).
 An error in word 0 is corrected, written back and counted in ``ECC_CORRECTED`` or
 ``ECC_UNCORRECTED`` at that early read, even for a self-test that is dropped later. An
 uncorrectable word 0 makes the self-test fail when its result comes. The state stays ``RUN``
-until the slot, and memory commands are refused outside ``CONFIG``, so the table cannot be
+until the slot, and table commands are refused outside ``CONFIG``, so the table cannot be
 written under the held word.
 
 Only one self-test is in flight. A command while one is busy is refused. When the sequencer
 leaves ``RUN`` before the golden slot, the self-test is dropped: busy clears, done stays
 clear and neither ``SELFTEST_PASS`` nor ``SELFTEST_FAIL`` counts. A soft reset clears
 ``SELFTEST_STATUS`` and drops a golden frame in flight with the other frames.
+
+Hitless reload
+--------------
+
+A new network can be loaded while the array keeps running the old one. The host writes the
+new program and settings into the bank that is not active (the shadow bank) and then
+requests a swap. The swap takes effect at a period boundary: every frame before it is
+computed, timed and scored entirely by the old bank, and every frame from it on by the new
+bank, each at the fixed latency of its own bank. No frame is dropped, marked invalid or
+reordered by the swap.
+
+Banked settings
+^^^^^^^^^^^^^^^
+
+Each bank holds one network. Its settings have one copy per bank, each held in triplicated
+flops like any configuration register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Address
+   * - ``CTRL`` bit 1 (``LATENT_SIGNED``)
+     - ``0x0002``
+   * - ``EGRESS_PERIODS``, ``EGRESS_STEP``
+     - ``0x0009``, ``0x000A``
+   * - ``SIGNATURE``
+     - ``0x000C``, ``0x000D``
+   * - ``PROLOGUE``, ``KERNEL_ID``, ``SOURCE_ID``
+     - ``0x0026`` to ``0x0028``
+   * - ``LINK_CFG``
+     - ``0x0060`` to ``0x006F``
+   * - ``SCORE_MEAN``, ``SCORE_WEIGHT``, ``SCORE_SHIFT``, ``THRESHOLD``, ``PRESCALE``
+       (trigger variant)
+     - ``0x0100`` to ``0x0122``
+
+Every setting that the mapper writes for a network is in this list, together with the
+schedule and weight words of the bank. ``II``, the gain and mask table, the golden frame
+table and the control registers have one copy, because II is the frame rate of the detector
+and the gains are its calibration. A read or write of a banked address reaches the copy of
+the bank in ``HOST_BANK``. Reset sets both copies to the reset value of the register.
+
+The write rules of a copy depend on whether its bank is active:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - ``CONFIG``
+     - Other states
+   * - active bank
+     - written
+     - ``EGRESS_PERIODS``, ``EGRESS_STEP``, ``PROLOGUE``, ``KERNEL_ID``, ``SOURCE_ID`` and
+       ``LINK_CFG`` are refused. ``CTRL`` bit 1, ``SIGNATURE`` and the scorer registers are
+       written, as in a block without banks.
+   * - shadow bank
+     - written
+     - written, except while a swap is pending or in progress, when every write is refused
+
+A refused write keeps the register's value and sets ``STATUS`` bit 5. A write to ``CTRL``
+always writes bit 0 (``RUN``). When its bit 1 is refused, bit 1 keeps its value, and
+``STATUS`` bit 5 is set only if the written bit differs from it. The range checks of
+`Registers`_ apply to every copy.
+
+A bank program occupies words 0 to 127 (bank 0) or 128 to 255 (bank 1) of every schedule and
+weight memory. It is a prologue of ``PROLOGUE`` periods, words ``0`` to
+``PROLOGUE * II - 1`` of the bank, followed by the kernel of one period at words
+``PROLOGUE * II`` to ``PROLOGUE * II + II - 1``. A bank fits when
+``(PROLOGUE + 1) * II <= 128``. ``KERNEL_ID`` names the kernel of the bank, and
+``SOURCE_ID`` the kernel from which its prologue was built. Both are written by the host from
+the mapper's output, and the block only compares them.
+
+Swap
+^^^^
+
+The host requests a swap by writing 1 to ``SWAP`` bit 0. The request acts in cycle ``S``
+(see `Soft reset`_). It is refused when any of the conditions below holds in ``S``. A
+refused request changes nothing but ``SWAP_REFUSED``, which then holds every reason that
+applied, each as its own bit. A request that is taken clears ``SWAP_REFUSED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SWAP_REFUSED`` bit
+     - Condition
+   * - 0
+     - The state is not ``RUN``.
+   * - 1
+     - A swap is pending or in progress.
+   * - 2
+     - The shadow bank's ``SOURCE_ID`` differs from the active bank's ``KERNEL_ID``.
+   * - 3
+     - The shadow bank's ``PROLOGUE`` is less than the active bank's ``EGRESS_PERIODS``, so
+       frames of the old bank would outlive the prologue.
+   * - 4
+     - The shadow bank does not fit (``(PROLOGUE + 1) * II > 128``), or its
+       ``EGRESS_STEP`` is above II-3.
+   * - 5
+     - With ``egress_time = II * EGRESS_PERIODS + EGRESS_STEP`` of each bank, the shadow
+       bank's egress time is more than II-16 cycles earlier than the active bank's. Two
+       frames would then reach the egress less than 16 cycles apart, or out of order.
+   * - 6
+     - The shadow bank is not clean (see `Shadow bank`_).
+
+A request that is taken makes the swap pending from ``S+1``. The swap is taken by the first
+period whose frame slot at the pins (the expected strobe of ``RUN``) falls in cycle ``S`` or
+later. We call that period the boundary. From the boundary on:
+
+* the shadow bank becomes the active bank, ``BANK`` reads its number, and ``SWAP_COUNT``
+  counts one;
+* the frame of the boundary period, and of every later period, is a frame of the new bank.
+  Its input words go to the edge links with the ``LINK_CFG`` of the new bank, and its token
+  records the bank;
+* in period ``k`` of the prologue, with the boundary as period 1, step ``s`` of every tile
+  executes word ``(k - 1) * II + s`` of the new bank. From period ``PROLOGUE + 1`` on, the
+  tiles execute the kernel, word ``PROLOGUE * II + s``. With ``PROLOGUE`` 0 the kernel runs
+  from the boundary;
+* every frame is captured, flagged and sent with the ``EGRESS_PERIODS`` and
+  ``EGRESS_STEP`` of its own bank, so its packet leaves at the latency of its bank given in
+  `Latent uplink`_. Frames of the two banks leave in frame order;
+* the uplink header, the readout header and the scorer take the bank of the frame, not the
+  active bank at the time they are formed (see `Back end by bank`_).
+
+The mapper writes prologue period ``k`` with the old kernel's operations of stage ``k`` and
+later and the new kernel's operations of the stages before ``k``. A prologue is valid only
+after the kernel whose ID is its ``SOURCE_ID``, and only if it lasts at least as many
+periods as that kernel's frames stay in flight, which refusal bits 2 and 3 enforce.
+
+The swap is in progress from the boundary for ``PROLOGUE + 2`` periods. The last two
+periods cover the back end of the last old frame, which may still read the old bank's
+settings. A stop of the tiles (a configure request, an off-phase strobe whose drain ends, or
+a soft reset) ends the prologue and the swap in progress. The new bank stays active, and the
+next start from ``ARMED`` runs its kernel from period 0, as every start does.
+
+A pending swap whose boundary does not come in ``RUN`` is cancelled: in the first cycle in
+which the state is not ``RUN`` (after a configure request, an off-phase strobe or a soft
+reset), or when a double error is found in the shadow bank while the swap is pending.
+Nothing changes, and ``SWAP_STATUS`` bit 4 reports it.
+
+The largest active ``EGRESS_PERIODS`` from which a swap can be taken follows from refusal
+bits 3 and 4, because the shadow's ``PROLOGUE`` must be at least that value and its bank
+must still fit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - II
+     - Largest active ``EGRESS_PERIODS``
+   * - 16 to 18
+     - 6
+   * - 19 to 21
+     - 5
+   * - 22 to 25
+     - 4
+   * - 26 to 32
+     - 3
+   * - 33 to 42
+     - 2
+   * - 43 to 64
+     - 1
+
+In ``CONFIG`` the host selects the active bank directly by writing ``BANK``, with no prologue
+and no check. II does not change in a swap.
+
+Requests that meet a swap
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Swap pending
+     - Swap in progress
+   * - Configure request (``CTRL.RUN`` cleared)
+     - cancelled
+     - the prologue runs on in ``STOPPING`` until the tiles stop, and every frame in flight
+       leaves invalid as usual
+   * - Soft reset
+     - cancelled
+     - ended in ``S`` with the tiles
+   * - Off-phase strobe
+     - cancelled
+     - the prologue runs on in ``DRAIN`` until the tiles stop, and the frames in flight leave
+       valid
+   * - Self-test command
+     - independent. A golden frame in the boundary period or later belongs to the new bank
+       and is compared with its ``SIGNATURE``
+     - independent, as for a pending swap
+   * - Host write to a shadow setting or memory word
+     - refused
+     - refused
+   * - Second ``SWAP`` request
+     - refused (bit 1)
+     - refused (bit 1)
+   * - ECC alarm
+     - flags every frame in flight, as usual
+     - flags every frame in flight, of both banks
+
+Shadow bank
+^^^^^^^^^^^
+
+A bank is clean once the scrub pointer has moved on 512 times, a full pass over every word of
+both memories, since the last host write to that bank, with no double error found in it
+since that write. Each bank has its own clean state. A host write to a bank is a memory
+write command to one of its words that the register file sends to the tiles, or a write to
+one of its banked settings that is taken, ``CTRL`` counting only when bit 1 changes. Writes in
+``CONFIG`` count. Both banks are clean when ``INIT`` ends, because zeroing writes every word.
+A double error found by scrub in a bank, active or not, makes that bank not clean. The clean
+state is control and is held in triplicated flops.
+
+The first double error found by scrub in the shadow bank is recorded: ``FAULT_ADDR`` holds the
+word address (bit 7 being the bank) and ``FAULT_WHERE`` the lowest-numbered tile that found it
+and the memory. ``SWAP_STATUS`` bit 6 says a record is held, and later findings are not
+recorded until ``SWAP`` bit 1 clears it. The finding is also counted in ``ECC_UNCORRECTED``
+like any scrub finding, and it flags no frame. After the host rewrites the word, the bank is
+clean again one full pass later, when no double error is found.
+
+In ``RUN`` the host reaches the shadow bank's memories with the memory commands of
+`Memory access`_, with ``MEM_ADDR`` bit 7 naming the shadow bank. A command waits for the
+reserved step of the next period and takes that step's maintenance slot. The slot's scrub read
+or rewrite then moves to the next slot, and the scrub pointer holds (see
+`Reserved step and maintenance`_). A command completes within ``II + 12`` cycles of
+``MEM_CMD``. A command to the active bank, or to the gain or golden frame table, is refused
+outside ``CONFIG``, and so is every command while a swap is pending or in progress.
+
+Back end by bank
+^^^^^^^^^^^^^^^^
+
+Bit 4 of the uplink header and bit 5 of the readout header give the frame's bank. The scorer
+scores each frame with the ``LATENT_SIGNED``, means, weights, shift and threshold of the
+frame's bank, and applies the ``PRESCALE`` of that bank. The prescale count is one count
+across a swap, so the first passing frame of the new bank continues the count of the old
+one. The self-test compares the golden frame's signature with the ``SIGNATURE`` of the golden
+frame's bank.
+
+Swap registers
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - ``0x0044``
+     - ``SWAP``
+     - WO
+     -
+     - Writing 1 to bit 0 requests a swap. Writing 1 to bit 1 clears the fault record. Both
+       act in ``S``, the clear first. Bits read 0.
+   * - ``0x0045``
+     - ``SWAP_STATUS``
+     - RO
+     - 0
+     - Bit 0 pending, bit 1 in progress, bit 2 active bank, bit 3 shadow bank clean, bit 4
+       the last taken request was cancelled, bit 5 the last taken request reached its
+       boundary, bit 6 fault recorded. Bits 4 and 5 are cleared by the next request that is
+       taken.
+   * - ``0x0046``
+     - ``SWAP_REFUSED``
+     - RO
+     - 0
+     - Reasons of the last refused request (see `Swap`_), cleared by a request that is
+       taken.
+   * - ``0x0047``
+     - ``SWAP_COUNT``
+     - RO
+     - 0
+     - Swaps taken, modulo 256.
+   * - ``0x0048``
+     - ``FAULT_ADDR``
+     - RO
+     - 0
+     - Word address of the recorded double error, bit 7 the bank.
+   * - ``0x0049``
+     - ``FAULT_WHERE``
+     - RO
+     - 0
+     - Bits 3:0 tile, bit 4 memory (0 schedule, 1 weight).
+
+A soft reset cancels a pending swap and ends one in progress. It keeps the active bank, the
+clean states, ``SWAP_COUNT``, ``SWAP_REFUSED`` and the fault record.
 
 Trigger variant
 ---------------
@@ -1131,8 +1448,11 @@ Each queued frame is read out, in queue order, as a packet of 42 words.
      - ``[15:8]``
      - frame tag
    * -
-     - ``[7:5]``
+     - ``[7:6]``
      - zero
+   * -
+     - ``[5]``
+     - bank of the frame
    * -
      - ``[4:0]``
      - flags of the frame's trigger output
@@ -1191,9 +1511,11 @@ Trigger registers
 ^^^^^^^^^^^^^^^^^
 
 The variant registers are configuration held in triplicated flops, except ``RAW_STATUS`` and
-the counters. Every configuration register resets to 0 and can be written in any state. A
-write takes effect for the latents scored after it, so a frame being scored during a write can
-mix old and new values.
+the counters. Every configuration register resets to 0 and is banked: a read or write reaches
+the copy of ``HOST_BANK`` under the rules of `Banked settings`_, so the active copy can be
+written in any state. A write to the active copy takes effect for the latents scored after
+it, so a frame being scored during a write can mix old and new values. Each frame is scored
+with the copy of its own bank.
 
 .. list-table::
    :header-rows: 1

@@ -65,6 +65,12 @@ package rp_pkg;
   localparam int RQ_LAT = 2;  // requant execution to its byte readable in the output buffer
   localparam int LATENTS = 16;
   localparam int EGRESS_PERIODS_MAX = 6;
+  localparam int EGRESS_PERIODS_W = 3;
+  localparam int PROLOGUE_MAX = 7;
+  localparam int PROLOGUE_W = 3;
+  localparam int NET_ID_W = 8;
+  localparam int EGRESS_SPACING = 16;  // closest egress of two frames of different banks
+  localparam int SIGNATURE_W = 16;
 
   // TOKENS
   localparam int TOKENS = 8;
@@ -115,11 +121,13 @@ package rp_pkg;
 
   typedef struct packed {
     logic valid;
+    logic bank;  // program bank of the frame's period
     tag_t tag;
     frame_flags_t flags;
   } token_t;
 
   typedef struct packed {
+    logic bank;
     tag_t tag;
     frame_flags_t flags;
     logic [LATENTS-1:0][ACT_W-1:0] latent;
@@ -135,15 +143,24 @@ package rp_pkg;
     SEQ_STOPPING = 3'd5
   } seq_state_e;
 
-  // Voted configuration seen by the units
+  // Voted configuration seen by the units, one copy
   typedef struct packed {
     ii_t ii;
-    logic [2:0] egress_periods;
-    step_t egress_step;
     logic run_req;
-    logic latent_signed;
-    logic bank;  // active bank of the tile memories
+    logic host_bank;  // bank whose copies the host addresses
   } cfg_t;
+
+  // Voted network settings, one per program bank
+  typedef logic [NET_ID_W-1:0] net_id_t;
+
+  typedef struct packed {
+    logic [EGRESS_PERIODS_W-1:0] egress_periods;
+    step_t egress_step;
+    logic latent_signed;
+    logic [PROLOGUE_W-1:0] prologue;
+    net_id_t kernel_id;
+    net_id_t source_id;
+  } bank_cfg_t;
 
   // Three copies of a control signal travelling to the tiles
   typedef logic [2:0] tmr_bit_t;

@@ -24,6 +24,7 @@ package rp_reg_pkg;
   localparam reg_addr_t ADDR_STATUS = 16'h0003;
   localparam reg_addr_t ADDR_STATUS_CLR = 16'h0004;
   localparam reg_addr_t ADDR_CMD = 16'h0005;
+  localparam reg_addr_t ADDR_HOST_BANK = 16'h0006;
 
   // DATAPATH CONFIGURATION
   localparam reg_addr_t ADDR_II = 16'h0008;
@@ -37,6 +38,19 @@ package rp_reg_pkg;
   localparam reg_addr_t ADDR_SELFTEST_STATUS = 16'h000E;
   localparam reg_addr_t ADDR_SIGNATURE_SEEN_LO = 16'h0024;
   localparam reg_addr_t ADDR_SIGNATURE_SEEN_HI = 16'h0025;
+
+  // BANK PROGRAM
+  localparam reg_addr_t ADDR_PROLOGUE = 16'h0026;
+  localparam reg_addr_t ADDR_KERNEL_ID = 16'h0027;
+  localparam reg_addr_t ADDR_SOURCE_ID = 16'h0028;
+
+  // SWAP
+  localparam reg_addr_t ADDR_SWAP = 16'h0044;
+  localparam reg_addr_t ADDR_SWAP_STATUS = 16'h0045;
+  localparam reg_addr_t ADDR_SWAP_REFUSED = 16'h0046;
+  localparam reg_addr_t ADDR_SWAP_COUNT = 16'h0047;
+  localparam reg_addr_t ADDR_FAULT_ADDR = 16'h0048;
+  localparam reg_addr_t ADDR_FAULT_WHERE = 16'h0049;
 
   // COUNTERS
   localparam reg_addr_t ADDR_CNT_FIRST = 16'h0010;
@@ -140,6 +154,35 @@ package rp_reg_pkg;
   localparam int MEM_STATUS_REFUSED = 2;
   localparam int MEM_STATUS_CE = 3;
   localparam int MEM_STATUS_UE = 4;
+
+  localparam int SWAP_REQUEST = 0;
+  localparam int SWAP_FAULT_CLR = 1;
+
+  localparam int SWAP_STATUS_PENDING = 0;
+  localparam int SWAP_STATUS_IN_PROGRESS = 1;
+  localparam int SWAP_STATUS_BANK = 2;
+  localparam int SWAP_STATUS_CLEAN = 3;
+  localparam int SWAP_STATUS_CANCELLED = 4;
+  localparam int SWAP_STATUS_TAKEN = 5;
+  localparam int SWAP_STATUS_FAULT = 6;
+
+  localparam int SWAP_REFUSED_NOT_RUN = 0;
+  localparam int SWAP_REFUSED_BUSY = 1;
+  localparam int SWAP_REFUSED_SOURCE = 2;
+  localparam int SWAP_REFUSED_SHORT = 3;
+  localparam int SWAP_REFUSED_FIT = 4;
+  localparam int SWAP_REFUSED_EARLY = 5;
+  localparam int SWAP_REFUSED_NOT_CLEAN = 6;
+  localparam int SWAP_REASONS = 7;
+
+  localparam int FAULT_WHERE_TILE_LSB = 0;
+  localparam int FAULT_WHERE_MEM = 4;
+
+  localparam int UPLINK_HEADER_BANK = 4;
+  localparam int READOUT_HEADER_BANK = 5;
+
+  // Words scrubbed since a host write before its bank is clean: a full pass of both memories
+  localparam int CLEAN_PASS = 512;
 
   // VALUES
   localparam reg_data_t ID_VALUE = 8'h52;
