@@ -8,6 +8,7 @@
 #define RP_ADDR_STATUS          0x0003u
 #define RP_ADDR_STATUS_CLR      0x0004u
 #define RP_ADDR_CMD             0x0005u
+#define RP_ADDR_HOST_BANK       0x0006u
 
 /* Datapath configuration */
 #define RP_ADDR_II              0x0008u
@@ -26,6 +27,46 @@
 #define RP_ADDR_CNT_DISPLACED       0x0054u
 #define RP_SIGNATURE_CRC_POLY       0x1021u
 #define RP_SIGNATURE_CRC_INIT       0xFFFFu
+
+/* Bank program, banked */
+#define RP_ADDR_PROLOGUE            0x0026u
+#define RP_ADDR_KERNEL_ID           0x0027u
+#define RP_ADDR_SOURCE_ID           0x0028u
+#define RP_PROLOGUE_MAX             7u
+
+/* Swap */
+#define RP_ADDR_SWAP                0x0044u
+#define RP_ADDR_SWAP_STATUS         0x0045u
+#define RP_ADDR_SWAP_REFUSED        0x0046u
+#define RP_ADDR_SWAP_COUNT          0x0047u
+#define RP_ADDR_FAULT_ADDR          0x0048u
+#define RP_ADDR_FAULT_WHERE         0x0049u
+
+#define RP_SWAP_REQUEST             (1u << 0)
+#define RP_SWAP_FAULT_CLR           (1u << 1)
+
+#define RP_SWAP_STATUS_PENDING      (1u << 0)
+#define RP_SWAP_STATUS_IN_PROGRESS  (1u << 1)
+#define RP_SWAP_STATUS_BANK         (1u << 2)
+#define RP_SWAP_STATUS_CLEAN        (1u << 3)
+#define RP_SWAP_STATUS_CANCELLED    (1u << 4)
+#define RP_SWAP_STATUS_TAKEN        (1u << 5)
+#define RP_SWAP_STATUS_FAULT        (1u << 6)
+
+#define RP_SWAP_REFUSED_NOT_RUN     (1u << 0)
+#define RP_SWAP_REFUSED_BUSY        (1u << 1)
+#define RP_SWAP_REFUSED_SOURCE      (1u << 2)
+#define RP_SWAP_REFUSED_SHORT       (1u << 3)
+#define RP_SWAP_REFUSED_FIT         (1u << 4)
+#define RP_SWAP_REFUSED_EARLY       (1u << 5)
+#define RP_SWAP_REFUSED_NOT_CLEAN   (1u << 6)
+
+#define RP_FAULT_WHERE_TILE_MASK    0x0Fu
+#define RP_FAULT_WHERE_WEIGHT       (1u << 4)
+
+/* Uplink and readout header bank bits */
+#define RP_UPLINK_HEADER_BANK       (1u << 4)
+#define RP_READOUT_HEADER_BANK      (1u << 5)
 
 /* Input link settings: W links of rows 0 to 3, N links of columns 0 to 3, E links of
    rows 0 to 3, S links of columns 0 to 3 */

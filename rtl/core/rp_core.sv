@@ -21,7 +21,10 @@ module rp_core
     output logic          [       FE_W-1:0] o_raw_word,
     output logic          [            1:0] o_raw_idx,
     output logic                            o_soft_reset,
-    output logic                            o_latent_signed,
+    output logic          [            1:0] o_latent_signed,   // sign mode of each bank
+    output logic                            o_host_bank,
+    output logic                            o_active_bank,
+    output logic                            o_swap_busy,
     output logic                            o_var_wr,
     output logic                            o_var_rd,
     output reg_addr_t                       o_var_addr,
@@ -29,6 +32,8 @@ module rp_core
     input  reg_data_t                       i_var_rdata,
     input  logic                            i_var_rhit,
     input  logic                            i_var_tmr_mismatch,
+    input  logic                            i_var_refused,
+    input  logic          [            1:0] i_var_bank_wr,
     output logic                            o_alarm
 );
 
@@ -36,10 +41,29 @@ module rp_core
   localparam int FAR_S_FIRST = LINK_S_FIRST - NEAR_LINKS;  // S links among the far links
 
   // CONFIGURATION
-  cfg_t                         cfg;
-  link_cfg_t  [   IN_LINKS-1:0] link_cfg;
-  seq_state_e                   state;
-  logic       [           15:0] signature;
+  cfg_t                                        cfg;
+  bank_cfg_t  [           1:0]                 bank_cfg;
+  link_cfg_t  [           1:0][IN_LINKS-1:0]   link_cfg;
+  seq_state_e                                  state;
+  logic       [           1:0][SIGNATURE_W-1:0] signature;
+  logic       [           1:0]                 cfg_bank_wr;
+
+  // SWAP
+  logic                         active_bank;
+  mem_addr_t                    swap_base;
+  logic                         bank_fits;
+  logic                         swap_busy;
+  logic                         swap_refused;
+  reg_data_t                    swap_rdata;
+  logic                         swap_rhit;
+  logic                         swap_req;
+  logic                         swap_fault_clr;
+  logic       [            1:0] mem_bank_wr;
+  logic                         period_start;
+  logic                         seq_start;
+  logic                         tiles_stop;
+  logic                         scrub_advance;
+  logic                         swap_tmr_mismatch;
 
   // FRONT END TO SEQUENCER
   logic                         accept;
@@ -78,6 +102,9 @@ module rp_core
   logic                         array_exec_ce;
   logic                         array_scrub_ce;
   logic                         array_scrub_ue;
+  mem_addr_t                    array_scrub_ue_addr;
+  logic                         array_scrub_ue_mem;
+  logic       [  TILE_ID_W-1:0] array_scrub_ue_tile;
   logic                         array_stuck;
   logic                         array_lockstep_err;
   logic                         array_tmr_mismatch;
@@ -191,6 +218,13 @@ module rp_core
       .i_state                  (state),
       .i_init_done              (init_done),
       .i_mem_allow              (mem_allow & ~array_running),
+      .i_shadow_allow           ((state == SEQ_RUN) & ~swap_busy),
+      .i_active_bank            (active_bank),
+      .i_swap_rdata             (swap_rdata),
+      .i_swap_rhit              (swap_rhit),
+      .o_swap_req               (swap_req),
+      .o_swap_fault_clr         (swap_fault_clr),
+      .o_mem_bank_wr            (mem_bank_wr),
       .o_reg_wr                 (reg_wr),
       .o_reg_rd                 (reg_rd),
       .o_reg_addr               (reg_addr),
@@ -246,7 +280,13 @@ module rp_core
   assign o_var_addr      = reg_addr;
   assign o_var_wdata     = reg_wdata;
   assign o_soft_reset    = soft_reset;
-  assign o_latent_signed = cfg.latent_signed;
+  assign o_host_bank     = cfg.host_bank;
+  assign o_active_bank   = active_bank;
+  assign o_swap_busy     = swap_busy;
+
+  for (genvar b = 0; b < MEM_BANKS; b++) begin : g_sign
+    assign o_latent_signed[b] = bank_cfg[b].latent_signed;
+  end
 
   rp_cfg_store #(
       .II_MIN(II_MIN)
@@ -257,13 +297,49 @@ module rp_core
       .i_addr        (reg_addr),
       .i_wdata       (reg_wdata),
       .i_state       (state),
+      .i_active_bank (active_bank),
+      .i_swap_busy   (swap_busy),
       .o_rdata       (cfg_rdata),
       .o_rhit        (cfg_rhit),
       .o_refused     (cfg_refused),
       .o_cfg         (cfg),
+      .o_bank_cfg    (bank_cfg),
       .o_link_cfg    (link_cfg),
       .o_signature   (signature),
+      .o_bank_wr     (cfg_bank_wr),
       .o_tmr_mismatch(cfg_tmr_mismatch)
+  );
+
+  // SWAP CONTROL
+  rp_swap_ctrl u_swap_ctrl (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_soft_reset   (soft_reset),
+      .i_cfg          (cfg),
+      .i_bank_cfg     (bank_cfg),
+      .i_state        (state),
+      .i_period_start (period_start),
+      .i_start        (seq_start),
+      .i_tiles_stop   (tiles_stop),
+      .i_scrub_advance(scrub_advance),
+      .i_scrub_ue     (array_scrub_ue),
+      .i_scrub_ue_addr(array_scrub_ue_addr),
+      .i_scrub_ue_mem (array_scrub_ue_mem),
+      .i_scrub_ue_tile(array_scrub_ue_tile),
+      .i_wr           (reg_wr),
+      .i_addr         (reg_addr),
+      .i_wdata        (reg_wdata),
+      .i_swap_req     (swap_req),
+      .i_fault_clr    (swap_fault_clr),
+      .i_bank_wr      (cfg_bank_wr | mem_bank_wr | i_var_bank_wr),
+      .o_bank         (active_bank),
+      .o_base         (swap_base),
+      .o_bank_fits    (bank_fits),
+      .o_busy         (swap_busy),
+      .o_refused      (swap_refused),
+      .o_rdata        (swap_rdata),
+      .o_rhit         (swap_rhit),
+      .o_tmr_mismatch (swap_tmr_mismatch)
   );
 
   // LOCKSTEP MASK
@@ -295,7 +371,8 @@ module rp_core
   logic ecc_corrected;
   logic ecc_uncorrected;
 
-  assign core_tmr_mismatch = stop_seen_mismatch | selftest_tmr_mismatch | egress_tmr_mismatch;
+  assign core_tmr_mismatch = stop_seen_mismatch | selftest_tmr_mismatch | egress_tmr_mismatch |
+      swap_tmr_mismatch;
   assign control_upset = fe_tmr_mismatch | seq_tmr_mismatch | array_tmr_mismatch |
       i2c_tmr_mismatch | regs_tmr_mismatch | core_tmr_mismatch | i_var_tmr_mismatch;
   assign ecc_corrected = array_exec_ce | array_scrub_ce | gain_ce | mem_ce | golden_ce;
@@ -320,7 +397,7 @@ module rp_core
       .i_ecc_uncorrected        (ecc_uncorrected),
       .i_alarm_set              (array_alarm | lockstep_err),
       .i_alarm_clr              (alarm_clr),
-      .i_refused_set            (cfg_refused),
+      .i_refused_set            (cfg_refused | swap_refused | i_var_refused),
       .i_refused_clr            (refused_clr),
       .i_stuck_set              (array_stuck),
       .i_stuck_clr              (stuck_clr),
@@ -350,6 +427,7 @@ module rp_core
       .i_expect      (expect_strobe),
       .i_golden_take (golden_take),
       .i_link_cfg    (link_cfg),
+      .i_bank        (active_bank),
       .o_strobe      (strobe),
       .o_accept      (accept),
       .o_tag         (accept_tag),
@@ -414,6 +492,7 @@ module rp_core
       .i_state         (state),
       .i_expect        (expect_strobe),
       .i_signature     (signature),
+      .i_frame_bank    (o_frame.bank),
       .o_take          (golden_take),
       .o_word          (golden_word),
       .i_frame_valid   (o_frame_valid),
@@ -451,6 +530,10 @@ module rp_core
       .i_rst_n       (i_rst_n),
       .i_soft_reset  (soft_reset),
       .i_cfg         (cfg),
+      .i_bank_cfg    (bank_cfg),
+      .i_bank        (active_bank),
+      .i_base        (swap_base),
+      .i_bank_fits   (bank_fits),
       .i_strobe      (strobe),
       .i_accept      (accept),
       .i_tag         (accept_tag),
@@ -462,6 +545,10 @@ module rp_core
       .i_maint_armed (maint_armed),
       .o_state       (state),
       .o_expect      (expect_strobe),
+      .o_period_start(period_start),
+      .o_start       (seq_start),
+      .o_tiles_stop  (tiles_stop),
+      .o_scrub_advance(scrub_advance),
       .o_sync_start  (sync_start),
       .o_sync_stop   (sync_stop),
       .o_sync_period (sync_period),
@@ -503,6 +590,9 @@ module rp_core
       .o_exec_ce     (array_exec_ce),
       .o_scrub_ce    (array_scrub_ce),
       .o_scrub_ue    (array_scrub_ue),
+      .o_scrub_ue_addr(array_scrub_ue_addr),
+      .o_scrub_ue_mem(array_scrub_ue_mem),
+      .o_scrub_ue_tile(array_scrub_ue_tile),
       .o_stuck       (array_stuck),
       .o_lockstep_err(array_lockstep_err),
       .o_maint_armed (maint_armed),

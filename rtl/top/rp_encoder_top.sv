@@ -57,6 +57,9 @@ module rp_encoder_top
       .o_raw_idx         (),
       .o_soft_reset      (soft_reset),
       .o_latent_signed   (),
+      .o_host_bank       (),
+      .o_active_bank     (),
+      .o_swap_busy       (),
       .o_var_wr          (),
       .o_var_rd          (),
       .o_var_addr        (),
@@ -64,6 +67,8 @@ module rp_encoder_top
       .i_var_rdata       ('0),
       .i_var_rhit        (1'b0),
       .i_var_tmr_mismatch(uplink_tmr_mismatch),
+      .i_var_refused     (1'b0),
+      .i_var_bank_wr     ('0),
       .o_alarm           (o_alarm)
   );
   /* verilator lint_on PINCONNECTEMPTY */

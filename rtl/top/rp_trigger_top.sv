@@ -44,7 +44,12 @@ module rp_trigger_top
   logic          [FE_W-1:0] raw_word;
   logic          [     1:0] raw_idx;
   logic                     soft_reset;
-  logic                     latent_signed;
+  logic          [     1:0] latent_signed;
+  logic                     host_bank;
+  logic                     active_bank;
+  logic                     swap_busy;
+  logic                     scorer_refused;
+  logic          [     1:0] scorer_bank_wr;
   logic                     var_wr;
   logic                     var_rd;
   reg_addr_t                var_addr;
@@ -73,6 +78,9 @@ module rp_trigger_top
       .o_raw_idx         (raw_idx),
       .o_soft_reset      (soft_reset),
       .o_latent_signed   (latent_signed),
+      .o_host_bank       (host_bank),
+      .o_active_bank     (active_bank),
+      .o_swap_busy       (swap_busy),
       .o_var_wr          (var_wr),
       .o_var_rd          (var_rd),
       .o_var_addr        (var_addr),
@@ -80,6 +88,8 @@ module rp_trigger_top
       .i_var_rdata       (var_rdata),
       .i_var_rhit        (var_rhit),
       .i_var_tmr_mismatch(var_tmr_mismatch),
+      .i_var_refused     (scorer_refused),
+      .i_var_bank_wr     (scorer_bank_wr),
       .o_alarm           (o_alarm)
   );
 
@@ -89,6 +99,7 @@ module rp_trigger_top
   logic                     dec_pass;
   logic         [ACT_W-1:0] dec_score;
   tag_t                     dec_tag;
+  logic                     dec_bank;
   frame_flags_t             dec_flags;
   reg_data_t                scorer_rdata;
   logic                     scorer_rhit;
@@ -103,6 +114,11 @@ module rp_trigger_top
       .i_frame_valid  (frame_valid),
       .i_frame        (frame),
       .i_latent_signed(latent_signed),
+      .i_host_bank    (host_bank),
+      .i_active_bank  (active_bank),
+      .i_swap_busy    (swap_busy),
+      .o_refused      (scorer_refused),
+      .o_bank_wr      (scorer_bank_wr),
       .i_reg_wr       (var_wr),
       .i_reg_addr     (var_addr),
       .i_reg_wdata    (var_wdata),
@@ -113,6 +129,7 @@ module rp_trigger_top
       .o_dec_pass     (dec_pass),
       .o_dec_score    (dec_score),
       .o_dec_tag      (dec_tag),
+      .o_dec_bank     (dec_bank),
       .o_dec_flags    (dec_flags),
       .o_tmr_mismatch (scorer_tmr_mismatch)
   );
@@ -135,6 +152,7 @@ module rp_trigger_top
       .i_dec_pass    (dec_pass),
       .i_dec_score   (dec_score),
       .i_dec_tag     (dec_tag),
+      .i_dec_bank    (dec_bank),
       .i_dec_flags   (dec_flags),
       .o_trig_valid  (o_trig_valid),
       .o_trig_bit    (o_trig_bit),
