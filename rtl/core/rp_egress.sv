@@ -51,9 +51,10 @@ module rp_egress
 
   // FRAME REGISTER
   // The valid bit decides whether a packet or a decision is made, so it is triplicated. The
-  // tag and flags are datapath, loaded with every read.
+  // bank, tag and flags are datapath, loaded with every read.
   logic         read_valid;
   logic         frame_valid;
+  logic         bank_r;
   tag_t         tag_r;
   frame_flags_t flags_r;
 
@@ -76,6 +77,7 @@ module rp_egress
 
   always_ff @(posedge i_clk) begin
     if (i_tok_rd) begin
+      bank_r  <= i_token.bank;
       tag_r   <= i_token.tag;
       flags_r <= i_token.flags;
     end
@@ -96,6 +98,7 @@ module rp_egress
   end
 
   assign o_frame_valid  = frame_valid;
+  assign o_frame.bank   = bank_r;
   assign o_frame.tag    = tag_r;
   assign o_frame.flags  = flags_r;
   assign o_frame.latent = latent;
@@ -115,6 +118,11 @@ module rp_egress
 
   a_frame_one_cycle_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_valid == $past(read_valid));
+
+  a_frame_bank_of_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_valid |-> o_frame.bank == $past(
+      i_token.bank
+  ));
 
   a_invalid_frame_has_zero_latents :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
