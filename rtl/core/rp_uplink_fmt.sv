@@ -1,6 +1,7 @@
 // Serializer of a latent frame into the five-word uplink packet.
 module rp_uplink_fmt
   import rp_pkg::*;
+  import rp_reg_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -16,7 +17,8 @@ module rp_uplink_fmt
   localparam int UP_W = 32;
   localparam int LATENT_WORDS = LATENTS * ACT_W / UP_W;
   localparam int COUNT_W = $clog2(LATENT_WORDS + 1);
-  localparam logic [7:0] HEADER_MARK = 8'hA5;
+  localparam int MARK_W = 8;
+  localparam logic [MARK_W-1:0] HEADER_MARK = 8'hA5;
   localparam int FLAGS_W = $bits(frame_flags_t);
 
   typedef logic [UP_W-1:0] up_word_t;
@@ -24,7 +26,13 @@ module rp_uplink_fmt
   // HEADER
   up_word_t header;
 
-  assign header = {HEADER_MARK, i_frame.tag, {(UP_W - 16 - FLAGS_W) {1'b0}}, i_frame.flags};
+  always_comb begin
+    header                       = '0;
+    header[UP_W-1-:MARK_W]       = HEADER_MARK;
+    header[UP_W-MARK_W-1-:TAG_W] = i_frame.tag;
+    header[UPLINK_HEADER_BANK]   = i_frame.bank;
+    header[FLAGS_W-1:0]          = i_frame.flags;
+  end
 
   // LATENT WORDS
   // The latent words wait in a shift register and leave lowest first.
@@ -99,7 +107,17 @@ module rp_uplink_fmt
   assign o_up_first = ctl.first;
 
   // ASSERTIONS
+  if (UPLINK_HEADER_BANK < FLAGS_W || UPLINK_HEADER_BANK >= UP_W - MARK_W - TAG_W) begin : g_bank_check
+    $error("rp_uplink_fmt: the header bank bit overlaps the flags or the tag");
+  end
+
 `ifndef SYNTHESIS
+  a_header_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
+      i_frame_valid |=> o_up_data[UPLINK_HEADER_BANK] == $past(
+      i_frame.bank
+  ));
+
   a_frame_not_in_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_valid |-> count_r == '0);
 
