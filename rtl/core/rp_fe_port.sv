@@ -2,42 +2,43 @@
 module rp_fe_port
   import rp_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_soft_reset,
-    input  logic       [       FE_W-1:0] i_fe_cells,
-    input  logic                         i_fe_strobe,
-    input  tag_t                         i_fe_tag,
-    input  seq_state_e                   i_state,
-    input  logic                         i_expect,
-    input  logic                         i_golden_take,
-    input  link_cfg_t  [   IN_LINKS-1:0] i_link_cfg,
-    output logic                         o_strobe,
-    output logic                         o_accept,
-    output tag_t                         o_tag,
-    output logic                         o_tag_gap,
-    output logic                         o_missing,
-    output logic                         o_inframe,
-    output logic                         o_dropped,
-    output logic                         o_golden_slot,
-    output logic                         o_displaced,
-    input  logic       [       FE_W-1:0] i_golden_word,
-    output logic       [ NEAR_LINKS-1:0] o_edge_valid,
-    output link_t      [ NEAR_LINKS-1:0] o_edge_data,
-    output logic       [  FAR_LINKS-1:0] o_far_valid,
-    output link_t      [  FAR_LINKS-1:0] o_far_data,
-    output logic                         o_raw_valid,
-    output logic       [       FE_W-1:0] o_raw_word,
-    output logic       [            1:0] o_raw_idx,
-    input  logic                         i_gain_we,
-    input  logic                         i_gain_rd,
-    input  logic       [            1:0] i_gain_idx,
-    input  logic       [GAIN_WORD_W-1:0] i_gain_wdata,
-    output logic                         o_gain_rdone,
-    output logic       [GAIN_WORD_W-1:0] o_gain_rdata,
-    output logic                         o_gain_ce,
-    output logic                         o_gain_ue,
-    output logic                         o_tmr_mismatch
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_soft_reset,
+    input  logic       [       FE_W-1:0]               i_fe_cells,
+    input  logic                                       i_fe_strobe,
+    input  tag_t                                       i_fe_tag,
+    input  seq_state_e                                 i_state,
+    input  logic                                       i_expect,
+    input  logic                                       i_golden_take,
+    input  link_cfg_t  [            1:0][IN_LINKS-1:0] i_link_cfg,
+    input  logic                                       i_bank,
+    output logic                                       o_strobe,
+    output logic                                       o_accept,
+    output tag_t                                       o_tag,
+    output logic                                       o_tag_gap,
+    output logic                                       o_missing,
+    output logic                                       o_inframe,
+    output logic                                       o_dropped,
+    output logic                                       o_golden_slot,
+    output logic                                       o_displaced,
+    input  logic       [       FE_W-1:0]               i_golden_word,
+    output logic       [ NEAR_LINKS-1:0]               o_edge_valid,
+    output link_t      [ NEAR_LINKS-1:0]               o_edge_data,
+    output logic       [  FAR_LINKS-1:0]               o_far_valid,
+    output link_t      [  FAR_LINKS-1:0]               o_far_data,
+    output logic                                       o_raw_valid,
+    output logic       [       FE_W-1:0]               o_raw_word,
+    output logic       [            1:0]               o_raw_idx,
+    input  logic                                       i_gain_we,
+    input  logic                                       i_gain_rd,
+    input  logic       [            1:0]               i_gain_idx,
+    input  logic       [GAIN_WORD_W-1:0]               i_gain_wdata,
+    output logic                                       o_gain_rdone,
+    output logic       [GAIN_WORD_W-1:0]               o_gain_rdata,
+    output logic                                       o_gain_ce,
+    output logic                                       o_gain_ue,
+    output logic                                       o_tmr_mismatch
 );
 
   localparam int WORD_IDX_W = 2;
@@ -338,8 +339,14 @@ module rp_fe_port
   // activation register. The E and S links are registered at the array corners instead, so they
   // leave a cycle earlier, straight from the gain stage. The corner register applies the soft
   // reset to the far valid itself.
-  logic                edge_valid_r;
-  act_t [FE_CELLS-1:0] edge_act_r;
+  logic                     edge_valid_r;
+  act_t      [FE_CELLS-1:0] edge_act_r;
+  link_cfg_t [IN_LINKS-1:0] link_cfg;
+
+  // The pair selects take the bank as it is in the cycle of each word. The words of a frame
+  // leave in cycles 3 to 7 after its strobe at the pins, and the bank of the frame holds from
+  // cycle 2 until cycle 2 of the next period, so no latch is needed.
+  assign link_cfg = i_link_cfg[i_bank];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -356,7 +363,7 @@ module rp_fe_port
   for (genvar l = 0; l < NEAR_LINKS; l++) begin : g_link
     act_t [1:0] pair_act;
 
-    assign pair_act        = edge_act_r[2*i_link_cfg[l].pair+:2];
+    assign pair_act        = edge_act_r[2*link_cfg[l].pair+:2];
     assign o_edge_valid[l] = edge_valid_r;
     assign o_edge_data[l]  = {pair_act[1], pair_act[0]};
   end
@@ -364,7 +371,7 @@ module rp_fe_port
   for (genvar f = 0; f < FAR_LINKS; f++) begin : g_far
     act_t [1:0] pair_act;
 
-    assign pair_act       = act[2*i_link_cfg[NEAR_LINKS+f].pair+:2];
+    assign pair_act       = act[2*link_cfg[NEAR_LINKS+f].pair+:2];
     assign o_far_valid[f] = gain_valid_r;
     assign o_far_data[f]  = {pair_act[1], pair_act[0]};
   end
@@ -443,6 +450,13 @@ module rp_fe_port
       i_rst_n
   ) |-> edge_valid_r == $past(
       o_far_valid[0] && !i_soft_reset
+  ));
+
+  // The bank of a frame must hold while its words are on the links
+  a_bank_steady_on_links :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_far_valid[0] || edge_valid_r |-> $stable(
+      i_bank
   ));
 
   for (genvar l = 0; l < NEAR_LINKS; l++) begin : g_sva_link
