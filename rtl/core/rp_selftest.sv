@@ -9,11 +9,12 @@ module rp_selftest
     input logic i_start,
     input seq_state_e i_state,
     input logic i_expect,
-    input logic [15:0] i_signature,
+    input logic [1:0][SIGNATURE_W-1:0] i_signature,
     output logic o_take,  // the next frame slot goes to the golden frame
     output logic [FE_W-1:0] o_word,  // word k in the cycle after the golden slot or word k-1
     input logic i_frame_valid,
     input logic i_frame_selftest,
+    input logic i_frame_bank,
     input logic [LATENTS-1:0][ACT_W-1:0] i_frame_latent,
     input logic i_host_we,
     input logic i_host_rd,
@@ -33,7 +34,6 @@ module rp_selftest
 );
 
   localparam int WORD_IDX_W = 2;
-  localparam int SIGNATURE_W = 16;
   localparam int SIGNATURE_BYTES = LATENTS;
   localparam int SIGNATURE_IDX_W = $clog2(SIGNATURE_W);
 
@@ -161,16 +161,18 @@ module rp_selftest
 
   // SIGNATURE STAGE
   // The latents are registered first and the CRC of all 16 bytes is taken in the next cycle.
-  logic                                 check_valid_r;
-  latent_t                              check_latent_r;
-  signature_t                           crc;
-  logic                                 check_frame;
+  // The frame's bank is held with them and picks the signature it is compared with.
+  logic        check_valid_r;
+  latent_t     check_latent_r;
+  logic        check_bank_r;
+  signature_t  crc;
+  logic        check_frame;
 
   // verilator lint_off PINCONNECTEMPTY
   // Only the voted value of the triplicated registers is used.
-  test_state_t                          test;
-  test_state_t                          test_nxt;
-  logic                                 test_mismatch;
+  test_state_t test;
+  test_state_t test_nxt;
+  logic        test_mismatch;
 
   assign check_frame = i_frame_valid & i_frame_selftest & test.in_flight & ~i_soft_reset;
 
@@ -183,7 +185,10 @@ module rp_selftest
   end
 
   always_ff @(posedge i_clk) begin
-    if (check_frame) check_latent_r <= i_frame_latent;
+    if (check_frame) begin
+      check_latent_r <= i_frame_latent;
+      check_bank_r   <= i_frame_bank;
+    end
   end
 
   // CRC
@@ -207,7 +212,7 @@ module rp_selftest
   assign busy         = test.pending | test.in_flight;
   assign accept_start = i_start & (i_state == SEQ_RUN) & ~busy & ~i_soft_reset;
   assign finish       = check_valid_r & test.in_flight & ~i_soft_reset;
-  assign match        = (crc == i_signature) & ~test.golden_ue;
+  assign match        = (crc == i_signature[check_bank_r]) & ~test.golden_ue;
 
   // An uncorrectable word 0 is flagged in the first cycle of pending, after the accept has
   // cleared the flag, and is kept until the result.
@@ -356,6 +361,11 @@ module rp_selftest
 
   a_one_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(test.pending && test.in_flight));
+
+  a_compared_bank_of_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r |-> check_bank_r == $past(
+      i_frame_bank
+  ));
 
   a_result_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(test.pass && test.fail));
