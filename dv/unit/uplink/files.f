@@ -1,4 +1,5 @@
 rtl/pkg/rp_pkg.sv
+rtl/pkg/rp_reg_pkg.sv
 rtl/common/rp_tmr_reg.sv
 rtl/core/rp_egress.sv
 rtl/core/rp_uplink_fmt.sv

@@ -70,16 +70,19 @@ module tb_uplink;
     if (errors <= 30) $display("FAIL cycle %0d: %s", cycle, what);
   endtask
 
-  // Header: 0xA5, tag, twelve zero bits, flags (bit 0 invalid, 1 ECC, 2 tag gap, 3 self-test).
-  // Latent word n carries latents 4n to 4n+3, lowest in the low byte.
+  // Header: 0xA5, tag, eleven zero bits, the bank, flags (bit 0 invalid, 1 ECC, 2 tag gap,
+  // 3 self-test). Latent word n carries latents 4n to 4n+3, lowest in the low byte.
+  int bank_packets[2] = '{0, 0};
+
   task automatic expect_packet(input int read_cycle, input token_t tok,
                                input logic [LATENTS-1:0][7:0] latents);
     up_word_t w;
     logic [3:0] flags;
     if (!tok.valid) fail("packet expected for an empty token");
     flags = {tok.flags.selftest, tok.flags.tag_gap, tok.flags.ecc, tok.flags.invalid};
-    w     = '{read_cycle + READ_TO_HEADER, {8'hA5, tok.tag, 12'h000, flags}, 1'b1};
+    w     = '{read_cycle + READ_TO_HEADER, {8'hA5, tok.tag, 11'h000, tok.bank, flags}, 1'b1};
     expected.push_back(w);
+    bank_packets[tok.bank]++;
     for (int n = 0; n < 4; n++) begin
       logic [31:0] data;
       for (int m = 0; m < 4; m++) data[8*m+:8] = tok.flags.invalid ? 8'h00 : latents[4*n+m];
@@ -259,6 +262,9 @@ module tb_uplink;
     end
 
     if (packets < FRAMES / 2) fail($sformatf("only %0d packets", packets));
+    if (bank_packets[0] < FRAMES / 8 || bank_packets[1] < FRAMES / 8)
+      fail($sformatf("packets of bank 0 %0d, of bank 1 %0d", bank_packets[0], bank_packets[1]));
+    $display("packets of bank 0 %0d, of bank 1 %0d", bank_packets[0], bank_packets[1]);
     if (upsets_in_packet < 100)
       fail($sformatf("only %0d control upsets in packets", upsets_in_packet));
     if (upsets_on_frame == 0) fail("no upset of the frame valid while a frame left");
