@@ -35,8 +35,11 @@ module tb_selftest;
   tag_t fe_tag = '0;
   logic soft_reset = 1'b0;
   logic start = 1'b0;
-  logic [15:0] signature = '0;
+  logic [1:0][SIGNATURE_W-1:0] signature = '0;
   cfg_t cfg;
+  bank_cfg_t [1:0] bank_cfg;
+  logic bank = 1'b0;  // active bank, held by the swap unit in the block
+  mem_addr_t base;
   logic gain_we = 1'b0;
   logic [1:0] gain_idx = '0;
   gain_word_t gain_wdata = '0;
@@ -62,7 +65,7 @@ module tb_selftest;
   link_t [IN_LINKS-1:0] edge_data;
   logic [FAR_LINKS-1:0] far_valid;
   link_t [FAR_LINKS-1:0] far_data;
-  link_cfg_t [IN_LINKS-1:0] link_cfg;
+  link_cfg_t [1:0][IN_LINKS-1:0] link_cfg;
   logic raw_valid;
   logic [FE_W-1:0] raw_word;
   logic [1:0] raw_idx;
@@ -110,6 +113,7 @@ module tb_selftest;
       .i_expect      (expect_frame),
       .i_golden_take (take),
       .i_link_cfg    (link_cfg),
+      .i_bank        (bank),
       .o_strobe      (strobe),
       .o_accept      (accept),
       .o_tag         (acc_tag),
@@ -152,31 +156,39 @@ module tb_selftest;
   );
 
   rp_sequencer u_seq (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_soft_reset  (soft_reset),
-      .i_cfg         (cfg),
-      .i_strobe      (strobe),
-      .i_accept      (accept),
-      .i_tag         (acc_tag),
-      .i_tag_gap     (tag_gap),
-      .i_selftest    (golden_slot),
-      .i_inframe     (inframe),
-      .i_alarm       (1'b0),
-      .i_mem_req     (3'b000),
-      .i_maint_armed (3'b000),
-      .o_state       (state),
-      .o_expect      (expect_frame),
-      .o_sync_start  (sync_start),
-      .o_sync_stop   (sync_stop),
-      .o_sync_period (sync_period),
-      .o_sync_maint  (),
-      .o_sync_base   (),
-      .o_eg_cap      (eg_cap),
-      .o_tok_rd      (tok_rd),
-      .o_token       (token),
-      .o_mem_allow   (mem_allow),
-      .o_tmr_mismatch(seq_mismatch)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_soft_reset   (soft_reset),
+      .i_cfg          (cfg),
+      .i_bank_cfg     (bank_cfg),
+      .i_bank         (bank),
+      .i_base         (base),
+      .i_bank_fits    (1'b1),
+      .i_strobe       (strobe),
+      .i_accept       (accept),
+      .i_tag          (acc_tag),
+      .i_tag_gap      (tag_gap),
+      .i_selftest     (golden_slot),
+      .i_inframe      (inframe),
+      .i_alarm        (1'b0),
+      .i_mem_req      (3'b000),
+      .i_maint_armed  (3'b000),
+      .o_state        (state),
+      .o_expect       (expect_frame),
+      .o_sync_start   (sync_start),
+      .o_sync_stop    (sync_stop),
+      .o_sync_period  (sync_period),
+      .o_sync_maint   (),
+      .o_sync_base    (),
+      .o_eg_cap       (eg_cap),
+      .o_tok_rd       (tok_rd),
+      .o_token        (token),
+      .o_mem_allow    (mem_allow),
+      .o_period_start (),
+      .o_start        (),
+      .o_tiles_stop   (),
+      .o_scrub_advance(),
+      .o_tmr_mismatch (seq_mismatch)
   );
 
   rp_selftest u_st (
@@ -191,6 +203,7 @@ module tb_selftest;
       .o_word          (golden_word),
       .i_frame_valid   (frame_valid),
       .i_frame_selftest(frame.flags.selftest),
+      .i_frame_bank    (frame.bank),
       .i_frame_latent  (frame.latent),
       .i_host_we       (host_we),
       .i_host_rd       (host_rd),
@@ -359,6 +372,7 @@ module tb_selftest;
   latents_t frame_latents[int];
   int golden_frames = 0;
   tag_t golden_frame_tag;
+  bit golden_frame_bank;
   bit golden_frame_gap;
   link_t [IN_LINKS-1:0] edge_expect[int];
 
@@ -410,10 +424,16 @@ module tb_selftest;
                ));
       end
       if (frame_valid) begin
-        frames[int'(frame.tag)] = '{valid: 1'b1, tag: frame.tag, flags: frame.flags};
+        frames[int'(frame.tag)] = '{
+            valid: 1'b1,
+            bank: frame.bank,
+            tag: frame.tag,
+            flags: frame.flags
+        };
         frame_latents[int'(frame.tag)] = frame.latent;
         if (frame.flags.selftest) begin
           golden_frames++;
+          golden_frame_bank = frame.bank;
           golden_frame_tag = frame.tag;
           golden_frame_gap = frame.flags.tag_gap;
         end
@@ -633,12 +653,14 @@ module tb_selftest;
     int pass_before;
     logic [15:0] expected;
     expected = latent_crc(latents);
-    signature = expected;
+    signature[0] = expected;
+    signature[1] = ~expected;
     pass_before = n_pass;
     selftest_run(tags, 2, what, slot_at);
     check_eq({what, ": slot after the command"}, slot_at, 3);
     check_eq({what, ": displaced strobe"}, slot_strobe, 1);
     check_eq({what, ": golden frame tag"}, golden_frame_tag, 13);
+    check_eq({what, ": golden frame of bank 0"}, golden_frame_bank, 0);
     check_eq({what, ": golden frame without tag gap"}, golden_frame_gap, 0);
     check_eq({what, ": displaced frame absent"}, frames.exists(13) && !frames[13].flags.selftest,
              0);
@@ -655,14 +677,16 @@ module tb_selftest;
     int fail_before;
     logic [15:0] expected;
     expected = latent_crc(latents);
-    signature = expected ^ 16'h0100;
+    signature[0] = expected ^ 16'h0100;
+    signature[1] = expected;
     fail_before = n_fail;
     selftest_run(tags, 0, "signature fail", slot_at);
     check_eq("fail: slot after the command", slot_at, 1);
     check_eq("fail pulse", n_fail, fail_before + 1);
     check_status(4'b1010, "signature fail");
     check_seen(expected, "signature fail");
-    signature = expected;
+    signature[0] = expected;
+    signature[1] = ~expected;
   endtask
 
   // The strobe of the golden slot is missing: the golden frame takes the expected tag
@@ -708,6 +732,46 @@ module tb_selftest;
     while (cyc < c0 + 5 * II + EGRESS_STEP + 20) @(negedge clk);
     check_status(4'b0110, "after the refused commands");
     run_off();
+  endtask
+
+  // A run in bank 1: the golden frame leaves as a frame of bank 1 and is compared with the
+  // SIGNATURE of bank 1 only.
+  task automatic test_bank_signature();
+    int tags[$] = '{110, 111, 112, 113};
+    int slot_at;
+    int pass_before;
+    int fail_before;
+    logic [15:0] expected;
+    expected = latent_crc(latents);
+    @(negedge clk);
+    bank = 1'b1;
+    base = mem_addr_t'(BANK_DEPTH);
+
+    signature[0] = expected ^ 16'h0010;
+    signature[1] = expected;
+    pass_before = n_pass;
+    selftest_run(tags, 0, "bank 1 signature pass", slot_at);
+    check_eq("bank 1 pass: golden frame of bank 1", golden_frame_bank, 1);
+    check_eq("bank 1 pass: frames of bank 1", frames[111].bank, 1);
+    check_eq("bank 1 pass: pass pulse", n_pass, pass_before + 1);
+    check_status(4'b0110, "bank 1 signature pass");
+    check_seen(expected, "bank 1 signature pass");
+
+    signature[0] = expected;
+    signature[1] = expected ^ 16'h0010;
+    fail_before = n_fail;
+    tags = '{120, 121, 122, 123};
+    selftest_run(tags, 0, "bank 1 against bank 0", slot_at);
+    check_eq("bank 1 fail: golden frame of bank 1", golden_frame_bank, 1);
+    check_eq("bank 1 fail: fail pulse", n_fail, fail_before + 1);
+    check_status(4'b1010, "bank 1 against bank 0");
+    check_seen(expected, "bank 1 against bank 0");
+
+    @(negedge clk);
+    bank = 1'b0;
+    base = '0;
+    signature[0] = expected;
+    signature[1] = ~expected;
   endtask
 
   task automatic test_soft_reset_and_abandon();
@@ -922,8 +986,12 @@ module tb_selftest;
     build_crc_table();
     cfg = '0;
     cfg.ii = ii_t'(II);
-    for (int l = 0; l < IN_LINKS; l++) link_cfg[l] = '{pair: PAIR_W'(l % PAIRS)};
-    cfg.egress_step = step_t'(EGRESS_STEP);
+    bank_cfg = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int l = 0; l < IN_LINKS; l++) link_cfg[b][l] = '{pair: PAIR_W'(l % PAIRS)};
+      bank_cfg[b].egress_step = step_t'(EGRESS_STEP);
+    end
+    base = '0;
     for (int r = 0; r < ROWS; r++) egress_data[r] = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -951,6 +1019,7 @@ module tb_selftest;
     check_counter(ADDR_CNT_DISPLACED, 4, "CNT_DISPLACED");
     check_counter(ADDR_CNT_SELFTEST_PASS, 4, "CNT_SELFTEST_PASS");
     check_counter(ADDR_CNT_SELFTEST_FAIL, 1, "CNT_SELFTEST_FAIL");
+    test_bank_signature();
     test_soft_reset_and_abandon();
     test_ecc();
     test_slot_both_tables();
