@@ -343,9 +343,9 @@ module rp_fe_port
   act_t      [FE_CELLS-1:0] edge_act_r;
   link_cfg_t [IN_LINKS-1:0] link_cfg;
 
-  // The pair selects take the bank as it is in the cycle of each word. The words of a frame
-  // leave in cycles 3 to 7 after its strobe at the pins, and the bank of the frame holds from
-  // cycle 2 until cycle 2 of the next period, so no latch is needed.
+  // The pair selects take the bank in the cycle of each word, without a latch. With the strobe
+  // at the pins in cycle 0, the E and S selects act in cycles 3 to 6 and the W and N selects in
+  // cycles 4 to 7, and the bank of the frame holds from cycle 2 until cycle 2 of the next period.
   assign link_cfg = i_link_cfg[i_bank];
 
   always_ff @(posedge i_clk) begin

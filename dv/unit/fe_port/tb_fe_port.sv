@@ -356,9 +356,9 @@ module tb_fe_port;
   // The golden frame takes the slot of period golden_period. The frame leaving the core is
   // played here, with the bank of that period, a few periods later.
   typedef struct {
-    int  period;
-    bit  match_bank;  // the bank whose SIGNATURE is the CRC of the frame
-    bit  displace;  // a strobe comes in the golden slot
+    int period;
+    bit match_bank;  // the bank whose SIGNATURE is the CRC of the frame
+    bit displace;    // a strobe comes in the golden slot
   } golden_case_t;
 
   // RUN
@@ -419,8 +419,11 @@ module tb_fe_port;
       string what;
       slot = c0 + cases[g].period * ii;
       leave = slot + 2 * ii + 9;
-      what = $sformatf("golden frame of bank %0d, signature of bank %0d", banks[cases[g].period],
-                       cases[g].match_bank);
+      what = $sformatf(
+          "golden frame of bank %0d, signature of bank %0d",
+          banks[cases[g].period],
+          cases[g].match_bank
+      );
       wait_until(slot - 2);
       result_bank = banks[cases[g].period];
       result_latents = latents_t'({$urandom, $urandom, $urandom, $urandom});
@@ -440,7 +443,8 @@ module tb_fe_port;
         check_eq({what, ": fail"}, n_fail - fail_before, 1);
       end
       read_reg(ADDR_SELFTEST_STATUS, status);
-      check_eq({what, ": SELFTEST_STATUS"}, status, cases[g].match_bank == result_bank ?
+      check_eq({what, ": SELFTEST_STATUS"}, status,
+               cases[g].match_bank == result_bank ?
                (1 << SELFTEST_STATUS_DONE) | (1 << SELFTEST_STATUS_PASS) :
                (1 << SELFTEST_STATUS_DONE) | (1 << SELFTEST_STATUS_FAIL));
       read_reg(ADDR_SIGNATURE_SEEN_LO, seen_lo);
@@ -506,7 +510,7 @@ module tb_fe_port;
 
     for (int k = 0; k < FE_WORDS; k++) begin
       gain_word_t g;
-      fe_word_t w;
+      fe_word_t   w;
       for (int j = 0; j < FE_CELLS; j++) begin
         g[j*GAIN_ENTRY_W+:GAIN_W] = GAIN_W'($urandom_range(16, 255));
         g[j*GAIN_ENTRY_W+GAIN_W]  = ($urandom_range(7) == 0);
@@ -526,8 +530,12 @@ module tb_fe_port;
     check_eq("golden slots", n_golden, 10);
     check_eq("no refused self-test", n_refused, 0);
     if (words_checked[0] < 200 || words_checked[1] < 200 || boundary_frames < 20)
-      fail($sformatf("words of bank 0 %0d, of bank 1 %0d, boundary frames %0d", words_checked[0],
-                     words_checked[1], boundary_frames));
+      fail($sformatf(
+           "words of bank 0 %0d, of bank 1 %0d, boundary frames %0d",
+           words_checked[0],
+           words_checked[1],
+           boundary_frames
+           ));
     $display("link words of bank 0 %0d, of bank 1 %0d, bank changes %0d, pass %0d, fail %0d",
              words_checked[0], words_checked[1], boundary_frames, n_pass, n_fail);
     if (errors == 0) begin
