@@ -43,6 +43,9 @@ class Config:
         self.egress_step = 0
         self.bank = 0
         self.prologue = 0
+        self.latent_signed = 0
+        self.kernel_id = 0
+        self.source_id = 0
         self.link_pair = [link % 8 for link in range(LINKS)]
         self.link_delay = [0] * LINKS
         self.gain = [0] * FRAME_WORDS
@@ -88,7 +91,8 @@ def load_config(path):
                 elif fields[0] == "reg":
                     name = {"ii": "ii", "egress_periods": "egress_periods",
                             "egress_step": "egress_step", "bank": "bank",
-                            "prologue": "prologue"}[fields[1]]
+                            "prologue": "prologue", "latent_signed": "latent_signed",
+                            "kernel_id": "kernel_id", "source_id": "source_id"}[fields[1]]
                     setattr(config, name, int(fields[2]))
                 elif fields[0] == "gain":
                     config.gain[int(fields[1])] = check_word(int(fields[2], 16), GAIN_DATA_W)

@@ -8,6 +8,7 @@ import traceback
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_cases
+import gen_swap_cases
 import rp_arraysim
 import rp_held
 import rp_structured
@@ -801,6 +802,106 @@ def bank_does_not_fit():
     dense = rp_map.map_network(case_network("dense64"), 64)
     sched, _ = rp_map.bank_image(rp_map.network_change(late, dense), dense)
     assert len(sched[0]) == rp_map.BANK_WORDS
+
+
+# SWAP CASES
+# The committed swap cases of gen_swap_cases.py: the IDs chain every change to the kernel it
+# leaves, the array simulator runs every change bit-exact, and the II 16 and II 64 cases sit at
+# the limits of the prologue and the bank.
+
+def swap_config(name):
+    return rp_arraysim.load_config(os.path.join(gen_cases.CASES, f"{name}.cfg"))
+
+
+@case
+def swap_kernel_id():
+    assert gen_swap_cases.crc8(b"123456789") == 0xF4
+    starts = {kernel: swap_config(name) for name, kernel in gen_swap_cases.STARTS}
+    changes = {name: swap_config(name) for name, _, _, _ in gen_swap_cases.CHANGES}
+    ids = {config.kernel_id for config in list(starts.values()) + list(changes.values())}
+    assert 0 not in ids, ids
+    assert len(ids) == len(gen_swap_cases.KERNELS), ids
+    kernel_of = {kernel: config.kernel_id for kernel, config in starts.items()}
+    for name, old, new, _ in gen_swap_cases.CHANGES:
+        kernel_of.setdefault(new, changes[name].kernel_id)
+    for name, old, new, bank in gen_swap_cases.CHANGES:
+        config = changes[name]
+        assert config.source_id == kernel_of[old], (name, config.source_id, kernel_of[old])
+        assert config.kernel_id == kernel_of[new], (name, config.kernel_id, kernel_of[new])
+        assert config.bank == bank, (name, config.bank)
+    for config in starts.values():
+        assert config.prologue == 0 and config.source_id == 0 and config.bank == 0
+    print(f"  kernel IDs {sorted(kernel_of.items())}")
+
+
+@case
+def swap_cases_match_generator():
+    files, _, _ = gen_swap_cases.case_texts()
+    for name, text in files.items():
+        with open(os.path.join(gen_cases.CASES, name)) as handle:
+            assert handle.read() == text, f"{name} differs from what gen_swap_cases.py writes"
+    print(f"  {len(files)} files")
+
+
+def swap_run(start, changes, frames, seed):
+    """Latents and expected latents across changes (boundary, case name, network name)."""
+    first = swap_config(start)
+    sim = rp_arraysim.ArraySim(first, seed)
+    rng = random.Random(seed)
+    cells = [rp_net.random_cells(rng) for _ in range(frames)]
+    # The simulator takes the gain table of each frame's configuration, and the block has one
+    # table, so every change here carries the table of the start.
+    configs = []
+    for boundary, name, _ in changes:
+        config = swap_config(name)
+        config.gain = list(first.gain)
+        configs.append((boundary, config))
+    latents = sim.run(cells, configs)
+    network = case_network(rp_net_name_of(start))
+    expected = []
+    for frame, frame_cells in enumerate(cells):
+        own = network
+        for boundary, _, net_name in changes:
+            if frame >= boundary:
+                own = case_network(net_name)
+        # one gain table serves both banks, so every frame takes the start network's front end
+        own = rp_net.Network(network.gain, network.mask, own.layers)
+        expected.append(rp_net.latent_bytes(own, frame_cells))
+    assert sim.capture_times == sorted(set(sim.capture_times)), sim.capture_times
+    return latents, expected
+
+
+def rp_net_name_of(case_name):
+    with open(os.path.join(gen_cases.CASES, f"{case_name}.cfg")) as handle:
+        return handle.readline().split("/")[-1].strip()[:-len(".net")]
+
+
+@case
+def swap_changes_bit_exact():
+    runs = (("swap_refnet_w1_start", [(5, "swap_refnet_w2_bank1", "refnet_w2"),
+                                      (11, "swap_refnet_w1_bank0", "refnet")], 17, 701),
+            ("swap_signed_start", [(5, "swap_signed_refnet_bank1", "refnet")], 12, 702),
+            ("swap_held_w1_start", [(5, "swap_held_w2_bank1", "held16_w2")], 20, 703),
+            ("swap_late64_start", [(5, "swap_dense64_bank1", "dense64")], 12, 704))
+    for start, changes, frames, seed in runs:
+        latents, expected = swap_run(start, changes, frames, seed)
+        for frame, (got, want) in enumerate(zip(latents, expected)):
+            assert got == want, (start, frame, got, want)
+        print(f"  {start}: {frames} frames across {len(changes)} change(s)")
+
+
+@case
+def swap_case_limits():
+    held, held_shadow = swap_config("swap_held_w1_start"), swap_config("swap_held_w2_bank1")
+    assert held.ii == 16 and held.egress_periods >= 4, (held.ii, held.egress_periods)
+    assert held_shadow.prologue >= held.egress_periods
+    assert (held_shadow.prologue + 1) * held.ii <= rp_map.BANK_WORDS
+    late, dense = swap_config("swap_late64_start"), swap_config("swap_dense64_bank1")
+    assert late.ii == 64 and dense.prologue == late.egress_periods == 1
+    assert (dense.prologue + 1) * dense.ii == rp_map.BANK_WORDS
+    signed, refnet = swap_config("swap_signed_start"), swap_config("swap_signed_refnet_bank1")
+    assert signed.latent_signed == 1 and refnet.latent_signed == 0
+    assert signed.link_pair != refnet.link_pair and signed.egress_time != refnet.egress_time
 
 
 # COMMITTED CASES
