@@ -1,9 +1,10 @@
 // PROGRAM BANKS
 // Shared by both benches. Each tile memory holds two banks of BANK_DEPTH words, and BANK
-// selects the one the array runs. The settings of the network (II, EGRESS_*, LINK_CFG, CTRL
-// bit 1, the gain table and, in the trigger variant, the scorer) are held once, so a change of
-// bank in CONFIG writes them again. The bench gives bank_case_selected, called whenever the
-// model and the image change to another case.
+// selects the one the array runs. EGRESS_*, LINK_CFG, CTRL bit 1, the bank program registers
+// and, in the trigger variant, the scorer have one copy per bank, reached through HOST_BANK.
+// II and the gain table have one copy, so a change of bank in CONFIG writes them again. The
+// bench gives bank_case_selected, called whenever the model and the image change to another
+// case.
 
 localparam int BANK_FRAMES = 40;  // frames run on each bank in turn
 
@@ -54,38 +55,53 @@ task automatic check_refused(bit expected, string when);
   end
 endtask
 
-// The settings of the selected case and BANK over I2C in CONFIG, each read back
+// The banked settings of the selected case into the copies of BANK, II, the gain table and
+// BANK over I2C in CONFIG, each read back
 task automatic host_write_settings(int bank);
   byte unsigned bytes[$];
-  logic [255:0] data;
 
+  host_write_byte(ADDR_HOST_BANK, 8'(bank), "HOST_BANK");
   bytes = '{8'(cfg_ii), 8'(cfg_egress_periods), 8'(cfg_egress_step)};
   host_write(ADDR_II, bytes, "datapath registers");
   bytes.delete();
   for (int l = 0; l < IN_LINKS; l++) bytes.push_back(8'(cfg_link[l].pair));
   host_write(ADDR_LINK_CFG_FIRST, bytes, "LINK_CFG");
+  host_write_byte(ADDR_CTRL, ctrl_signed, "CTRL");
+  host_select_bank(bank);
+endtask
+
+// II, the gain table and BANK over I2C in CONFIG; the copies of BANK must hold the settings
+// of the selected case, whatever was written to the other bank since
+task automatic host_select_bank(int bank);
+  byte unsigned bytes[$];
+  logic [255:0] data;
+
+  bytes = '{8'(cfg_ii)};
+  host_write(ADDR_II, bytes, "II");
   for (int k = 0; k < FE_WORDS; k++)
     host_write_mem(MEM_KIND_GAIN, 0, k, 256'(gain_image[k][GAIN_WORD_W-1:0]), GAIN_WORD_W);
-  host_write_byte(ADDR_CTRL, ctrl_signed, "CTRL");
   host_write_byte(ADDR_BANK, 8'(bank), "BANK");
+  host_write_byte(ADDR_HOST_BANK, 8'(bank), "HOST_BANK");
 
   host_fetch(ADDR_II, 4, "datapath registers and BANK");
   sb.check(u_i2c.data_buf[0] == cfg_ii && u_i2c.data_buf[1] == cfg_egress_periods &&
            u_i2c.data_buf[2] == cfg_egress_step && u_i2c.data_buf[3] == bank,
-           $sformatf("II, EGRESS_PERIODS, EGRESS_STEP, BANK read %0d %0d %0d %0d, written %0d %0d %0d %0d",
-                     u_i2c.data_buf[0], u_i2c.data_buf[1], u_i2c.data_buf[2], u_i2c.data_buf[3], cfg_ii,
+           $sformatf("II, EGRESS_PERIODS, EGRESS_STEP, BANK of bank %0d read %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+                     bank, u_i2c.data_buf[0], u_i2c.data_buf[1], u_i2c.data_buf[2], u_i2c.data_buf[3], cfg_ii,
                      cfg_egress_periods, cfg_egress_step, bank));
   host_fetch(ADDR_LINK_CFG_FIRST, IN_LINKS, "LINK_CFG");
   for (int l = 0; l < IN_LINKS; l++)
-    sb.check(u_i2c.data_buf[l] == 8'(cfg_link[l].pair), $sformatf("LINK_CFG %0d reads %h, written %h", l,
-                                                                   u_i2c.data_buf[l], cfg_link[l].pair));
+    sb.check(u_i2c.data_buf[l] == 8'(cfg_link[l].pair), $sformatf("LINK_CFG %0d of bank %0d reads %h, expected %h", l,
+                                                                   bank, u_i2c.data_buf[l], cfg_link[l].pair));
   host_fetch(ADDR_CTRL, 1, "CTRL");
-  sb.check(u_i2c.data_buf[0] == ctrl_signed, $sformatf("CTRL reads %h, written %h", u_i2c.data_buf[0], ctrl_signed));
+  sb.check(u_i2c.data_buf[0] == ctrl_signed, $sformatf("CTRL of bank %0d reads %h, expected %h", bank, u_i2c.data_buf[0],
+                                                       ctrl_signed));
   host_read_mem(MEM_KIND_GAIN, 0, FE_WORDS - 1, GAIN_WORD_W, data);
   sb.check(data == 256'(gain_image[FE_WORDS-1][GAIN_WORD_W-1:0]), "last gain word reads back different");
   check_refused(0, $sformatf("settings and BANK %0d written in CONFIG", bank));
   active_bank = bank;
-  $display("cycle %0d: settings written over I2C with BANK %0d", cycle, bank);
+  sb.frame_bank = bank;
+  $display("cycle %0d: bank %0d selected over I2C", cycle, bank);
 endtask
 
 // RUN cleared over I2C with no frame in flight

@@ -16,6 +16,12 @@ package rp_scoreboard_pkg;
   import "DPI-C" function int rp_model_golden_reads();
   import "DPI-C" function longint rp_model_scrub_due(input int n);
   import "DPI-C" function int rp_model_scrub_word(input int n);
+  import "DPI-C" function int rp_model_bank_load(input int bank, input string path);
+  import "DPI-C" function void rp_model_bank_egress(input int bank, input int periods, input int step);
+  import "DPI-C" function int rp_model_swap_reset(input int bank);
+  import "DPI-C" function int rp_model_swap_at(input longint frame, input int bank);
+  import "DPI-C" function int rp_model_swap_frame(input longint frame, input int cells[CELLS], output int latents[LATENTS]);
+  import "DPI-C" function int rp_model_swap_egress_time(input longint frame, input int ii);
 
   localparam logic [7:0] HEADER_MARK = 8'hA5;
   localparam int FLAG_INVALID = 0;
@@ -31,6 +37,7 @@ package rp_scoreboard_pkg;
   localparam int TABLE_GOLDEN = 1;
   localparam int READ_CORRECTED = 1;
   localparam int READ_UNCORRECTABLE = 2;
+  localparam int HEADER_BANK = 4;
 
   // Units that hold frame data, by the flop names of the elaborated tops
   typedef enum int {
@@ -59,6 +66,9 @@ package rp_scoreboard_pkg;
     logic [3:0] flags;
     logic [3:0] care;  // flag bits that are compared
     logic [ACT_W-1:0] latent[LATENTS];
+    int bank;
+    int latency;  // expected, used with banks only
+    int timeout;
   endclass
 
   class rp_scoreboard;
@@ -89,6 +99,20 @@ package rp_scoreboard_pkg;
     int ecc_flagged;
     int latency_min;
     int latency_max;
+
+    // PROGRAM BANKS
+    // With banks on, every frame takes the bank of the model's swap schedule, and its latency
+    // and timeout follow from the egress settings of that bank. Without them, every frame takes
+    // frame_bank and the timing of configure.
+    int frame_bank;
+    bit banked;
+    longint swap_base;  // sequence number of the model's frame 0
+    bit swap_armed;
+    longint swap_from;  // frames from this strobe cycle on take swap_bank
+    int swap_bank;
+    int bank_latency_min[2];
+    int bank_latency_max[2];
+    int bank_packets[2];
 
     // SELF-TEST
     bit golden_armed;
@@ -141,6 +165,36 @@ package rp_scoreboard_pkg;
       end
     endfunction
 
+    // Banks on, every frame in BANK until the next expect_swap
+    function void start_banks(int bank);
+      banked = 1;
+      frame_bank = bank;
+      swap_base = next_seq;
+      swap_armed = 0;
+      foreach (bank_packets[b]) begin
+        bank_latency_min[b] = -1;
+        bank_latency_max[b] = -1;
+        bank_packets[b] = 0;
+      end
+      if (rp_model_swap_reset(bank) != 0) check(0, $sformatf("model refuses a swap schedule from bank %0d", bank));
+    endfunction
+
+    function void configure_bank(int bank, int periods, int step);
+      rp_model_bank_egress(bank, periods, step);
+    endfunction
+
+    // A swap taken in cycle S: the frames of every slot from S on belong to BANK
+    function void expect_swap(longint acted, int bank);
+      swap_armed = 1;
+      swap_from = acted;
+      swap_bank = bank;
+    endfunction
+
+    function int frame_latency(longint frame);
+      return START_LAT + rp_model_swap_egress_time(frame, ii) + 1 + ALARM_LAT + LEAVE_LAT + 1 + UPLINK_WORDS - 1 -
+             (FE_WORDS - 1);
+    endfunction
+
     function void arm();
       first_after_arm = 1;
       arm_seq = next_seq;
@@ -151,8 +205,21 @@ package rp_scoreboard_pkg;
       rp_frame f = new();
       int latents[LATENTS];
 
-      rp_model_frame(cells, latents);
       f.seq = next_seq++;
+      if (banked) begin
+        longint frame = longint'(f.seq) - swap_base;
+        if (swap_armed && strobe >= swap_from) begin
+          if (rp_model_swap_at(frame, swap_bank) != 0) check(0, $sformatf("model refuses a swap at frame %0d", frame));
+          frame_bank = swap_bank;
+          swap_armed = 0;
+        end
+        f.bank = rp_model_swap_frame(frame, cells, latents);
+        f.latency = frame_latency(frame);
+        f.timeout = f.latency + 2 * ii;
+      end else begin
+        rp_model_frame(cells, latents);
+        f.bank = frame_bank;
+      end
       f.tag = tag;
       f.strobe = strobe;
       f.care = 4'b1111;
@@ -371,7 +438,9 @@ package rp_scoreboard_pkg;
       end
 
       if (words[0][31:24] != HEADER_MARK) errors.push_back($sformatf("header marker %h", words[0][31:24]));
-      if (words[0][15:4] != '0) errors.push_back($sformatf("header reserved bits %h", words[0][15:4]));
+      if (words[0][15:5] != '0) errors.push_back($sformatf("header reserved bits %h", words[0][15:5]));
+      if (words[0][HEADER_BANK] !== f.bank[0])
+        errors.push_back($sformatf("header bank bit %b, frame of bank %0d", words[0][HEADER_BANK], f.bank));
       if (index != 0) errors.push_back($sformatf("packet overtakes %0d older frame(s)", index));
 
       care = f.care;
@@ -395,8 +464,14 @@ package rp_scoreboard_pkg;
 
       seen_latency = int'(last_cycle - (f.strobe + FE_WORDS - 1));
       if (latency < 0) latency = seen_latency;
-      if (seen_latency != latency_formula)
-        errors.push_back($sformatf("latency %0d cycles, schedule gives %0d", seen_latency, latency_formula));
+      if (seen_latency != (banked ? f.latency : latency_formula))
+        errors.push_back($sformatf("latency %0d cycles, schedule of bank %0d gives %0d", seen_latency, f.bank,
+                                   banked ? f.latency : latency_formula));
+      if (banked) begin
+        if (bank_latency_min[f.bank] < 0 || seen_latency < bank_latency_min[f.bank]) bank_latency_min[f.bank] = seen_latency;
+        if (seen_latency > bank_latency_max[f.bank]) bank_latency_max[f.bank] = seen_latency;
+        bank_packets[f.bank]++;
+      end
       if (latency_min < 0 || seen_latency < latency_min) latency_min = seen_latency;
       if (seen_latency > latency_max) latency_max = seen_latency;
 
@@ -409,7 +484,7 @@ package rp_scoreboard_pkg;
 
     // Frames whose packet is overdue are missing
     function void tick(longint cycle);
-      while (pending.size() > 0 && cycle > pending[0].strobe + FE_WORDS - 1 + timeout) begin
+      while (pending.size() > 0 && cycle > pending[0].strobe + FE_WORDS - 1 + (banked ? pending[0].timeout : timeout)) begin
         string text = $sformatf("missing packet for frame %0d tag %0d (strobe cycle %0d)", pending[0].seq,
                                 pending[0].tag, pending[0].strobe);
         if (!tolerate(pending[0], text)) check(0, text);

@@ -1423,6 +1423,10 @@ module tb_encoder;
 
     `include "rp_control_tests_encoder.svh"
 
+    `include "rp_swap_tests.svh"
+
+    `include "rp_swap_tests_encoder.svh"
+
 
     // RUN
     task automatic run();
@@ -1465,6 +1469,10 @@ module tb_encoder;
         "bank_select": test_bank_select();
         "bank_refused": test_bank_refused();
         "bank_scrub": test_bank_scrub();
+        "swap_refnet": test_swap_refnet();
+        "swap_once": test_swap_once(200);
+        "swap_refused": test_swap_refused();
+        "swap_fault": test_swap_fault();
         "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset", "selftest_golden_ecc",
             "selftest_golden_double":
           run_control_test(test_name);
