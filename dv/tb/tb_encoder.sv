@@ -70,6 +70,8 @@ module tb_encoder;
   `include "rp_tb_monitors.svh"
   `include "rp_flop_list.svh"
 
+  `include "rp_trig_swap_model.svh"
+
   // TEST STATE
   string test_name;
   string net_path;
@@ -1423,6 +1425,10 @@ module tb_encoder;
 
     `include "rp_control_tests_encoder.svh"
 
+    `include "rp_trig_swap_helpers.svh"
+
+    `include "rp_swap_control_tests.svh"
+
 
     // RUN
     task automatic run();
@@ -1465,6 +1471,9 @@ module tb_encoder;
         "bank_select": test_bank_select();
         "bank_refused": test_bank_refused();
         "bank_scrub": test_bank_scrub();
+        "swap_cancel_config": test_swap_cancel_config();
+        "swap_cancel_offphase": test_swap_cancel_offphase();
+        "swap_shadow_access": test_swap_shadow_access();
         "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset", "selftest_golden_ecc",
             "selftest_golden_double":
           run_control_test(test_name);

@@ -135,6 +135,8 @@ module tb_trigger;
 `define RP_FLOP_TOP dut
   `include "rp_flop_list_trigger.svh"
 
+  `include "rp_trig_swap_model.svh"
+
   // VARIANT BACKDOOR
   localparam int BENCH_VARIANT_FLIP = 0;
   localparam int BENCH_RAW_FLIP = 1;
@@ -835,6 +837,10 @@ module tb_trigger;
 
     `include "rp_control_tests_trigger.svh"
 
+    `include "rp_trig_swap_helpers.svh"
+
+    `include "rp_swap_trigger_tests.svh"
+
 
     // RUN
     task automatic run();
@@ -878,6 +884,7 @@ module tb_trigger;
         "derand_full_ii16": test_derand_full_ii16();
         "upset_full": test_upset_full();
         "bank_select": test_bank_select();
+        "swap_scorer": test_swap_scorer();
         "reset_sync_upset", "selftest_golden_ecc", "selftest_golden_double": run_control_test(test_name);
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
