@@ -1479,7 +1479,6 @@ module tb_encoder;
         "swap_once": test_swap_once(200);
         "swap_refused": test_swap_refused();
         "swap_fault": test_swap_fault();
-
         "swap_cancel_config": test_swap_cancel_config();
         "swap_cancel_offphase": test_swap_cancel_offphase();
         "swap_shadow_access": test_swap_shadow_access();
