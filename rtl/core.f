@@ -19,6 +19,7 @@ rtl/core/rp_cfg_table.sv
 rtl/core/rp_fe_port.sv
 rtl/core/rp_edge_reg.sv
 rtl/core/rp_selftest.sv
+rtl/core/rp_swap_ctrl.sv
 rtl/core/rp_sequencer.sv
 rtl/core/rp_cfg_store.sv
 rtl/core/rp_upset_mon.sv

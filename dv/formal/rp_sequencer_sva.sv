@@ -6,6 +6,8 @@ module rp_sequencer_sva
     input logic                         i_rst_n,
     input logic                         i_soft_reset,
     input cfg_t                         i_cfg,
+    input bank_cfg_t  [            1:0] i_bank_cfg,
+    input logic                         i_bank,
     input logic                         i_strobe,
     input logic                         i_accept,
     input tag_t                         i_tag,
@@ -23,19 +25,24 @@ module rp_sequencer_sva
   typedef logic [AGE_W-1:0] age_t;
 
   // SHADOW TOKENS
-  // Each accepted frame gets an entry with its tag and age in cycles, cleared by its read. The
-  // front end presents an accepted frame a cycle after its classification, at age 2.
-  age_t              capture;
-  age_t              latency;
+  // Each accepted frame gets an entry with its tag, bank and age in cycles, cleared by its
+  // read. The front end presents an accepted frame a cycle after its classification, at age 2.
+  // Its latency is that of its bank.
+  age_t [       1:0] capture;
+  age_t [       1:0] latency;
   logic              running;
   logic              read_valid;
   logic [TOKENS-1:0] shadow_valid_r;
   age_t [TOKENS-1:0] shadow_age_r;
   tag_t [TOKENS-1:0] shadow_tag_r;
+  logic [TOKENS-1:0] shadow_bank_r;
 
-  assign capture    = AGE_W'(i_cfg.ii) * AGE_W'(i_cfg.egress_periods) +
-                      AGE_W'(i_cfg.egress_step) + AGE_W'(START_LAT - 1);
-  assign latency = capture + AGE_W'(1 + ALARM_LAT);
+  for (genvar b = 0; b < 2; b++) begin : g_latency
+    assign capture[b] = AGE_W'(i_cfg.ii) * AGE_W'(i_bank_cfg[b].egress_periods) +
+        AGE_W'(i_bank_cfg[b].egress_step) + AGE_W'(START_LAT - 1);
+    assign latency[b] = capture[b] + AGE_W'(1 + ALARM_LAT);
+  end
+
   assign running = (i_state == SEQ_RUN) || (i_state == SEQ_DRAIN);
   assign read_valid = i_tok_rd && i_token.valid;
 
@@ -52,6 +59,7 @@ module rp_sequencer_sva
         shadow_valid_r[i_period] <= 1'b1;
         shadow_age_r[i_period]   <= AGE_W'(2);
         shadow_tag_r[i_period]   <= i_tag;
+        shadow_bank_r[i_period]  <= i_bank;
       end
     end
   end
@@ -59,27 +67,30 @@ module rp_sequencer_sva
   // ASSERTIONS
   a_read_of_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_valid |-> shadow_valid_r[i_read_idx] && (shadow_age_r[i_read_idx] == latency) &&
-      (i_token.tag == shadow_tag_r[i_read_idx]));
+      read_valid |-> shadow_valid_r[i_read_idx] &&
+      (shadow_age_r[i_read_idx] == latency[shadow_bank_r[i_read_idx]]) &&
+      (i_token.tag == shadow_tag_r[i_read_idx]) && (i_token.bank == shadow_bank_r[i_read_idx]));
 
   for (genvar i = 0; i < TOKENS; i++) begin : g_token
     a_read_on_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        shadow_valid_r[i] && (shadow_age_r[i] == latency) && !i_soft_reset |->
+        shadow_valid_r[i] && (shadow_age_r[i] == latency[shadow_bank_r[i]]) && !i_soft_reset |->
         read_valid && (i_read_idx == token_idx_t'(i)));
 
     a_never_late :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        shadow_valid_r[i] |-> shadow_age_r[i] <= latency);
+        shadow_valid_r[i] |-> shadow_age_r[i] <= latency[shadow_bank_r[i]]);
 
     a_first_capture :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        shadow_valid_r[i] && running && (shadow_age_r[i] == capture) && !i_soft_reset |->
+        shadow_valid_r[i] && running && (shadow_age_r[i] == capture[shadow_bank_r[i]]) &&
+        !i_soft_reset |->
         i_eg_cap[0]);
 
     a_second_capture :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        shadow_valid_r[i] && running && (shadow_age_r[i] == capture + 1'b1) && !i_soft_reset |->
+        shadow_valid_r[i] && running && (shadow_age_r[i] == capture[shadow_bank_r[i]] + 1'b1) &&
+        !i_soft_reset |->
         i_eg_cap[1]);
   end
 
@@ -90,6 +101,8 @@ bind rp_sequencer rp_sequencer_sva u_sequencer_sva (
     .i_rst_n     (i_rst_n),
     .i_soft_reset(i_soft_reset),
     .i_cfg       (i_cfg),
+    .i_bank_cfg  (i_bank_cfg),
+    .i_bank      (i_bank),
     .i_strobe    (i_strobe),
     .i_accept    (i_accept),
     .i_tag       (i_tag),

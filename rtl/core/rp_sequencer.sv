@@ -8,8 +8,12 @@ module rp_sequencer
     input logic i_rst_n,
     input logic i_soft_reset,
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t i_cfg,  // latent_signed is read by the scorer only
+    input cfg_t i_cfg,  // ii, run_req
+    input bank_cfg_t [1:0] i_bank_cfg,  // egress timing of each bank
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_bank,  // active bank, from the swap control
+    input mem_addr_t i_base,  // base of the period starting this cycle
+    input logic i_bank_fits,  // active bank program fits its bank
     input logic i_strobe,  // front-end input register, cycle 1
     input logic i_accept,  // registered classification, cycle 2
     input tag_t i_tag,
@@ -30,6 +34,10 @@ module rp_sequencer
     output logic o_tok_rd,
     output token_t o_token,
     output logic o_mem_allow,
+    output logic o_period_start,  // a running period sync is formed this cycle
+    output logic o_start,  // that period start is a start from ARMED
+    output logic o_tiles_stop,  // a stop sync is formed this cycle
+    output logic o_scrub_advance,  // the scrub pointer moves on this cycle
     output logic o_tmr_mismatch
 );
 
@@ -248,35 +256,49 @@ module rp_sequencer
   // CONFIGURATION CHECKS
   logic cfg_ok;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  bank_cfg_t active_cfg;  // egress timing only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign active_cfg = i_bank_cfg[i_bank];
   assign cfg_ok = (i_cfg.ii >= ii_t'(II_MIN)) && (i_cfg.ii <= ii_t'(II_MAX)) &&
-                  (i_cfg.egress_periods <= 3'(EGRESS_PERIODS_MAX)) &&
-                  (phase_sum_t'(i_cfg.egress_step) + phase_sum_t'(3) <= phase_sum_t'(i_cfg.ii));
+      (active_cfg.egress_periods <= EGRESS_PERIODS_W'(EGRESS_PERIODS_MAX)) &&
+      (phase_sum_t'(active_cfg.egress_step) + phase_sum_t'(3) <= phase_sum_t'(i_cfg.ii)) &&
+      i_bank_fits;
 
   // EGRESS AND READ PHASES
-  // Offsets are reduced by one compare and subtract because a sum never reaches 2 * II.
+  // One set per bank, because each frame leaves with the timing of its own bank. Offsets are
+  // reduced by one compare and subtract because a sum never reaches 2 * II.
   phase_sum_t ii_wide;
-  phase_sum_t cap0_sum;
-  phase_sum_t cap1_sum;
-  phase_sum_t read_sum;
-  logic       cap0_wrap;
-  logic       cap1_wrap;
-  logic       read_wrap;
-  ii_t        cap0_phase;
-  ii_t        cap1_phase;
-  ii_t        read_phase;
-  token_idx_t read_back;
+  phase_sum_t [1:0] cap0_sum;
+  phase_sum_t [1:0] cap1_sum;
+  phase_sum_t [1:0] read_sum;
+  logic [1:0] cap0_wrap;
+  logic [1:0] cap1_wrap;
+  logic [1:0] read_wrap;
+  ii_t [1:0] cap0_phase;
+  ii_t [1:0] cap1_phase;
+  ii_t [1:0] read_phase;
+  token_idx_t [1:0] cap0_back;
+  token_idx_t [1:0] cap1_back;
+  token_idx_t [1:0] read_back;
 
-  assign ii_wide    = phase_sum_t'(i_cfg.ii);
-  assign cap0_sum   = phase_sum_t'(i_cfg.egress_step) + phase_sum_t'(STEP0_PHASE);
-  assign cap1_sum   = cap0_sum + 1'b1;
-  assign read_sum   = phase_sum_t'(i_cfg.egress_step) + phase_sum_t'(READ_OFFSET);
-  assign cap0_wrap  = (cap0_sum >= ii_wide);
-  assign cap1_wrap  = (cap1_sum >= ii_wide);
-  assign read_wrap  = (read_sum >= ii_wide);
-  assign cap0_phase = ii_t'(cap0_wrap ? cap0_sum - ii_wide : cap0_sum);
-  assign cap1_phase = ii_t'(cap1_wrap ? cap1_sum - ii_wide : cap1_sum);
-  assign read_phase = ii_t'(read_wrap ? read_sum - ii_wide : read_sum);
-  assign read_back  = token_idx_t'(i_cfg.egress_periods) + token_idx_t'(read_wrap);
+  assign ii_wide = phase_sum_t'(i_cfg.ii);
+
+  for (genvar b = 0; b < 2; b++) begin : g_timing
+    assign cap0_sum[b]   = phase_sum_t'(i_bank_cfg[b].egress_step) + phase_sum_t'(STEP0_PHASE);
+    assign cap1_sum[b]   = cap0_sum[b] + 1'b1;
+    assign read_sum[b]   = phase_sum_t'(i_bank_cfg[b].egress_step) + phase_sum_t'(READ_OFFSET);
+    assign cap0_wrap[b]  = (cap0_sum[b] >= ii_wide);
+    assign cap1_wrap[b]  = (cap1_sum[b] >= ii_wide);
+    assign read_wrap[b]  = (read_sum[b] >= ii_wide);
+    assign cap0_phase[b] = ii_t'(cap0_wrap[b] ? cap0_sum[b] - ii_wide : cap0_sum[b]);
+    assign cap1_phase[b] = ii_t'(cap1_wrap[b] ? cap1_sum[b] - ii_wide : cap1_sum[b]);
+    assign read_phase[b] = ii_t'(read_wrap[b] ? read_sum[b] - ii_wide : read_sum[b]);
+    assign cap0_back[b]  = token_idx_t'(i_bank_cfg[b].egress_periods) + token_idx_t'(cap0_wrap[b]);
+    assign cap1_back[b]  = token_idx_t'(i_bank_cfg[b].egress_periods) + token_idx_t'(cap1_wrap[b]);
+    assign read_back[b]  = token_idx_t'(i_bank_cfg[b].egress_periods) + token_idx_t'(read_wrap[b]);
+  end
 
   // PERIOD TIMING
   logic counting;
@@ -346,7 +368,7 @@ module rp_sequencer
     if ((state == SEQ_INIT) || (state == SEQ_CONFIG) || i_soft_reset) begin
       run_flags_nxt = '0;
     end else if (start) begin
-      run_flags_nxt = {cap1_wrap & (cap1_phase == phase + 1'b1) & prev_ran, 2'b01};
+      run_flags_nxt = {cap1_wrap[i_bank] & (cap1_phase[i_bank] == phase + 1'b1) & prev_ran, 2'b01};
     end else if (phase == '0) begin
       run_flags_nxt = {1'b0, run_cur, run_cur & ~stop_now};
     end
@@ -428,6 +450,8 @@ module rp_sequencer
     end
   end
 
+  assign o_scrub_advance = ~zeroing & scrub_sent & ~armed & ~mem_req;
+
   // STATE
   always_comb begin
     state_nxt = state;
@@ -503,11 +527,14 @@ module rp_sequencer
   assign sync_period_nxt = start | (boundary & run_cur & ~stop_now & ~i_soft_reset);
 
   // BANK BASE
-  // The bank changes only in CONFIG, so the base of every period is that of the configured
-  // bank, and it is on the wires long before the start sync.
+  // The swap control gives the base of the period starting now, and holds it in between, so
+  // the copies change only with a period sync.
   mem_addr_t base_nxt;
 
-  assign base_nxt = {i_cfg.bank, (MEM_ADDR_W - 1)'(0)};
+  assign base_nxt       = i_base;
+  assign o_period_start = sync_period_nxt;
+  assign o_start        = sync_start_nxt;
+  assign o_tiles_stop   = sync_stop_nxt;
 
   // The tiles vote the copies. Each copy is its own kept process, because synthesis merges
   // identical flops of one process into a single flop that one upset would hit in all copies.
@@ -548,11 +575,25 @@ module rp_sequencer
   logic run_cur_nxt;
   logic prev_ran_nxt;
 
-  assign run_cur_nxt = run_flags_nxt[0];
+  assign run_cur_nxt  = run_flags_nxt[0];
   assign prev_ran_nxt = (phase_nxt == '0) ? run_flags_nxt[0] : run_flags_nxt[1];
-  assign eg_cap_nxt[0] = (phase_nxt == cap0_phase) & (cap0_wrap ? prev_ran_nxt : run_cur_nxt);
-  assign eg_cap_nxt[1] = ((phase_nxt == cap1_phase) & (cap1_wrap ? prev_ran_nxt : run_cur_nxt)) |
-      run_flags_nxt[2];  // late capture
+  // The frame captured with the timing of bank b is that of the period EGRESS_PERIODS of
+  // bank b back, or one more when the capture wraps, and bank b applies when its token says
+  // so. The refusals of the swap keep captures of the two banks apart.
+  logic [1:0] cap0_bank;
+  logic [1:0] cap1_bank;
+
+  for (genvar b = 0; b < 2; b++) begin : g_cap
+    assign cap0_bank[b] = (phase_nxt == cap0_phase[b]) &
+        (cap0_wrap[b] ? prev_ran_nxt : run_cur_nxt) &
+        (tokens_nxt[period_nxt - cap0_back[b]].bank == b[0]);
+    assign cap1_bank[b] = (phase_nxt == cap1_phase[b]) &
+        (cap1_wrap[b] ? prev_ran_nxt : run_cur_nxt) &
+        (tokens_nxt[period_nxt - cap1_back[b]].bank == b[0]);
+  end
+
+  assign eg_cap_nxt[0] = |cap0_bank;
+  assign eg_cap_nxt[1] = (|cap1_bank) | run_flags_nxt[2];  // late capture
   assign o_eg_cap = eg_cap;
 
   // TOKEN READ
@@ -560,16 +601,24 @@ module rp_sequencer
   // register, so no input port reaches o_token or o_tok_rd. The frame is in flight up to the
   // cycle before its read, so an alarm or a stop in the read cycle does not reach the
   // token. A stop seen in the cycle before does, through the next state.
-  logic       counting_nxt;
-  token_idx_t read_idx;
-  logic       tok_rd;
+  logic             counting_nxt;
+  logic       [1:0] read_bank;
+  token_idx_t       read_idx;
+  logic             tok_rd;
 
   assign counting_nxt = (state_nxt == SEQ_RUN) || (state_nxt == SEQ_DRAIN) ||
       (state_nxt == SEQ_STOPPING);
 
+  // As for the captures, each bank reads the token of its own period back, and only when
+  // that token is of the bank.
+  for (genvar b = 0; b < 2; b++) begin : g_read
+    assign read_bank[b] = counting_nxt & (phase_nxt == read_phase[b]) &
+        (elapsed_nxt >= read_back[b]) & (tokens_nxt[period_nxt - read_back[b]].bank == b[0]);
+  end
+
   always_comb begin
-    read_nxt.rd = counting_nxt & (phase_nxt == read_phase) & (elapsed_nxt >= read_back);
-    read_nxt.idx = period_nxt - read_back;
+    read_nxt.rd = |read_bank;
+    read_nxt.idx = period_nxt - (read_bank[1] ? read_back[1] : read_back[0]);
     read_nxt.token = tokens_nxt[read_nxt.idx];
     read_nxt.token.flags.invalid = read_nxt.token.flags.invalid |
         ((state_nxt == SEQ_STOPPING) & read_nxt.token.valid);
@@ -588,6 +637,7 @@ module rp_sequencer
 
   assign token_write              = counting & (phase == ii_t'(1));
   assign new_token.valid          = i_accept;
+  assign new_token.bank           = i_bank;
   assign new_token.tag            = i_tag;
   assign new_token.flags.selftest = i_accept & i_selftest;
   assign new_token.flags.tag_gap  = i_accept & i_tag_gap;
@@ -603,8 +653,13 @@ module rp_sequencer
     end
 
     // new period
+    // A start clears the table with the bank of the start, so the timing of the captures of
+    // periods before it is that of the active bank.
     if (start) begin
       tokens_nxt = '0;
+      for (int i = 0; i < TOKENS; i++) begin
+        tokens_nxt[i].bank = i_bank;
+      end
     end
     if (token_write) begin
       tokens_nxt[period] = new_token;
@@ -626,7 +681,12 @@ module rp_sequencer
       end
     end
 
-    if (i_soft_reset) tokens_nxt = '0;
+    if (i_soft_reset) begin
+      tokens_nxt = '0;
+      for (int i = 0; i < TOKENS; i++) begin
+        tokens_nxt[i].bank = i_bank;
+      end
+    end
   end
 
   // ASSERTIONS
@@ -652,7 +712,43 @@ module rp_sequencer
 
   a_egress_periods_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(state inside {SEQ_INIT, SEQ_CONFIG}) |-> (i_cfg.egress_periods <= 3'(EGRESS_PERIODS_MAX)));
+      !(state inside {SEQ_INIT, SEQ_CONFIG}) |->
+      (i_bank_cfg[0].egress_periods <= EGRESS_PERIODS_W'(EGRESS_PERIODS_MAX)) &&
+      (i_bank_cfg[1].egress_periods <= EGRESS_PERIODS_W'(EGRESS_PERIODS_MAX)));
+
+  a_one_read_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_bank[0] && read_bank[1]));
+
+  a_one_capture_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(cap0_bank[0] && cap0_bank[1]) && !(cap1_bank[0] && cap1_bank[1]));
+
+  a_read_of_own_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_nxt.rd |-> read_bank[read_nxt.token.bank]);
+
+  a_base_at_period_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_cur && (i_base != $past(
+      i_base
+  )) |-> sync_period_nxt);
+
+  // Every period is read once, so consecutive reads since a start are of consecutive periods.
+  logic       read_seen;
+  token_idx_t read_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start || i_soft_reset) begin
+      read_seen <= 1'b0;
+      read_last <= '0;
+    end else if (tok_rd) begin
+      read_seen <= 1'b1;
+      read_last <= read_idx;
+    end
+  end
+
+  a_reads_in_frame_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tok_rd && read_seen && !o_tmr_mismatch |-> (read_idx == read_last + 1'b1));
 
   a_one_sync_per_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -716,8 +812,10 @@ module rp_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(state inside {SEQ_INIT, SEQ_CONFIG}) && !($past(
       state
-  ) inside {SEQ_INIT, SEQ_CONFIG}) |-> $stable(
-      {i_cfg.ii, i_cfg.egress_periods, i_cfg.egress_step, i_cfg.bank}
+  ) inside {SEQ_INIT, SEQ_CONFIG}) && $stable(
+      i_bank
+  ) |-> $stable(
+      {i_cfg.ii, active_cfg.egress_periods, active_cfg.egress_step}
   ));
 `endif
 

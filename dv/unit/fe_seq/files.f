@@ -1,4 +1,5 @@
 rtl/pkg/rp_pkg.sv
+rtl/pkg/rp_reg_pkg.sv
 rtl/common/rp_tmr_reg.sv
 rtl/common/rp_vote3.sv
 rtl/common/rp_secded_enc.sv
@@ -9,6 +10,7 @@ rtl/common/rp_latch_ram.sv
 rtl/core/rp_cfg_table.sv
 rtl/core/rp_fe_port.sv
 rtl/core/rp_edge_reg.sv
+rtl/core/rp_swap_ctrl.sv
 rtl/core/rp_sequencer.sv
 dv/formal/rp_tmr_reg_sva.sv
 dv/formal/rp_sequencer_sva.sv

@@ -1,6 +1,7 @@
 // Testbench of the front-end port and the sequencer against a cycle model of the frame path.
 module tb_fe_seq;
   import rp_pkg::*;
+  import rp_reg_pkg::*;
 
   // verilator lint_off UNUSEDSIGNAL
   // Helpers take int arguments and use only their low bits.
@@ -23,6 +24,10 @@ module tb_fe_seq;
   logic                        fe_strobe;
   tag_t                        fe_tag;
   cfg_t                        cfg;
+  bank_cfg_t  [           1:0] bank_cfg;
+  logic                        reg_wr;
+  reg_addr_t                   reg_addr;
+  reg_data_t                   reg_wdata;
   logic                        alarm;
   logic                        soft_reset;
   logic                        gain_we;
@@ -67,6 +72,18 @@ module tb_fe_seq;
   logic                        displaced;
   logic                        gain_rdone;
   gain_word_t                  gain_rdata;
+  logic                        bank;
+  mem_addr_t                   base;
+  logic                        bank_fits;
+  logic                        period_start;
+  logic                        start;
+  logic                        tiles_stop;
+  logic                        scrub_advance;
+  logic                        swap_busy;
+  logic                        bank_refused;
+  reg_data_t                   swap_rdata;
+  logic                        swap_rhit;
+  logic                        swap_mismatch;
 
   initial begin
     clk = 1'b0;
@@ -138,32 +155,72 @@ module tb_fe_seq;
 
   assign golden_word = (golden_sel >= 0) ? golden_tab[golden_sel] : '0;
 
+  // The front end of this tree takes one set of link settings, which serves both banks here.
+  rp_swap_ctrl u_swap (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_soft_reset   (soft_reset),
+      .i_cfg          (cfg),
+      .i_bank_cfg     (bank_cfg),
+      .i_state        (state),
+      .i_period_start (period_start),
+      .i_start        (start),
+      .i_tiles_stop   (tiles_stop),
+      .i_scrub_advance(scrub_advance),
+      .i_scrub_ue     (1'b0),
+      .i_scrub_ue_addr('0),
+      .i_scrub_ue_mem (1'b0),
+      .i_scrub_ue_tile('0),
+      .i_wr           (reg_wr),
+      .i_addr         (reg_addr),
+      .i_wdata        (reg_wdata),
+      .i_swap_req     (1'b0),
+      .i_fault_clr    (1'b0),
+      .i_bank_wr      (2'b00),
+      .o_bank         (bank),
+      .o_base         (base),
+      .o_bank_fits    (bank_fits),
+      .o_busy         (swap_busy),
+      .o_refused      (bank_refused),
+      .o_rdata        (swap_rdata),
+      .o_rhit         (swap_rhit),
+      .o_tmr_mismatch (swap_mismatch)
+  );
+
   rp_sequencer u_seq (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_soft_reset  (soft_reset),
-      .i_cfg         (cfg),
-      .i_strobe      (strobe_seen),
-      .i_accept      (accept),
-      .i_tag         (acc_tag),
-      .i_tag_gap     (tag_gap),
-      .i_selftest    (golden_slot),
-      .i_inframe     (inframe),
-      .i_alarm       (alarm),
-      .i_mem_req     (3'b000),
-      .i_maint_armed (3'b000),
-      .o_state       (state),
-      .o_expect      (expect_frame),
-      .o_sync_start  (sync_start),
-      .o_sync_stop   (sync_stop),
-      .o_sync_period (sync_period),
-      .o_sync_maint  (sync_maint),
-      .o_sync_base   (sync_base),
-      .o_eg_cap      (eg_cap),
-      .o_tok_rd      (tok_rd),
-      .o_token       (token),
-      .o_mem_allow   (mem_allow),
-      .o_tmr_mismatch(seq_mismatch)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_soft_reset   (soft_reset),
+      .i_cfg          (cfg),
+      .i_bank_cfg     (bank_cfg),
+      .i_bank         (bank),
+      .i_base         (base),
+      .i_bank_fits    (bank_fits),
+      .i_strobe       (strobe_seen),
+      .i_accept       (accept),
+      .i_tag          (acc_tag),
+      .i_tag_gap      (tag_gap),
+      .i_selftest     (golden_slot),
+      .i_inframe      (inframe),
+      .i_alarm        (alarm),
+      .i_mem_req      (3'b000),
+      .i_maint_armed  (3'b000),
+      .o_state        (state),
+      .o_expect       (expect_frame),
+      .o_sync_start   (sync_start),
+      .o_sync_stop    (sync_stop),
+      .o_sync_period  (sync_period),
+      .o_sync_maint   (sync_maint),
+      .o_sync_base    (sync_base),
+      .o_eg_cap       (eg_cap),
+      .o_tok_rd       (tok_rd),
+      .o_token        (token),
+      .o_mem_allow    (mem_allow),
+      .o_period_start (period_start),
+      .o_start        (start),
+      .o_tiles_stop   (tiles_stop),
+      .o_scrub_advance(scrub_advance),
+      .o_tmr_mismatch (seq_mismatch)
   );
 
   // REFERENCE CODE AND GAIN
@@ -305,9 +362,10 @@ module tb_fe_seq;
     errors++;
   endfunction
 
-  function automatic bit cfg_ok(input cfg_t c);
+  function automatic bit cfg_ok(input cfg_t c, input bank_cfg_t b);
     return (int'(c.ii) >= II_MIN_DEFAULT) && (int'(c.ii) <= II_MAX) &&
-           (int'(c.egress_periods) <= EGRESS_PERIODS_MAX) && (int'(c.egress_step) <= int'(c.ii) - 3);
+           (int'(b.egress_periods) <= EGRESS_PERIODS_MAX) && (int'(b.egress_step) <= int'(c.ii) - 3) &&
+           ((int'(b.prologue) + 1) * int'(c.ii) <= BANK_DEPTH);
   endfunction
 
   function automatic bit in_flight(input int c);
@@ -503,20 +561,24 @@ module tb_fe_seq;
   endtask
 
   // BANK BASE
-  // Every copy carries 128 times the bank of the cycle before, from reset on.
-  logic m_bank_q;
-  int   n_base_bank1;
-
-  always @(posedge clk) m_bank_q <= rst_n ? cfg.bank : 1'b0;
+  // The copies agree in every cycle, and with every period sync they carry the kernel base of
+  // the bank written in CONFIG, 128 times the bank with no prologue.
+  bit m_bank;
+  bit bank_writing;
+  int n_base_bank1;
 
   always @(negedge clk) begin
     if (checking) begin
-      for (int k = 0; k < 3; k++) begin
-        if (int'(sync_base[k]) != BANK_DEPTH * int'(m_bank_q))
-          fail($sformatf(
-               "base copy %0d %0d, model %0d", k, sync_base[k], BANK_DEPTH * int'(m_bank_q)));
+      for (int k = 1; k < 3; k++) begin
+        if (sync_base[k] !== sync_base[0]) fail($sformatf("base copy %0d differs", k));
       end
-      n_base_bank1 <= n_base_bank1 + int'(m_bank_q && m_tiles);
+      if (sync_period[0] && int'(sync_base[0]) != BANK_DEPTH * int'(m_bank))
+        fail($sformatf(
+             "base %0d with a period sync, model %0d", sync_base[0], BANK_DEPTH * int'(m_bank)));
+      if (!bank_writing && bank !== m_bank)
+        fail($sformatf("active bank %b, model %b", bank, m_bank));
+      if (bank_refused) fail("BANK write refused");
+      n_base_bank1 <= n_base_bank1 + int'(m_bank && sync_period[0]);
     end
   end
 
@@ -563,7 +625,7 @@ module tb_fe_seq;
     if (expect_frame !== m_expect) fail($sformatf("expect %b, model %b", expect_frame, m_expect));
     if (strobe_seen !== s) fail($sformatf("sampled strobe %b, model %b", strobe_seen, s));
     if (mem_allow !== (m_state == SEQ_CONFIG)) fail("mem_allow");
-    if (fe_mismatch || seq_mismatch) fail("TMR mismatch without an upset");
+    if (fe_mismatch || seq_mismatch || swap_mismatch) fail("TMR mismatch without an upset");
     check_events();
     ev_due = '{
         accept: acc,
@@ -705,12 +767,12 @@ module tb_fe_seq;
     case (m_state)
       SEQ_INIT: if (m_zero == MEM_DEPTH - 1) nxt = SEQ_CONFIG;
       SEQ_CONFIG: begin
-        if (cfg.run_req && cfg_ok(cfg)) begin
+        if (cfg.run_req && cfg_ok(cfg, bank_cfg[m_bank])) begin
           nxt  = SEQ_ARMED;
           m_ii = int'(cfg.ii);
           m_link = link_cfg;
-          m_ep = int'(cfg.egress_periods);
-          m_es = int'(cfg.egress_step);
+          m_ep = int'(bank_cfg[m_bank].egress_periods);
+          m_es = int'(bank_cfg[m_bank].egress_step);
         end
       end
       SEQ_ARMED: begin
@@ -830,8 +892,8 @@ module tb_fe_seq;
   task automatic configure(input int ii, input int ep, input int es);
     @(negedge clk);
     cfg.ii <= ii_t'(ii);
-    cfg.egress_periods <= 3'(ep);
-    cfg.egress_step <= step_t'(es);
+    bank_cfg[m_bank].egress_periods <= 3'(ep);
+    bank_cfg[m_bank].egress_step <= step_t'(es);
     cfg.run_req <= 1'b1;
     wait_state(SEQ_ARMED, 10);
   endtask
@@ -843,10 +905,19 @@ module tb_fe_seq;
     end
   endtask
 
-  task automatic set_bank(input bit bank);
+  task automatic set_bank(input bit value);
     if (state != SEQ_CONFIG) fail("bank changed outside CONFIG");
     @(negedge clk);
-    cfg.bank <= bank;
+    bank_writing = 1;
+    reg_wr <= 1'b1;
+    reg_addr <= ADDR_BANK;
+    reg_wdata <= reg_data_t'(value);
+    @(negedge clk);
+    reg_wr <= 1'b0;
+    m_bank = value;
+    // the bank reaches the base copies two cycles later
+    wait_cycle(cyc + 3);
+    bank_writing = 0;
   endtask
 
   task automatic stop_run(input int limit);
@@ -924,6 +995,12 @@ module tb_fe_seq;
     n_base_bank1 = 0;
     cfg = '0;
     cfg.ii = ii_t'(32);
+    bank_cfg = '0;
+    m_bank = 0;
+    bank_writing = 0;
+    reg_wr = 1'b0;
+    reg_addr = '0;
+    reg_wdata = '0;
     alarm = 1'b0;
     soft_reset = 1'b0;
     gain_we = 1'b0;
