@@ -17,6 +17,7 @@ module rp_formal_seq
     input logic                          i_golden_take,
     input logic      [         FE_W-1:0] i_golden_word,
     input cfg_t                          i_cfg,
+    input bank_cfg_t                     i_net,  // settings of bank 0, the active bank
     input link_cfg_t [     IN_LINKS-1:0] i_link_cfg,
     input tmr_bit_t                      i_mem_req,
     input tmr_bit_t                      i_maint_armed,
@@ -86,31 +87,39 @@ module rp_formal_seq
   rp_sequencer #(
       .II_MIN(II_MIN)
   ) u_sequencer (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_soft_reset  (i_soft_reset),
-      .i_cfg         (i_cfg),
-      .i_strobe      (strobe),
-      .i_accept      (accept),
-      .i_tag         (accept_tag),
-      .i_tag_gap     (tag_gap),
-      .i_selftest    (golden_slot),
-      .i_inframe     (inframe),
-      .i_alarm       (i_alarm),
-      .i_mem_req     (i_mem_req),
-      .i_maint_armed (i_maint_armed),
-      .o_state       (state),
-      .o_expect      (expect_strobe),
-      .o_sync_start  (),
-      .o_sync_stop   (),
-      .o_sync_period (),
-      .o_sync_maint  (),
-      .o_sync_base   (),
-      .o_eg_cap      (eg_cap),
-      .o_tok_rd      (tok_rd),
-      .o_token       (token),
-      .o_mem_allow   (),
-      .o_tmr_mismatch()
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_soft_reset   (i_soft_reset),
+      .i_cfg          (i_cfg),
+      .i_bank_cfg     ({i_net, i_net}),
+      .i_bank         (1'b0),
+      .i_base         ('0),
+      .i_bank_fits    (1'b1),
+      .i_strobe       (strobe),
+      .i_accept       (accept),
+      .i_tag          (accept_tag),
+      .i_tag_gap      (tag_gap),
+      .i_selftest     (golden_slot),
+      .i_inframe      (inframe),
+      .i_alarm        (i_alarm),
+      .i_mem_req      (i_mem_req),
+      .i_maint_armed  (i_maint_armed),
+      .o_state        (state),
+      .o_expect       (expect_strobe),
+      .o_sync_start   (),
+      .o_sync_stop    (),
+      .o_sync_period  (),
+      .o_sync_maint   (),
+      .o_sync_base    (),
+      .o_eg_cap       (eg_cap),
+      .o_tok_rd       (tok_rd),
+      .o_token        (token),
+      .o_mem_allow    (),
+      .o_period_start (),
+      .o_start        (),
+      .o_tiles_stop   (),
+      .o_scrub_advance(),
+      .o_tmr_mismatch ()
   );
 
   rp_egress u_egress (
@@ -145,6 +154,7 @@ module rp_formal_seq
   logic upset_seen_r = 1'b0;
   logic configuring;
   cfg_t cfg_past_r;
+  bank_cfg_t net_past_r;
   link_cfg_t [IN_LINKS-1:0] link_cfg_past_r;
 
   assign configuring = (state == SEQ_INIT) || (state == SEQ_CONFIG);
@@ -152,6 +162,7 @@ module rp_formal_seq
   always_ff @(posedge i_clk) begin
     first_r      <= 1'b0;
     cfg_past_r   <= i_cfg;
+    net_past_r   <= i_net;
     link_cfg_past_r <= i_link_cfg;
     upset_seen_r <= upset_seen_r || (upset_sel != '0);
   end
@@ -163,9 +174,8 @@ module rp_formal_seq
     end
     assume (i_cfg.ii == ii_t'(II));
     if (!first_r && !configuring) begin
-      assume (i_cfg.egress_periods == cfg_past_r.egress_periods);
-      assume (i_cfg.egress_step == cfg_past_r.egress_step);
-      assume (i_cfg.bank == cfg_past_r.bank);
+      assume (i_net.egress_periods == net_past_r.egress_periods);
+      assume (i_net.egress_step == net_past_r.egress_step);
       assume (i_link_cfg == link_cfg_past_r);
     end
     if (upset_seen_r) begin
@@ -203,7 +213,7 @@ module rp_formal_seq
   tag_t       [TOKENS-1:0]            shadow_tag_r;
   logic       [ LAT_W-1:0]            capture;
 
-  assign capture    = LAT_W'(II) * LAT_W'(i_cfg.egress_periods) + LAT_W'(i_cfg.egress_step) +
+  assign capture    = LAT_W'(II) * LAT_W'(i_net.egress_periods) + LAT_W'(i_net.egress_step) +
                       LAT_W'(START_LAT - 1);
   assign latency = capture + LAT_W'(1 + ALARM_LAT);
   assign counting = (state == SEQ_RUN) || (state == SEQ_DRAIN) || (state == SEQ_STOPPING);
@@ -334,8 +344,8 @@ module rp_formal_seq
     if (i_rst_n) begin
       if (!configuring) begin
         assert (u_sequencer.phase < ii_t'(II));
-        assert (i_cfg.egress_periods <= 3'(EGRESS_PERIODS_MAX));
-        assert (32'(i_cfg.egress_step) + 3 <= II);
+        assert (i_net.egress_periods <= 3'(EGRESS_PERIODS_MAX));
+        assert (32'(i_net.egress_step) + 3 <= II);
       end
       if (running) begin
         assert (u_sequencer.run_flags[0]);
