@@ -10,7 +10,7 @@ module rp_tile_ctrl
     input  tmr_bit_t        i_sync_stop,
     input  tmr_bit_t        i_sync_period,
     input  maint_t    [2:0] i_sync_maint,
-    input  mem_addr_t [2:0] i_sync_base,     // from the cycle before the period sync
+    input  mem_addr_t [2:0] i_sync_base,     // with the period sync
     input  ii_t             i_ii,
     output logic            o_rd_en,         // SRAM read, one cycle ahead of the issue cycle
     output mem_addr_t       o_rd_addr,
@@ -80,9 +80,12 @@ module rp_tile_ctrl
       .o_mismatch(maint_mismatch)
   );
 
-  // The sequencer moves the base a cycle ahead of the sync, so the read of step 0 in the
-  // sync's arrival cycle already finds the new base in the copy registers.
+  // The base of a period is decided in the cycle that forms its sync, because a swap is
+  // taken only if the state and soft reset of that cycle allow it. The read of step 0 leaves
+  // in the sync's arrival cycle, so it takes the base from the input copies and the later
+  // steps from the copy registers.
   mem_addr_t base;
+  mem_addr_t base_next;
   logic      base_mismatch;
 
   rp_vote3 #(
@@ -246,18 +249,26 @@ module rp_tile_ctrl
       .o_q       (o_maint_next),
       .o_mismatch()
   );
+
+  rp_vote3 #(
+      .WIDTH(MEM_ADDR_W)
+  ) u_base_next_vote (
+      .i_copy    (i_sync_base),
+      .o_q       (base_next),
+      .o_mismatch()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign ahead   = step_rule(run_nxt, step_nxt, sync_next, ii_q);
   assign o_rd_en = ahead.rd_en;
 
   // BANK ADDRESS
-  // The sum with the counter is formed ahead of the sync input, which only selects the base
-  // alone for step 0.
+  // The sum with the counter is formed ahead of the sync input, which only selects the input
+  // base alone for step 0.
   mem_addr_t base_step;
 
   assign base_step = base + mem_addr_t'(step_nxt);
-  assign o_rd_addr = (ahead.rd_step == '0) ? base : base_step;
+  assign o_rd_addr = (ahead.rd_step == '0) ? base_next : base_step;
 
   // OUTPUTS
   assign o_running = run_q || start;
@@ -297,12 +308,19 @@ module rp_tile_ctrl
 
   a_read_base_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_en |-> o_rd_addr == base + mem_addr_t'(ahead.rd_step));
+      (o_rd_en && ahead.rd_step != '0) |-> o_rd_addr == base + mem_addr_t'(ahead.rd_step));
+
+  // Step 0 and the steps after it read one bank program
+  a_read_step0_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_en && ahead.rd_step == '0) |=> base == $past(
+      base_next
+  ));
 
   a_base_moves_with_sync :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_q && !$stable(
       base
-  ) |-> sync_next != '0);
+  ) |-> sync_vote != '0);
 
   a_no_read_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rd_en |=> !issue.rd_en);

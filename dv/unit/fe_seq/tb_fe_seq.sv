@@ -100,7 +100,8 @@ module tb_fe_seq;
       .i_state       (state),
       .i_expect      (expect_frame),
       .i_golden_take (golden_take),
-      .i_link_cfg    (link_cfg),
+      .i_link_cfg    ({link_cfg, link_cfg}),
+      .i_bank        (bank),
       .o_strobe      (strobe_seen),
       .o_accept      (accept),
       .o_tag         (acc_tag),
@@ -155,7 +156,7 @@ module tb_fe_seq;
 
   assign golden_word = (golden_sel >= 0) ? golden_tab[golden_sel] : '0;
 
-  // The front end of this tree takes one set of link settings, which serves both banks here.
+  // Both banks take the same link settings here.
   rp_swap_ctrl u_swap (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
