@@ -32,6 +32,8 @@ module rp_tile_maint
     input logic [MEM_ADDR_W-1:0] i_cmd_addr,
     output logic o_scrub_ce,
     output logic o_scrub_ue,
+    output logic [MEM_ADDR_W-1:0] o_scrub_ue_addr,  // with o_scrub_ue
+    output logic o_scrub_ue_mem,
     output logic o_stuck,
     output logic o_tmr_mismatch
 );
@@ -286,6 +288,11 @@ module rp_tile_maint
   assign o_scrub_ce = event_q.scrub_ce;
   assign o_scrub_ue = event_q.scrub_ue;
   assign o_stuck = event_q.stuck;
+
+  // The check register takes the scrubbed word in the cycle the event register takes its
+  // finding, so it names the word of a scrub event without flops of its own.
+  assign o_scrub_ue_addr = chk_q.addr;
+  assign o_scrub_ue_mem = chk_q.mem;
   assign o_tmr_mismatch = pend_mismatch || watch_mismatch || chk_mismatch || event_mismatch;
 
   // ASSERTIONS
@@ -313,6 +320,15 @@ module rp_tile_maint
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_grant && fix_due) |=> $stable(
       {pend_q.loc.mem, pend_q.loc.addr, pend_q.loc.bit_idx}
   ));
+
+  a_ue_names_scrub_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_scrub_ue |-> $past(
+      i_scrub_chk
+  ) && (o_scrub_ue_addr == $past(
+      i_chk_addr
+  )) && (o_scrub_ue_mem == $past(
+      i_chk_mem
+  )));
 
   a_one_fix_mask_bit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_exec_chk || i_scrub_chk) |-> $onehot0(

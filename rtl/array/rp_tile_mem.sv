@@ -6,30 +6,33 @@ module rp_tile_mem
     parameter int TILE_ID = 0,
     parameter int II_MIN  = II_MIN_DEFAULT
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_rd_en,         // SRAM read of a step, one cycle ahead
-    input  mem_addr_t               i_rd_addr,       // base of the bank plus step
-    input  maint_t                  i_maint,
-    input  maint_t                  i_maint_next,    // maintenance sync of the next cycle
-    input  logic                    i_running,
-    input  logic                    i_running_next,
-    input  mem_cmd_t    [      2:0] i_mem_cmd,
-    input  logic        [MEM_W-1:0] i_mem_wdata,     // held from a write command until it is done
-    output sched_ctrl_t             o_ctrl,
-    output rq_coef_t                o_coef,
-    output wgt_word_t               o_wgt,
-    output logic                    o_exec_ue,
-    output logic                    o_exec_ce,
-    output logic                    o_mem_done,
-    output logic                    o_mem_refused,
-    output logic        [MEM_W-1:0] o_mem_code,      // raw codeword of a command read, else zero
-    output logic                    o_mem_wgt,       // the read codeword is a weight word
-    output logic                    o_scrub_ce,
-    output logic                    o_scrub_ue,
-    output logic                    o_stuck,
-    output tmr_bit_t                o_maint_armed,
-    output logic                    o_tmr_mismatch
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_rd_en,  // SRAM read of a step, one cycle ahead
+    input mem_addr_t i_rd_addr,  // base of the bank plus step
+    input maint_t i_maint,
+    input maint_t i_maint_next,  // maintenance sync of the next cycle
+    input logic i_running,
+    input logic i_running_next,
+    input mem_cmd_t [2:0] i_mem_cmd,
+    input logic [MEM_W-1:0] i_mem_wdata,  // held from a write command until it is done
+    output sched_ctrl_t o_ctrl,
+    output rq_coef_t o_coef,
+    output wgt_word_t o_wgt,
+    output logic o_exec_ue,
+    output logic o_exec_ce,
+    output logic o_mem_done,
+    output logic o_mem_refused,
+    output logic [MEM_W-1:0] o_mem_code,  // raw codeword of a command read, else zero
+    output logic o_mem_wgt,  // the read codeword is a weight word
+    output logic o_scrub_ce,
+    output logic o_scrub_ue,
+    output mem_addr_t o_scrub_ue_addr,  // with o_scrub_ue
+    output logic o_scrub_ue_mem,
+    output logic o_stuck,
+    output tmr_bit_t o_maint_armed,
+    output tmr_bit_t o_mem_wait,  // a command waits for the running slot next cycle
+    output logic o_tmr_mismatch
 );
 
   // Command at the tile input to its response on the o_mem_* outputs
@@ -50,6 +53,7 @@ module rp_tile_mem
     logic                  resp;     // command response due
     logic                  refused;
     logic                  cmd_rd;
+    logic                  defer;    // a command took the port of a stopped slot
   } stage_t;
 
   // What the codeword register holds, in the decode cycle
@@ -65,15 +69,22 @@ module rp_tile_mem
   stage_t         stage_q;
 
   // COMMAND INPUT REGISTERS
+  // A command that finds the tile running waits here for the port of the next maintenance
+  // slot. The copies are rewritten with the voted command while it waits, so an upset of one
+  // copy does not outlast the cycle.
   mem_cmd_t [2:0] cmd_copy_r;
+  mem_cmd_t [2:0] cmd_copy_nxt;
   mem_cmd_t       cmd;
+  logic           cmd_hold;
   logic           cmd_mismatch;
+
+  assign cmd_copy_nxt = cmd_hold ? {3{cmd}} : i_mem_cmd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmd_copy_r <= '0;
     end else begin
-      cmd_copy_r <= i_mem_cmd;
+      cmd_copy_r <= cmd_copy_nxt;
     end
   end
 
@@ -116,19 +127,23 @@ module rp_tile_mem
   // A slot makes its SRAM access in the cycle its sync is at the tile input, one cycle before
   // the copy register holds it, because the step reads are one cycle ahead. A command at the
   // input in that cycle takes the port in the next one and the sequencer repeats the slot, so
-  // the access is given up. A command on the port in that cycle defers the access by a cycle.
+  // the access is given up. In a stopped tile a command on the port in that cycle defers the
+  // access by a cycle. In a running tile the cycle after the slot reads step 0, so a waiting
+  // command takes the slot's own cycle and the sequencer repeats the slot.
   // The slot arms a pending correction in its own cycle.
   logic cmd_hit;
   logic zeroing;
   logic zeroing_now;
+  logic slot_now;
   logic slot_early;
   logic slot_late;
   logic [MAINT_ADDR_W-1:0] slot_addr;
 
   assign zeroing = i_maint_next.slot && i_maint_next.zero;
   assign zeroing_now = i_maint.slot && i_maint.zero;
-  assign slot_early = i_maint_next.slot && !i_maint_next.zero && !cmd_next_hit;
-  assign slot_late = i_maint.slot && !i_maint.zero && stage_q.resp && !stage_q.refused && !cmd_hit;
+  assign slot_now = i_maint_next.slot && !i_maint_next.zero;
+  assign slot_early = slot_now && !cmd_next_hit;
+  assign slot_late = i_maint.slot && !i_maint.zero && stage_q.defer && !cmd_hit;
   assign slot_addr = slot_late ? i_maint.addr : i_maint_next.addr;
 
   // PORT ARBITRATION
@@ -143,8 +158,9 @@ module rp_tile_mem
   logic maint_bit_value;
 
   assign cmd_hit    = cmd.req && (cmd.tile == TILE_ID_W'(TILE_ID));
-  assign cmd_refuse = cmd_hit && (zeroing || zeroing_now || i_running || i_rd_en);
-  assign cmd_go     = cmd_hit && !cmd_refuse;
+  assign cmd_refuse = cmd_hit && (zeroing || zeroing_now);
+  assign cmd_go     = cmd_hit && !cmd_refuse && !i_rd_en && (!i_running || slot_now);
+  assign cmd_hold   = cmd_hit && !cmd_refuse && !cmd_go;
   assign exec_go    = i_rd_en && !zeroing;
   assign maint_go   = (slot_early || slot_late) && !exec_go && !cmd_go;
 
@@ -224,9 +240,10 @@ module rp_tile_mem
   assign stage_nxt.fix     = maint_go && maint_fix;
   assign stage_nxt.mem     = cmd_go ? cmd.mem : maint_mem;
   assign stage_nxt.addr    = ram_addr;
-  assign stage_nxt.resp    = cmd_hit;
+  assign stage_nxt.resp    = cmd_go || cmd_refuse;
   assign stage_nxt.refused = cmd_refuse;
   assign stage_nxt.cmd_rd  = cmd_go && !cmd.we;
+  assign stage_nxt.defer   = cmd_go && slot_early && !i_running;
 
   /* verilator lint_off PINCONNECTEMPTY */
   rp_tmr_reg #(
@@ -458,37 +475,48 @@ module rp_tile_mem
   rp_tile_maint #(
       .BIT_W(BIT_W)
   ) u_maint (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_slot        (i_maint.slot && !i_maint.zero),
-      .i_arm         (i_maint.arm),
-      .i_scrub_addr  (slot_addr),
-      .i_grant       (maint_go),
-      .o_fix         (maint_fix),
-      .o_mem         (maint_mem),
-      .o_addr        (maint_addr),
-      .o_bit_idx     (maint_bit_idx),
-      .o_bit_value   (maint_bit_value),
-      .o_armed       (o_maint_armed),
-      .i_exec_chk    (word_q.exec),
-      .i_scrub_chk   (word_q.scrub),
-      .i_fix_busy    (stage_q.fix || word_q.fix),
-      .i_fix_chk     (word_q.fix),
-      .i_chk_mem     (word_q.mem),
-      .i_chk_addr    (word_q.addr),
-      .i_chk_written (word_q.written),
-      .i_single      (single),
-      .i_double      (double),
-      .i_fix_mask    (fix_mask),
-      .i_code        (code_r),
-      .i_cmd_wr      (cmd_go && cmd.we),
-      .i_cmd_mem     (cmd.mem),
-      .i_cmd_addr    (cmd.addr),
-      .o_scrub_ce    (o_scrub_ce),
-      .o_scrub_ue    (o_scrub_ue),
-      .o_stuck       (o_stuck),
-      .o_tmr_mismatch(maint_mismatch)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_slot         (i_maint.slot && !i_maint.zero),
+      .i_arm          (i_maint.arm),
+      .i_scrub_addr   (slot_addr),
+      .i_grant        (maint_go),
+      .o_fix          (maint_fix),
+      .o_mem          (maint_mem),
+      .o_addr         (maint_addr),
+      .o_bit_idx      (maint_bit_idx),
+      .o_bit_value    (maint_bit_value),
+      .o_armed        (o_maint_armed),
+      .i_exec_chk     (word_q.exec),
+      .i_scrub_chk    (word_q.scrub),
+      .i_fix_busy     (stage_q.fix || word_q.fix),
+      .i_fix_chk      (word_q.fix),
+      .i_chk_mem      (word_q.mem),
+      .i_chk_addr     (word_q.addr),
+      .i_chk_written  (word_q.written),
+      .i_single       (single),
+      .i_double       (double),
+      .i_fix_mask     (fix_mask),
+      .i_code         (code_r),
+      .i_cmd_wr       (cmd_go && cmd.we),
+      .i_cmd_mem      (cmd.mem),
+      .i_cmd_addr     (cmd.addr),
+      .o_scrub_ce     (o_scrub_ce),
+      .o_scrub_ue     (o_scrub_ue),
+      .o_scrub_ue_addr(o_scrub_ue_addr),
+      .o_scrub_ue_mem (o_scrub_ue_mem),
+      .o_stuck        (o_stuck),
+      .o_tmr_mismatch (maint_mismatch)
   );
+
+  // WAIT FOR THE RUNNING SLOT
+  // Each copy says whether its copy register holds a command for this tile in the next cycle
+  // while the tile runs. The array registers them for the sequencer, which then holds the
+  // scrub pointer over the slot the command takes.
+  for (genvar k = 0; k < 3; k++) begin : g_wait
+    assign o_mem_wait[k] = cmd_copy_nxt[k].req && (cmd_copy_nxt[k].tile == TILE_ID_W'(TILE_ID))
+        && i_running_next;
+  end
 
   // OUTPUTS
   assign o_tmr_mismatch = cmd_mismatch || stage_mismatch || word_mismatch || ctrl_mismatch
@@ -506,13 +534,25 @@ module rp_tile_mem
 
   a_resp_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_in_hit |-> ##MEM_RESP_LAT (o_mem_done || o_mem_refused));
+      (cmd_go || cmd_refuse) |-> ##(MEM_RESP_LAT - 1) (o_mem_done || o_mem_refused));
+
+  a_resp_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_in_hit |-> ##[MEM_RESP_LAT:MEM_RESP_LAT+II_MAX] (o_mem_done || o_mem_refused));
 
   a_wdata_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cmd_in_hit && i_mem_cmd[0].we) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmd_hit && cmd.we) |-> $stable(
       i_mem_wdata
   ));
+
+  a_running_cmd_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmd_go && i_running) |-> slot_now);
+
+  a_cmd_never_over_exec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_go |-> !exec_go);
+
+  a_no_cmd_while_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_hold |-> !dest_next.req);
 
   a_no_read_in_zeroing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zeroing |-> !i_rd_en);

@@ -62,6 +62,9 @@ module tb_tile_mem;
   logic                    mem_wgt;
   logic                    scrub_ce;
   logic                    scrub_ue;
+  mem_addr_t               scrub_ue_addr;
+  logic                    scrub_ue_mem;
+  tmr_bit_t                mem_wait;
   logic                    stuck;
   logic                    mem_mismatch;
 
@@ -109,8 +112,11 @@ module tb_tile_mem;
       .o_mem_wgt     (mem_wgt),
       .o_scrub_ce    (scrub_ce),
       .o_scrub_ue    (scrub_ue),
+      .o_scrub_ue_addr(scrub_ue_addr),
+      .o_scrub_ue_mem(scrub_ue_mem),
       .o_stuck       (stuck),
       .o_maint_armed (maint_armed),
+      .o_mem_wait    (mem_wait),
       .o_tmr_mismatch(mem_mismatch)
   );
 
@@ -511,13 +517,25 @@ module tb_tile_mem;
     sync_maint = {drv_maint, drv_maint, drv_maint};
   end
 
+  // A command waiting in a running tile takes the next slot, which then holds the pointer as
+  // well. The tile announces the wait one cycle ahead, on every copy.
+  bit run_cmd_wait;
+  bit wait_q;
+
   always @(posedge clk) begin
-    if (rst_n && drv_maint.slot && !drv_maint.zero && !vote(
-            maint_armed
-        ) && !vote(
-            {mem_cmd[2].req, mem_cmd[1].req, mem_cmd[0].req}
-        ))
-      drv_ptr = (drv_ptr + 1) % (2 * MEM_DEPTH);
+    if (rst_n && drv_maint.slot && !drv_maint.zero) begin
+      if (wait_q !== run_cmd_wait)
+        fail($sformatf("waiting command %0b at a slot, expected %0b", wait_q, run_cmd_wait));
+      if (!vote(maint_armed) && !vote({mem_cmd[2].req, mem_cmd[1].req, mem_cmd[0].req})
+          && !run_cmd_wait)
+        drv_ptr = (drv_ptr + 1) % (2 * MEM_DEPTH);
+      run_cmd_wait = 0;
+    end
+    wait_q = vote(mem_wait);
+    if (!rst_n) begin
+      run_cmd_wait = 0;
+      wait_q       = 0;
+    end
   end
 
   // STIMULUS HELPERS
@@ -799,6 +817,8 @@ module tb_tile_mem;
     $display("test commands done");
   endtask
 
+  // A command in a running tile is no longer refused: it waits for the slot of the reserved
+  // step, and the word of the other bank takes the new contents.
   task automatic test_run(input int period);
     logic [63:0] rdata;
     bit ce;
@@ -809,9 +829,14 @@ module tb_tile_mem;
     start_run(period);
     run_periods(2);
     wait_cycle(next_sync - 5);
-    mem_access(1, 0, 2, '0, TILE, 1, rdata, ce, ue);
-    if (ram_word(0, 2) != code_of(0, 2)) fail("refused write changed the word");
-    run_periods(2);
+    gold_sched[BANK_DEPTH+2] = random_data(0);
+    fork
+      run_periods(1);
+      run_access(1, 0, BANK_DEPTH + 2, code_of(0, BANK_DEPTH + 2), rdata, ce, ue);
+    join
+    if (ram_word(0, BANK_DEPTH + 2) != code_of(0, BANK_DEPTH + 2))
+      fail("write in a running tile lost");
+    run_periods(1);
     stop_run();
     ram_put(0, period - 1, code_of(0, period - 1));
     if (n_lockstep != 0) fail("lockstep error in a clean run");
@@ -1281,6 +1306,7 @@ module tb_tile_mem;
     $display("test upset done");
   endtask
 
+  `include "tb_tile_mem_run.svh"
   `include "tb_tile_mem_resp.svh"
   `include "tb_tile_mem_defer.svh"
 
@@ -1316,6 +1342,7 @@ module tb_tile_mem;
     slot_exact   = 0;
     last_slot    = 0;
     n_ue_idle    = 0;
+    run_cmd_wait = 0;
 
     test_reset();
     test_commands();
@@ -1345,6 +1372,16 @@ module tb_tile_mem;
     end
     test_slot_write(1, 1, 1);
     test_slot_write(0, 1, 1);
+    test_run_banks(16, 0);
+    test_run_banks(16, 1);
+    test_run_banks(33, 1);
+    test_run_rewrite(16);
+    test_run_rewrite(24);
+    test_run_write_pending(0);
+    test_run_write_pending(1);
+    test_run_stop();
+    test_scrub_fault(0);
+    test_scrub_fault(1);
 
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");

@@ -56,13 +56,21 @@ task automatic test_resp_upset();
     if (ram_word(0, 13 + k) != code_of(0, 13 + k)) fail("write lost with a response upset");
   end
 
-  // A refused command, each copy losing its refused bit or gaining a done one
-  start_run(32);
+  // A refused command, each copy losing its refused bit or gaining a done one. Only a tile
+  // that zeroes its memories refuses, so the commands are sent during the zeroing after a reset.
+  for (int a = 0; a < MEM_DEPTH; a++) begin
+    gold_sched[a] = '0;
+    gold_wgt[a]   = '0;
+  end
+  rst_n = 1'b0;
+  cycles(4);
+  rst_n = 1'b1;
+  cycles(10);
   command_with_upset(0, 0, 2, 0, 2'b00, 1);
   command_with_upset(0, 1, 2, 1, 2'b11, 1);
   command_with_upset(1, 0, 2, 2, 2'b10, 1);
-  run_periods(1);
-  stop_run();
+  cycles(INIT_CYCLES);
+  check_clean("after zeroing with refused commands");
 
   // Scrub event copies
   for (int k = 0; k < 3; k++) begin
