@@ -5,7 +5,7 @@ module rp_regfile
   import rp_reg_pkg::*;
 #(
     parameter reg_data_t VARIANT     = 8'd0,
-    parameter int        MEM_TIMEOUT = 31     // cycles to wait for a tile answer
+    parameter int        MEM_TIMEOUT = 127    // cycles to wait for a tile answer
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -18,6 +18,8 @@ module rp_regfile
     input  seq_state_e                   i_state,
     input  logic                         i_init_done,
     input  logic                         i_mem_allow,
+    input  logic                         i_shadow_allow,             // RUN and no swap busy
+    input  logic                         i_active_bank,
     output logic                         o_reg_wr,
     output logic                         o_reg_rd,
     output reg_addr_t                    o_reg_addr,
@@ -28,6 +30,8 @@ module rp_regfile
     input  logic                         i_mon_rhit,
     input  reg_data_t                    i_selftest_rdata,
     input  logic                         i_selftest_rhit,
+    input  reg_data_t                    i_swap_rdata,
+    input  logic                         i_swap_rhit,
     input  reg_data_t                    i_var_rdata,
     input  logic                         i_var_rhit,
     input  logic                         i_alarm,
@@ -40,6 +44,9 @@ module rp_regfile
     output logic                         o_selftest_refused_clr,
     output logic                         o_soft_reset,
     output logic                         o_selftest_cmd,
+    output logic                         o_swap_req,
+    output logic                         o_swap_fault_clr,
+    output logic       [            1:0] o_mem_bank_wr,
     output mem_cmd_t   [            2:0] o_mem_cmd,
     output logic       [      MEM_W-1:0] o_mem_wdata,
     input  logic                         i_mem_done,
@@ -170,27 +177,31 @@ module rp_regfile
 
   // STROBE STAGE
   // The strobes decoded from the request are registered as well. The status clears, the
-  // command pulses and the read of the owners' answers come one cycle after o_reg_wr and
-  // o_reg_rd. A soft reset written together with a self-test command takes the self-test
+  // command and swap pulses and the read of the owners' answers come one cycle after o_reg_wr
+  // and o_reg_rd. A soft reset written together with a self-test command takes the self-test
   // command away.
   typedef struct packed {
-    logic rd;                     // the owners' answers are on their ports
+    logic rd;                    // the owners' answers are on their ports
     logic alarm_clr;
     logic refused_clr;
     logic stuck_clr;
     logic selftest_refused_clr;
     logic selftest_cmd;
     logic soft_reset;
+    logic swap_req;
+    logic swap_fault_clr;
   } strobe_t;
 
   logic    sel_status_clr;
   logic    sel_cmd;
+  logic    sel_swap;
   strobe_t strobe;
   strobe_t strobe_nxt;
   logic    strobe_mismatch;
 
   assign sel_status_clr = host_wr && (host_addr == ADDR_STATUS_CLR);
   assign sel_cmd = host_wr && (host_addr == ADDR_CMD);
+  assign sel_swap = host_wr && (host_addr == ADDR_SWAP);
   assign strobe_nxt = '{
           rd: host_rd,
           alarm_clr: sel_status_clr & host_wdata[STATUS_ALARM],
@@ -198,7 +209,9 @@ module rp_regfile
           stuck_clr: sel_status_clr & host_wdata[STATUS_STUCK],
           selftest_refused_clr: sel_status_clr & host_wdata[STATUS_SELFTEST_REFUSED],
           selftest_cmd: sel_cmd & host_wdata[CMD_SELFTEST] & ~host_wdata[CMD_SOFT_RESET],
-          soft_reset: sel_cmd & host_wdata[CMD_SOFT_RESET]
+          soft_reset: sel_cmd & host_wdata[CMD_SOFT_RESET],
+          swap_req: sel_swap & host_wdata[SWAP_REQUEST],
+          swap_fault_clr: sel_swap & host_wdata[SWAP_FAULT_CLR]
       };
 
   rp_tmr_reg #(
@@ -220,6 +233,8 @@ module rp_regfile
   assign o_selftest_refused_clr = strobe.selftest_refused_clr;
   assign o_soft_reset           = strobe.soft_reset;
   assign o_selftest_cmd         = strobe.selftest_cmd;
+  assign o_swap_req             = strobe.swap_req;
+  assign o_swap_fault_clr       = strobe.swap_fault_clr;
 
   // TARGET AND ADDRESS
   target_t   target;
@@ -325,6 +340,7 @@ module rp_regfile
   kind_t kind;
   logic  kind_tile;
   logic  table_addr_ok;
+  logic  shadow_ok;
   logic  cmd_ok;
   logic  tile_start;
   logic  table_start;
@@ -335,7 +351,10 @@ module rp_regfile
   assign kind = target[MEM_TARGET_KIND_LSB+:MEM_TARGET_KIND_W];
   assign kind_tile = (kind == MEM_KIND_SCHED) || (kind == MEM_KIND_WGT);
   assign table_addr_ok = (32'(mem_addr) < FE_WORDS);
-  assign cmd_ok = !ctl.busy && i_mem_allow && (cmd_write ^ cmd_read) && (kind_tile || table_addr_ok);
+  // In RUN only the shadow bank of a tile memory is reached, through the reserved step.
+  assign shadow_ok = i_shadow_allow && kind_tile && (mem_addr[MEM_ADDR_W-1] != i_active_bank);
+  assign cmd_ok = !ctl.busy && (i_mem_allow || shadow_ok) && (cmd_write ^ cmd_read)
+      && (kind_tile || table_addr_ok);
   assign tile_start = cmd_ok & kind_tile;
   assign table_start = cmd_ok & ~kind_tile;
 
@@ -371,6 +390,11 @@ module rp_regfile
       .o_copy    (o_mem_cmd),
       .o_mismatch(cmd_mismatch)
   );
+
+  // Bank of every tile write sent, for the clean state of the bank
+  for (genvar b = 0; b < MEM_BANKS; b++) begin : g_bank_wr
+    assign o_mem_bank_wr[b] = cmd.req && cmd.we && (cmd.addr[MEM_ADDR_W-1] == 1'(b));
+  end
 
   // RESPONSE
   // A table write completes in the command cycle; a table read answers three cycles later.
@@ -521,6 +545,7 @@ module rp_regfile
       ADDR_MEM_TARGET: own_rdata = REG_DATA_W'(target);
       ADDR_MEM_ADDR: own_rdata = REG_DATA_W'(mem_addr);
       ADDR_MEM_STATUS: own_rdata = REG_DATA_W'(mem_status);
+      ADDR_SWAP: own_rdata = '0;
       default: begin
         own_hit = 1'b0;
         if (in_staging) own_rdata = staging[staging_idx];
@@ -555,6 +580,7 @@ module rp_regfile
       if (i_cfg_rhit) rdata = i_cfg_rdata;
       if (i_mon_rhit) rdata = i_mon_rdata;
       if (i_selftest_rhit) rdata = i_selftest_rdata;
+      if (i_swap_rhit) rdata = i_swap_rdata;
       if (staging_hit_r) rdata = own_rdata_r;
       if (i_var_rhit) rdata = i_var_rdata;
     end
@@ -586,7 +612,14 @@ module rp_regfile
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd.req |=> !cmd.req);
 
   a_start_only_in_config :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tile_start | table_start) |-> i_mem_allow);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) table_start |-> i_mem_allow);
+
+  a_running_start_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tile_start && !i_mem_allow) |-> i_shadow_allow && (mem_addr[MEM_ADDR_W-1] != i_active_bank));
+
+  a_timeout_covers_run :
+  assert property (@(posedge i_clk) MEM_TIMEOUT > II_MAX + 12);
 
   a_no_start_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl.busy |-> !(tile_start | table_start));
@@ -597,6 +630,13 @@ module rp_regfile
 
   a_pulses_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_soft_reset |=> !o_soft_reset);
+
+  a_swap_pulses_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_swap_req | o_swap_fault_clr) |=> !(o_swap_req | o_swap_fault_clr));
+
+  a_bank_write_one_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_mem_bank_wr));
 `endif
 
 endmodule
