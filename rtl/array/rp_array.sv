@@ -8,6 +8,7 @@ module rp_array
   import rp_pkg::mem_addr_t;
   import rp_pkg::mem_cmd_t;
   import rp_pkg::MEM_W;
+  import rp_pkg::TILE_ID_W;
   import rp_sched_pkg::SCHED_DATA_W;
   import rp_sched_pkg::SCHED_ECC_W;
   import rp_sched_pkg::WGT_DATA_W;
@@ -46,9 +47,13 @@ module rp_array
     output logic                          o_exec_ce,
     output logic                          o_scrub_ce,
     output logic                          o_scrub_ue,
+    output mem_addr_t                     o_scrub_ue_addr,  // with o_scrub_ue
+    output logic                          o_scrub_ue_mem,
+    output logic      [    TILE_ID_W-1:0] o_scrub_ue_tile,
     output logic                          o_stuck,
     output logic                          o_lockstep_err,
     output tmr_bit_t                      o_maint_armed,
+    output tmr_bit_t                      o_mem_req,        // command copies that take a slot
     output logic                          o_tmr_mismatch,
     output logic                          o_running
 );
@@ -59,25 +64,28 @@ module rp_array
   localparam int LINK_S = 2 * ROWS + COLS;
 
   // TILE SIGNALS
-  logic  [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_in_valid;
-  link_t [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_in_data;
-  logic  [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_out_valid;
-  link_t [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_out_data;
+  logic      [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_in_valid;
+  link_t     [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_in_data;
+  logic      [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_out_valid;
+  link_t     [      ROWS-1:0][ COLS-1:0][DIRS-1:0] link_out_data;
 
-  logic  [TILE_COUNT-1:0]                      tile_mem_done;
-  logic  [TILE_COUNT-1:0]                      tile_mem_refused;
-  logic  [TILE_COUNT-1:0][MEM_W-1:0]           tile_mem_code;
-  logic  [TILE_COUNT-1:0]                      tile_mem_wgt;
-  logic  [TILE_COUNT-1:0]                      tile_exec_ue;
-  logic  [TILE_COUNT-1:0]                      tile_exec_ce;
-  logic  [TILE_COUNT-1:0]                      tile_scrub_ce;
-  logic  [TILE_COUNT-1:0]                      tile_scrub_ue;
-  logic  [TILE_COUNT-1:0]                      tile_stuck;
-  logic  [TILE_COUNT-1:0][      2:0]           tile_armed;
-  logic  [TILE_COUNT-1:0]                      tile_lockstep_err;
-  logic  [TILE_COUNT-1:0]                      tile_tmr_mismatch;
-  logic  [TILE_COUNT-1:0]                      tile_running;
-  step_t [TILE_COUNT-1:0]                      tile_step;
+  logic      [TILE_COUNT-1:0]                      tile_mem_done;
+  logic      [TILE_COUNT-1:0]                      tile_mem_refused;
+  logic      [TILE_COUNT-1:0][MEM_W-1:0]           tile_mem_code;
+  logic      [TILE_COUNT-1:0]                      tile_mem_wgt;
+  logic      [TILE_COUNT-1:0]                      tile_exec_ue;
+  logic      [TILE_COUNT-1:0]                      tile_exec_ce;
+  logic      [TILE_COUNT-1:0]                      tile_scrub_ce;
+  logic      [TILE_COUNT-1:0]                      tile_scrub_ue;
+  mem_addr_t [TILE_COUNT-1:0]                      tile_scrub_ue_addr;
+  logic      [TILE_COUNT-1:0]                      tile_scrub_ue_mem;
+  tmr_bit_t  [TILE_COUNT-1:0]                      tile_mem_wait;
+  logic      [TILE_COUNT-1:0]                      tile_stuck;
+  logic      [TILE_COUNT-1:0][      2:0]           tile_armed;
+  logic      [TILE_COUNT-1:0]                      tile_lockstep_err;
+  logic      [TILE_COUNT-1:0]                      tile_tmr_mismatch;
+  logic      [TILE_COUNT-1:0]                      tile_running;
+  step_t     [TILE_COUNT-1:0]                      tile_step;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar c = 0; c < COLS; c++) begin : g_col
@@ -121,34 +129,37 @@ module rp_array
           .TILE_ID(ID),
           .II_MIN (II_MIN)
       ) u_tile (
-          .i_clk         (i_clk),
-          .i_rst_n       (i_rst_n),
-          .i_link_valid  (link_in_valid[r][c]),
-          .i_link_data   (link_in_data[r][c]),
-          .o_link_valid  (link_out_valid[r][c]),
-          .o_link_data   (link_out_data[r][c]),
-          .i_sync_start  (i_sync_start),
-          .i_sync_stop   (i_sync_stop),
-          .i_sync_period (i_sync_period),
-          .i_sync_maint  (i_sync_maint),
-          .i_sync_base   (i_sync_base),
-          .i_ii          (i_ii),
-          .i_mem_cmd     (i_mem_cmd),
-          .i_mem_wdata   (i_mem_wdata),
-          .o_mem_done    (tile_mem_done[ID]),
-          .o_mem_refused (tile_mem_refused[ID]),
-          .o_mem_code    (tile_mem_code[ID]),
-          .o_mem_wgt     (tile_mem_wgt[ID]),
-          .o_exec_ue     (tile_exec_ue[ID]),
-          .o_exec_ce     (tile_exec_ce[ID]),
-          .o_scrub_ce    (tile_scrub_ce[ID]),
-          .o_scrub_ue    (tile_scrub_ue[ID]),
-          .o_stuck       (tile_stuck[ID]),
-          .o_maint_armed (tile_armed[ID]),
-          .o_lockstep_err(tile_lockstep_err[ID]),
-          .o_tmr_mismatch(tile_tmr_mismatch[ID]),
-          .o_running     (tile_running[ID]),
-          .o_step        (tile_step[ID])
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
+          .i_link_valid   (link_in_valid[r][c]),
+          .i_link_data    (link_in_data[r][c]),
+          .o_link_valid   (link_out_valid[r][c]),
+          .o_link_data    (link_out_data[r][c]),
+          .i_sync_start   (i_sync_start),
+          .i_sync_stop    (i_sync_stop),
+          .i_sync_period  (i_sync_period),
+          .i_sync_maint   (i_sync_maint),
+          .i_sync_base    (i_sync_base),
+          .i_ii           (i_ii),
+          .i_mem_cmd      (i_mem_cmd),
+          .i_mem_wdata    (i_mem_wdata),
+          .o_mem_done     (tile_mem_done[ID]),
+          .o_mem_refused  (tile_mem_refused[ID]),
+          .o_mem_code     (tile_mem_code[ID]),
+          .o_mem_wgt      (tile_mem_wgt[ID]),
+          .o_exec_ue      (tile_exec_ue[ID]),
+          .o_exec_ce      (tile_exec_ce[ID]),
+          .o_scrub_ce     (tile_scrub_ce[ID]),
+          .o_scrub_ue     (tile_scrub_ue[ID]),
+          .o_scrub_ue_addr(tile_scrub_ue_addr[ID]),
+          .o_scrub_ue_mem (tile_scrub_ue_mem[ID]),
+          .o_stuck        (tile_stuck[ID]),
+          .o_maint_armed  (tile_armed[ID]),
+          .o_mem_wait     (tile_mem_wait[ID]),
+          .o_lockstep_err (tile_lockstep_err[ID]),
+          .o_tmr_mismatch (tile_tmr_mismatch[ID]),
+          .o_running      (tile_running[ID]),
+          .o_step         (tile_step[ID])
       );
     end
 
@@ -288,6 +299,37 @@ module rp_array
     end
   end
 
+  // SCRUB FAULT ADDRESS
+  // Every tile scrubs the same word in a slot, but a tile whose slot a command deferred finds
+  // it a cycle later, so the lowest-numbered tile reporting in the cycle is named.
+  typedef struct packed {
+    mem_addr_t            addr;
+    logic                 mem;
+    logic [TILE_ID_W-1:0] tile;
+  } ue_where_t;
+
+  ue_where_t ue_where;
+  ue_where_t ue_where_r;
+
+  always_comb begin
+    ue_where = '0;
+    for (int t = TILE_COUNT - 1; t >= 0; t--) begin
+      if (tile_scrub_ue[t]) begin
+        ue_where.addr = tile_scrub_ue_addr[t];
+        ue_where.mem  = tile_scrub_ue_mem[t];
+        ue_where.tile = TILE_ID_W'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ue_where_r <= '0;
+    end else begin
+      ue_where_r <= ue_where;
+    end
+  end
+
   // ARMED REWRITES
   // Each copy of the armed flags is ORed over the tiles and registered on its own, so the
   // sequencer votes three independent copies.
@@ -309,19 +351,55 @@ module rp_array
     end
   end
 
-  assign o_mem_done     = resp_q.done;
-  assign o_mem_refused  = resp_q.refused;
-  assign o_exec_ce      = exec_ce_r;
-  assign o_scrub_ce     = scrub_ce_r;
-  assign o_scrub_ue     = scrub_ue_r;
-  assign o_stuck        = stuck_r;
-  assign o_lockstep_err = lockstep_err_r;
-  assign o_maint_armed  = armed_r;
-  assign o_tmr_mismatch = tmr_mismatch_r;
-  assign o_running      = |tile_running;
+  // COMMANDS IN THE SLOT
+  // A command at the array input takes the port of a slot at its sync, as in a stopped array.
+  // A command waiting in a running tile takes the slot's own cycle; the tile says so one cycle
+  // ahead, and the copies are ORed and registered here like the armed flags.
+  tmr_bit_t wait_any;
+  tmr_bit_t wait_r;
+
+  always_comb begin
+    wait_any = '0;
+    for (int t = 0; t < TILE_COUNT; t++) begin
+      wait_any |= tile_mem_wait[t];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      wait_r <= wait_any;
+    end
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : g_mem_req
+    assign o_mem_req[k] = i_mem_cmd[k].req | wait_r[k];
+  end
+
+  assign o_mem_done      = resp_q.done;
+  assign o_mem_refused   = resp_q.refused;
+  assign o_exec_ce       = exec_ce_r;
+  assign o_scrub_ce      = scrub_ce_r;
+  assign o_scrub_ue      = scrub_ue_r;
+  assign o_scrub_ue_addr = ue_where_r.addr;
+  assign o_scrub_ue_mem  = ue_where_r.mem;
+  assign o_scrub_ue_tile = ue_where_r.tile;
+  assign o_stuck         = stuck_r;
+  assign o_lockstep_err  = lockstep_err_r;
+  assign o_maint_armed   = armed_r;
+  assign o_tmr_mismatch  = tmr_mismatch_r;
+  assign o_running       = |tile_running;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [TILE_COUNT-1:0] tile_mem_wait_voted;
+
+  for (genvar t = 0; t < TILE_COUNT; t++) begin : g_sva_wait
+    assign tile_mem_wait_voted[t] = (tile_mem_wait[t][0] & tile_mem_wait[t][1])
+        | (tile_mem_wait[t][1] & tile_mem_wait[t][2]) | (tile_mem_wait[t][0] & tile_mem_wait[t][2]);
+  end
+
   a_running_equal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tile_running == '0) || (&tile_running));
 
@@ -336,6 +414,9 @@ module rp_array
 
   a_one_read_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tile_mem_wgt));
+
+  a_one_waiting_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tile_mem_wait_voted));
 
   a_alarm_follows_exec_ue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |tile_exec_ue |=> o_alarm);

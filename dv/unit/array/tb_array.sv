@@ -37,7 +37,20 @@ module tb_array;
   localparam int SWEEP_SPACING = 5;
   localparam int SWEEP_READS = 4 * TILES;
   localparam int SWEEP_FIRST_ADDR = 16;  // offset in a bank never executed at II 16
-  localparam int END_CYCLE = SWEEP_CYCLE + SWEEP_SPACING * SWEEP_READS + 20;
+  // Double errors planted a few words ahead of the scrub pointer in three tiles, after the sweep
+  localparam int FAULT_CYCLE = SWEEP_CYCLE + SWEEP_SPACING * SWEEP_READS + 20;
+  localparam int FAULT_AHEAD = 6;
+  localparam int FAULT_TILES[3] = '{11, 5, 14};
+  localparam int END_CYCLE = FAULT_CYCLE + 32 * (2 * FAULT_AHEAD + 4);
+
+  // Commands in each run, to the bank that is not running, in cycles from the run's start: a
+  // write, its read-back, and a read that reaches the tiles with the slot sync and so waits
+  // for the next slot.
+  localparam int RUN_WRITE_REL = 8;
+  localparam int RUN_READ_REL = 21;
+  localparam int RUN_LATE_REL = 33;
+  localparam int RUN_TILE = 6;
+  localparam int RUN_OFFSET = 40;  // offset in the bank, never executed at II 16
 
   // Route codes and field positions of the schedule and weight words
   localparam logic [2:0] R_N = 3'd1;
@@ -89,6 +102,10 @@ module tb_array;
   logic                    exec_ce;
   logic                    scrub_ce;
   logic                    scrub_ue;
+  mem_addr_t               scrub_ue_addr;
+  logic                    scrub_ue_mem;
+  logic    [TILE_ID_W-1:0] scrub_ue_tile;
+  tmr_bit_t                mem_req;
   logic                    lockstep_err;
   logic                    tmr_mismatch;
   logic                    running;
@@ -121,10 +138,14 @@ module tb_array;
       .o_exec_ce     (exec_ce),
       .o_scrub_ce    (scrub_ce),
       .o_scrub_ue    (scrub_ue),
+      .o_scrub_ue_addr(scrub_ue_addr),
+      .o_scrub_ue_mem(scrub_ue_mem),
+      .o_scrub_ue_tile(scrub_ue_tile),
       .o_lockstep_err(lockstep_err),
       .o_tmr_mismatch(tmr_mismatch),
       .o_stuck       (stuck),
       .o_maint_armed (maint_armed),
+      .o_mem_req     (mem_req),
       .o_running     (running)
   );
 
@@ -470,17 +491,27 @@ module tb_array;
   // COMMANDS
   // Expected error status of a read: 0 clean, 1 corrected, 2 uncorrectable, 3 either clean or
   // corrected (a word with an injected single error that maintenance may have repaired).
+  // A command to a running array has no due cycle until the slot it takes is driven.
   typedef struct {
     int cycle;
     int tile;
     bit mem;
     int addr;
     int status;
+    bit we;
+    bit run;
+    int due;
   } cmd_t;
 
   cmd_t pending[$];
   int cmd_count = 0;
-  int refused_count = 0;
+  int run_count = 0;
+  int run_slot_count = 0;
+  logic [MEM_W-1:0] wdata_held = '0;
+  int exp_req = -1;  // o_mem_req expected in a slot cycle, -1 in other cycles
+  bit fault_seen = 0;
+  int fault_word = 0;
+  bit fault_mem = 0;
   int sweep_count = 0;
   int egress_seen = 0;
 
@@ -499,9 +530,39 @@ module tb_array;
     cmd.tile = TILE_ID_W'(tile);
     cmd.addr = MEM_ADDR_W'(addr);
     mem_cmd  = {cmd, cmd, cmd};
-    c        = '{now, tile, mem, addr, status};
+    c        = '{now, tile, mem, addr, status, 1'b0, 1'b0, now + MEM_LAT};
     pending.push_back(c);
     cmd_count++;
+  endtask
+
+  // A command while the tiles run. A write sends a new word and keeps it on the data bus
+  // until the next write, and the image follows it.
+  task automatic issue_run(input int now, input int tile, input bit we, input bit mem,
+                           input int addr);
+    mem_cmd_t    cmd;
+    cmd_t        c;
+    logic [63:0] data;
+    cmd.req  = 1'b1;
+    cmd.we   = we;
+    cmd.mem  = mem;
+    cmd.tile = TILE_ID_W'(tile);
+    cmd.addr = MEM_ADDR_W'(addr);
+    mem_cmd  = {cmd, cmd, cmd};
+    if (we) begin
+      data = {$urandom(), $urandom()};
+      if (mem) begin
+        wgt_img[tile][addr] = encode(data, WGT_BITS);
+        wdata_held = wgt_img[tile][addr];
+      end else begin
+        sched_img[tile][addr] = encode(data, SCHED_BITS);
+        wdata_held = sched_img[tile][addr];
+      end
+      mem_wdata = wdata_held;
+    end
+    c = '{now, tile, mem, addr, 0, we, 1'b1, -1};
+    pending.push_back(c);
+    cmd_count++;
+    run_count++;
   endtask
 
   // Read-back sweep: four reads per tile, both memories, with a clean word, a single error and
@@ -546,7 +607,9 @@ module tb_array;
   task automatic drive_maint(input int now);
     maint_t m;
     int     rel;
+    bit     run_wait;
     m   = '0;
+    exp_req = -1;
     rel = (now - START_CYCLE) % RUN_CYCLES;
     if (!rst_n) begin
       zero_words    = 0;
@@ -573,7 +636,17 @@ module tb_array;
       end
       m.arm  = !vote(maint_armed);
       m.addr = MAINT_ADDR_W'(scrub_ptr);
-      if (m.slot && !vote(maint_armed) && !vote({mem_cmd[2].req, mem_cmd[1].req, mem_cmd[0].req}))
+      // A command waiting in a running tile takes this slot, which holds the pointer too
+      run_wait = tiles_run && (pending.size() > 0) && pending[0].run && (pending[0].due < 0)
+          && (pending[0].cycle < now);
+      if (m.slot) begin
+        exp_req = int'(vote({mem_cmd[2].req, mem_cmd[1].req, mem_cmd[0].req}) || run_wait);
+        if (run_wait) begin
+          pending[0].due = now + MEM_LAT - 1;
+          run_slot_count++;
+        end
+      end
+      if (m.slot && !vote(maint_armed) && exp_req == 0)
         scrub_ptr = (scrub_ptr + 1) % (2 * MEM_DEPTH);
     end
     sync_maint = {m, m, m};
@@ -590,7 +663,7 @@ module tb_array;
     sync_stop   = '0;
     sync_period = '0;
     mem_cmd     = '0;
-    mem_wdata   = '0;
+    mem_wdata   = wdata_held;
 
     for (int r = 0; r < RUNS; r++) begin
       rel = now - START_CYCLE - r * RUN_CYCLES;
@@ -611,9 +684,8 @@ module tb_array;
     sync_base = {3{mem_addr_t'((now >= BASE_CYCLE) ? BANK_DEPTH : 0)}};
     if (now >= BASE_WIRE_FIRST && now <= BASE_WIRE_LAST) sync_base[1] = '0;
 
-    // One schedule read every 7 cycles: before the run, during it (refused), and after it
+    // One schedule read every 7 cycles before the first run and after it
     if ((now >= LOAD_CYCLE + 20 && now < LOAD_CYCLE + 80) ||
-        (now >= START_CYCLE + 20 && now < START_CYCLE + 40) ||
         (now >= STOP_CYCLE + 20 && now < STOP_CYCLE + 60)) begin
       if (now % 7 == 0) begin
         tile = cmd_count % TILES;
@@ -621,9 +693,37 @@ module tb_array;
         issue(now, tile, 1'b0, addr, (tile == 2 && addr == 2) ? 3 : 0);
       end
     end
+    // Commands to the other bank while each bank runs
+    for (int r = 0; r < RUNS; r++) begin
+      rel  = now - START_CYCLE - r * RUN_CYCLES;
+      addr = (1 - r) * BANK_DEPTH + RUN_OFFSET + r;
+      if (rel == RUN_WRITE_REL) issue_run(now, RUN_TILE + r, 1'b1, 1'(r), addr);
+      if (rel == RUN_READ_REL) issue_run(now, RUN_TILE + r, 1'b0, 1'(r), addr);
+      if (rel == RUN_LATE_REL) issue_run(now, 15 - r, 1'b0, 1'(1 - r), addr + 3);
+    end
     sweep(now);
     drive_maint(now);
+    fault(now);
   endtask
+
+  // SCRUB FAULT ADDRESS
+  task automatic fault(input int now);
+    int target;
+    if (now != FAULT_CYCLE) return;
+    target     = (scrub_ptr + FAULT_AHEAD) % (2 * MEM_DEPTH);
+    fault_word = target / 2;
+    fault_mem  = 1'(target % 2);
+    foreach (FAULT_TILES[i]) begin
+      flip_bit(FAULT_TILES[i], fault_mem, fault_word, 3);
+      flip_bit(FAULT_TILES[i], fault_mem, fault_word, 20);
+    end
+  endtask
+
+  function automatic bit has_double(input int tile, input bit mem, input int addr);
+    logic [63:0] img;
+    img = mem ? wgt_img[tile][addr] : sched_img[tile][addr];
+    return $countones(mem_word(tile, mem, addr) ^ img) == 2;
+  endfunction
 
   // Outputs of the cycle, sampled before the next edge
   task automatic check(input int now);
@@ -672,20 +772,39 @@ module tb_array;
       fail($sformatf("lockstep %0b tmr %0b", lockstep_err, tmr_mismatch));
     end
 
-    // Responses, MEM_LAT cycles after the command
-    resp_due = (pending.size() > 0) && (now == pending[0].cycle + MEM_LAT);
+    // A scrub double error names its word and the lowest tile that holds it
+    if (scrub_ue) begin
+      if (!has_double(int'(scrub_ue_tile), scrub_ue_mem, int'(scrub_ue_addr)))
+        fail($sformatf("scrub fault at tile %0d word %0d/%0d, which holds no double error",
+                       scrub_ue_tile, scrub_ue_mem, scrub_ue_addr));
+      for (int t = 0; t < int'(scrub_ue_tile); t++)
+        if (has_double(t, scrub_ue_mem, int'(scrub_ue_addr)))
+          fail($sformatf("scrub fault at tile %0d, but tile %0d holds it too", scrub_ue_tile, t));
+      if (now > FAULT_CYCLE && int'(scrub_ue_addr) == fault_word && scrub_ue_mem == fault_mem) begin
+        if (scrub_ue_tile != TILE_ID_W'(5)) fail("planted scrub fault not named at tile 5");
+        fault_seen = 1;
+      end
+    end
+
+    // Commands in a slot
+    if (exp_req >= 0 && vote(mem_req) != 1'(exp_req))
+      fail($sformatf("memory request %0b in a slot, expected %0d", vote(mem_req), exp_req));
+
+    // Responses, MEM_LAT cycles after the command, or MEM_LAT - 1 after the slot it waited for
+    resp_due = (pending.size() > 0) && (now == pending[0].due);
     if (!resp_due) begin
       if (mem_done || mem_refused || mem_ce || mem_ue || mem_rdata != '0)
         fail("response at an unexpected cycle");
       return;
     end
     c = pending.pop_front();
-    if (running) begin
-      if (!mem_refused || mem_done) fail("command during the run not refused");
-      if (mem_ce || mem_ue || mem_rdata != '0) fail("refused command returned data or status");
-      refused_count++;
-    end else if (!mem_done || mem_refused) begin
-      fail($sformatf("no response to the read of tile %0d", c.tile));
+    if (!mem_done || mem_refused) begin
+      fail($sformatf("no response to the command to tile %0d", c.tile));
+    end else if (c.we) begin
+      if (mem_ce || mem_ue || mem_rdata != '0) fail("write returned data or status");
+      if (mem_word(c.tile, c.mem, c.addr) != (c.mem ? wgt_img[c.tile][c.addr] :
+                                              sched_img[c.tile][c.addr]))
+        fail($sformatf("write to tile %0d word %0d/%0d lost", c.tile, c.mem, c.addr));
     end else begin
       if (c.status != 2 && mem_rdata != expected_rdata(c.tile, c.mem, c.addr)) begin
         fail($sformatf(
@@ -778,13 +897,16 @@ module tb_array;
     end
 
     if (egress_seen != 5 * PERIODS * RUNS) fail($sformatf("%0d egress words seen", egress_seen));
-    if (refused_count == 0) fail("no command refused during the run");
+    if (run_count != 3 * RUNS || run_slot_count != run_count)
+      fail($sformatf("%0d commands while running, %0d of them in a slot", run_count,
+                     run_slot_count));
+    if (!fault_seen) fail("planted scrub fault not reported");
     if (sweep_count != SWEEP_READS) fail($sformatf("%0d sweep reads", sweep_count));
     if (pending.size() != 0) fail("command left without a response");
     if (upsets_done != resp_upsets.size()) fail($sformatf("%0d response upsets made", upsets_done));
     if (errors == 0) begin
-      $display("PASS tb_array: %0d runs of %0d periods, %0d egress words, %0d commands (%0d refused)",
-               RUNS, PERIODS, egress_seen, cmd_count, refused_count);
+      $display("PASS tb_array: %0d runs of %0d periods, %0d egress words, %0d commands (%0d running)",
+               RUNS, PERIODS, egress_seen, cmd_count, run_count);
       $finish;
     end else begin
       $display("FAIL tb_array: %0d errors", errors);

@@ -36,9 +36,10 @@ end
 task automatic plan_upsets(input int now);
   foreach (pending[i]) begin
     if (pending[i].cycle != now) continue;
-    if (now == START_CYCLE + 24) begin
-      resp_upsets.push_back('{now + MEM_LAT, -1, 0, 2'b10});
-      resp_upsets.push_back('{now + MEM_LAT - 1, pending[i].tile, 1, 2'b10});
+    // The write of the first run waits for the slot of its first reserved step
+    if (now == START_CYCLE + RUN_WRITE_REL) begin
+      resp_upsets.push_back('{START_CYCLE + II + 1 + MEM_LAT - 1, -1, 0, 2'b01});
+      resp_upsets.push_back('{START_CYCLE + II + 1 + MEM_LAT - 2, pending[i].tile, 1, 2'b01});
     end
     if (now == SWEEP_CYCLE + 2 * SWEEP_SPACING) begin
       resp_upsets.push_back('{now + MEM_LAT, -1, 1, 2'b01});
