@@ -42,10 +42,6 @@ module tb_maint;
   logic                   seq_mismatch;
   logic                   running;
 
-  for (genvar k = 0; k < 3; k++) begin : g_req
-    assign mem_req[k] = mem_cmd[k].req;
-  end
-
   /* verilator lint_off PINCONNECTEMPTY */
   rp_sequencer u_seq (
       .i_clk         (clk),
@@ -99,9 +95,13 @@ module tb_maint;
       .o_exec_ce     (exec_ce),
       .o_scrub_ce    (scrub_ce),
       .o_scrub_ue    (scrub_ue),
+      .o_scrub_ue_addr(),
+      .o_scrub_ue_mem(),
+      .o_scrub_ue_tile(),
       .o_stuck       (stuck),
       .o_lockstep_err(lockstep_err),
       .o_maint_armed (maint_armed),
+      .o_mem_req     (mem_req),
       .o_tmr_mismatch(array_mismatch),
       .o_running     (running)
   );
