@@ -519,9 +519,6 @@ module rp_core
   // Memory zeroing is done when the sequencer leaves INIT.
   assign init_done = (state != SEQ_INIT);
 
-  for (genvar k = 0; k < 3; k++) begin : g_mem_req
-    assign mem_req[k] = mem_cmd[k].req;
-  end
 
   rp_sequencer #(
       .II_MIN(II_MIN)
@@ -596,6 +593,7 @@ module rp_core
       .o_stuck       (array_stuck),
       .o_lockstep_err(array_lockstep_err),
       .o_maint_armed (maint_armed),
+      .o_mem_req     (mem_req),
       .o_tmr_mismatch(array_tmr_mismatch),
       .o_running     (array_running)
   );
