@@ -158,9 +158,13 @@ module rp_formal_array
       .o_exec_ce     (),
       .o_scrub_ce    (),
       .o_scrub_ue    (),
+      .o_scrub_ue_addr(),
+      .o_scrub_ue_mem(),
+      .o_scrub_ue_tile(),
       .o_stuck       (),
       .o_lockstep_err(lockstep_err),
       .o_maint_armed (),
+      .o_mem_req     (),
       .o_tmr_mismatch(),
       .o_running     (running)
   );

@@ -21,7 +21,7 @@ module rp_sequencer
     input logic i_selftest,
     input logic i_inframe,
     input logic i_alarm,
-    input tmr_bit_t i_mem_req,  // request copies of the memory command at the array input
+    input tmr_bit_t i_mem_req,  // a memory command takes the slot in the sync output register
     input tmr_bit_t i_maint_armed,
     output seq_state_e o_state,
     output logic o_expect,

@@ -18,6 +18,7 @@ module tb_maint;
   logic                   clk;
   logic                   rst_n;
   cfg_t                   cfg;
+  bank_cfg_t [1:0]        bank_cfg;
   logic                   accept;
   seq_state_e             state;
   logic                   expect_strobe;
@@ -48,6 +49,10 @@ module tb_maint;
       .i_rst_n       (rst_n),
       .i_soft_reset  (1'b0),
       .i_cfg         (cfg),
+      .i_bank_cfg    (bank_cfg),
+      .i_bank        (1'b0),
+      .i_base        ('0),
+      .i_bank_fits   (1'b1),
       .i_strobe      (accept),
       .i_accept      (1'b0),
       .i_tag         ('0),
@@ -59,6 +64,10 @@ module tb_maint;
       .i_maint_armed (maint_armed),
       .o_state       (state),
       .o_expect      (expect_strobe),
+      .o_period_start(),
+      .o_start       (),
+      .o_tiles_stop  (),
+      .o_scrub_advance(),
       .o_sync_start  (sync_start),
       .o_sync_stop   (sync_stop),
       .o_sync_period (sync_period),
@@ -479,8 +488,8 @@ module tb_maint;
     rst_n = 1'b0;
     cfg = '0;
     cfg.ii = ii_t'(II);
-    cfg.egress_periods = 3'd0;
-    cfg.egress_step = step_t'(4);
+    bank_cfg = '0;
+    bank_cfg[0].egress_step = step_t'(4);
     accept = 1'b0;
     mem_cmd = '0;
     mem_wdata = '0;
