@@ -20,6 +20,7 @@ module rp_raw_pipe
     input  logic         [             ACT_W-1:0] i_dec_score,
     input  tag_t                                  i_dec_tag,
     input  frame_flags_t                          i_dec_flags,
+    input  logic                                  i_dec_bank,
     output logic                                  o_trig_valid,
     output logic                                  o_trig_bit,
     output tag_t                                  o_trig_tag,
@@ -43,7 +44,7 @@ module rp_raw_pipe
   localparam int RECORD_W = SLOT_W + 1;
   localparam int DERAND_PTR_W = $clog2(DERAND_DEPTH);
   localparam int DERAND_COUNT_W = $clog2(DERAND_DEPTH + 1);
-  localparam int HDR_DATA_W = TAG_W + 2;  // tag, tag gap, ECC alarm
+  localparam int HDR_DATA_W = TAG_W + 3;  // bank, tag, tag gap, ECC alarm
   localparam int HDR_ECC_W = ecc_width(HDR_DATA_W);
   localparam int HDR_CODE_W = HDR_DATA_W + HDR_ECC_W;
   localparam int VAR_COUNTERS = 5;
@@ -228,7 +229,7 @@ module rp_raw_pipe
       .o_tmr_mismatch(derand_mismatch)
   );
 
-  assign hdr_data = {i_dec_tag, i_dec_flags.tag_gap, i_dec_flags.ecc};
+  assign hdr_data = {i_dec_bank, i_dec_tag, i_dec_flags.tag_gap, i_dec_flags.ecc};
 
   rp_secded_enc #(
       .DATA_W(HDR_DATA_W)
@@ -251,6 +252,7 @@ module rp_raw_pipe
   logic                  head_single;
   logic                  head_double;
   logic [      RO_W-1:0] head_word;
+  logic                  head_bank;
   tag_t                  head_tag;
   logic                  head_gap;
   logic                  head_ecc;
@@ -272,8 +274,14 @@ module rp_raw_pipe
   );
 
   // A queued frame is front-end, valid and stored, so only the tag gap and ECC flags can be set.
-  assign {head_tag, head_gap, head_ecc} = head_data;
-  assign head_word = {head_tag, 3'b000, 2'b00, head_gap, head_ecc, 1'b0};
+  always_comb begin
+    {head_bank, head_tag, head_gap, head_ecc} = head_data;
+    head_word = '0;
+    head_word[RO_W-1:RO_W-TAG_W] = head_tag;
+    head_word[READOUT_HEADER_BANK] = head_bank;
+    head_word[2] = head_gap;
+    head_word[1] = head_ecc;
+  end
 
   // STORE
   logic                  rd_en;

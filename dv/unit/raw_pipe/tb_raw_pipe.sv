@@ -22,6 +22,7 @@ module tb_raw_pipe;
   logic         [     7:0] dec_score;
   tag_t                    dec_tag;
   frame_flags_t            dec_flags;
+  logic                    dec_bank;
   logic                    trig_valid;
   logic                    trig_bit;
   tag_t                    trig_tag;
@@ -51,6 +52,7 @@ module tb_raw_pipe;
       .i_dec_score   (dec_score),
       .i_dec_tag     (dec_tag),
       .i_dec_flags   (dec_flags),
+      .i_dec_bank    (dec_bank),
       .o_trig_valid  (trig_valid),
       .o_trig_bit    (trig_bit),
       .o_trig_tag    (trig_tag),
@@ -83,6 +85,7 @@ module tb_raw_pipe;
     logic [7:0]   score;
     tag_t         tag;
     frame_flags_t flags;
+    logic         bank;
     int           row_err[4];  // planted errors per stored row: 0, 1 or 2 bits
     int           hdr_err;
     bit           dropped;
@@ -124,6 +127,7 @@ module tb_raw_pipe;
     f.flags.ecc      = ($urandom_range(7) == 0);
     f.flags.tag_gap  = ($urandom_range(7) == 0);
     f.flags.selftest = selftest;
+    f.bank           = 1'($urandom());
     f.score          = 8'($urandom());
     f.pass           = !selftest && ($urandom_range(99) < trig_pct + 10);
     f.trigger        = f.pass && !selftest && !f.flags.invalid && ($urandom_range(99) < trig_pct);
@@ -191,13 +195,16 @@ module tb_raw_pipe;
     end
   endtask
 
-  // The header bits wait in the derandomizer with five check bits.
+  // The header bits (bank, tag, tag gap, ECC alarm) wait in the derandomizer with five check
+  // bits.
   task automatic plant_header_error(input int id);
-    logic [9:0] hdr = {frames[id].tag, frames[id].flags.tag_gap, frames[id].flags.ecc};
-    int b0 = $urandom_range(14);
-    int b1 = (b0 + 1 + $urandom_range(13)) % 15;
+    logic [10:0] hdr = {
+      frames[id].bank, frames[id].tag, frames[id].flags.tag_gap, frames[id].flags.ecc
+    };
+    int b0 = $urandom_range(15);
+    int b1 = (b0 + 1 + $urandom_range(14)) % 16;
     for (int e = 0; e < DERAND; e++) begin
-      if (u_dut.hdr_r[e][9:0] == hdr) begin
+      if (u_dut.hdr_r[e][10:0] == hdr) begin
         u_dut.hdr_r[e][b0] = ~u_dut.hdr_r[e][b0];
         if (frames[id].hdr_err == 2) u_dut.hdr_r[e][b1] = ~u_dut.hdr_r[e][b1];
       end
@@ -236,6 +243,7 @@ module tb_raw_pipe;
   int             cnt_corrected = 0;
   int             cnt_uncorrected = 0;
   int             packets = 0;
+  int             bank_headers[2] = '{0, 0};
   int             overflows_slot = 0;
   int             overflows_derand = 0;
   int             decisions_seen = 0;
@@ -249,8 +257,17 @@ module tb_raw_pipe;
   logic           prev_first;
   logic           prev_last;
 
+  // Bit 5 is the bank of the frame.
   function automatic logic [15:0] header_word(input int id);
-    return {frames[id].tag, 3'b000, 2'b00, frames[id].flags.tag_gap, frames[id].flags.ecc, 1'b0};
+    return {
+      frames[id].tag,
+      2'b00,
+      frames[id].bank,
+      2'b00,
+      frames[id].flags.tag_gap,
+      frames[id].flags.ecc,
+      1'b0
+    };
   endfunction
 
   function automatic bit any_err(input int id, input int kind);
@@ -271,6 +288,9 @@ module tb_raw_pipe;
     if (cur_word == 0) begin
       if (frames[cur_id].hdr_err != 2 && data !== header_word(cur_id)) begin
         fail($sformatf("header %h, expected %h", data, header_word(cur_id)));
+      end
+      if (frames[cur_id].hdr_err != 2 && data === header_word(cur_id)) begin
+        bank_headers[frames[cur_id].bank]++;
       end
     end else if (cur_word == PACKET_WORDS - 1) begin
       logic [15:0] trailer = {14'b0, any_err(cur_id, 2), any_err(cur_id, 1)};
@@ -459,6 +479,7 @@ module tb_raw_pipe;
     dec_score   = 8'($urandom());
     dec_tag     = tag_t'($urandom());
     dec_flags   = frame_flags_t'($urandom());
+    dec_bank    = 1'($urandom());
     reg_rd      = 1'b0;
     reg_addr    = reg_addr_t'($urandom());
     ro_ready    = ($urandom_range(99) < ready_pct);
@@ -495,6 +516,7 @@ module tb_raw_pipe;
       dec_score   = f.score;
       dec_tag     = f.tag;
       dec_flags   = f.flags;
+      dec_bank    = f.bank;
       dec_q_id    = e.id;
     end
   endtask
@@ -701,7 +723,9 @@ module tb_raw_pipe;
              frame_count, decisions_seen, packets, overflows_slot, overflows_derand);
     $display("%0d packets with a corrected error, %0d with an uncorrectable one", packets_ce,
              packets_ue);
-    if (packets < 300 || packets_ce < 20 || packets_ue < 10 || overflows_slot == 0) begin
+    $display("%0d good headers of bank 0, %0d of bank 1", bank_headers[0], bank_headers[1]);
+    if (packets < 300 || packets_ce < 20 || packets_ue < 10 || overflows_slot == 0 ||
+        bank_headers[0] < 100 || bank_headers[1] < 100) begin
       fail("weak coverage");
     end
     if (errors == 0) begin
