@@ -150,8 +150,9 @@ module tb_scorer;
     return (bank == model_active) || !model_busy;
   endfunction
 
-  function automatic void model_write(input reg_addr_t addr, input reg_data_t data, input logic bank);
-    int offset = int'(addr - ADDR_SCORE_MEAN_FIRST);
+  function automatic void model_write(input reg_addr_t addr, input reg_data_t data,
+                                      input logic bank);
+    int offset = int'(addr) - int'(ADDR_SCORE_MEAN_FIRST);
     if (!is_config_addr(addr) || !write_open(bank)) return;
     if (offset < LATENTS) mean_m[bank][offset] = data;
     else if (offset < 2 * LATENTS) weight_m[bank][offset-LATENTS] = data;
@@ -578,7 +579,8 @@ module tb_scorer;
     drain();
 
     if (triggers < 20 || saturated < 10 || mid_scores < 100 || bank_decisions[0] < 300 ||
-        bank_decisions[1] < 300 || busy_taken < 100 || busy_refused < 100) begin
+        bank_decisions[1] < 300 || writes_taken[0] < 100 || writes_taken[1] < 100 ||
+        busy_taken < 100 || busy_refused < 100) begin
       fail($sformatf(
            "weak coverage: %0d triggers, %0d saturated, %0d mid-range scores, %0d and %0d decisions by bank, %0d taken and %0d refused writes in a swap",
            triggers,
