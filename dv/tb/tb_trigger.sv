@@ -143,11 +143,11 @@ module tb_trigger;
 `define RP_UP_VARIANT_REG_PATH(which_sel) \
   case (which_sel) \
     0: `RP_UP_ACTION(dut.u_scorer.u_ctrl) \
-    1: `RP_UP_ACTION(dut.u_scorer.u_shift) \
-    2: `RP_UP_ACTION(dut.u_scorer.u_threshold) \
-    3: `RP_UP_ACTION(dut.u_scorer.u_prescale) \
-    4: `RP_UP_ACTION(dut.u_scorer.g_cfg[3].u_mean) \
-    5: `RP_UP_ACTION(dut.u_scorer.g_cfg[11].u_weight) \
+    1: `RP_UP_ACTION(dut.u_scorer.g_bank[0].u_shift) \
+    2: `RP_UP_ACTION(dut.u_scorer.g_bank[0].u_threshold) \
+    3: `RP_UP_ACTION(dut.u_scorer.g_bank[1].u_prescale) \
+    4: `RP_UP_ACTION(dut.u_scorer.g_bank[0].g_cfg[3].u_mean) \
+    5: `RP_UP_ACTION(dut.u_scorer.g_bank[1].g_cfg[11].u_weight) \
     6: `RP_UP_ACTION(dut.u_raw_pipe.u_free) \
     7: `RP_UP_ACTION(dut.u_raw_pipe.u_wr) \
     8: `RP_UP_ACTION(dut.u_raw_pipe.u_readout.u_ctrl) \
