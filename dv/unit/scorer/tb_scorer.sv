@@ -471,6 +471,37 @@ module tb_scorer;
     drain();
   endtask
 
+  // SHADOW LOAD IN TRAFFIC
+  // Frames of one bank every 16 cycles with a host write in every cycle between them. With no
+  // swap the frames are of the active bank and the writes go to the shadow copy. With a swap
+  // in progress the frames are of the old bank, now the shadow, and the writes go to both
+  // copies. The copy of the frames in flight must never change.
+  task automatic shadow_load_sequence(input logic active, input logic busy);
+    logic frame_bank = busy ? !active : active;
+    model_active = active;
+    model_busy   = busy;
+    for (int n = 0; n < 30; n++) begin
+      latent_frame_t f = random_frame(n);
+      f.bank = frame_bank;
+      send(f, 2'($urandom()));
+      for (int k = 0; k < 15; k++) begin
+        reg_addr_t addr = ADDR_SCORE_MEAN_FIRST + reg_addr_t'($urandom_range(2 * LATENTS + 2));
+        reg_data_t data = reg_data_t'($urandom());
+        if (addr == ADDR_SCORE_SHIFT) data = reg_data_t'($urandom_range(12, 18));
+        write_reg(addr, data, busy ? 1'($urandom()) : !active);
+      end
+    end
+    drain();
+    model_busy = 1'b0;
+    check_config(1'b0);
+    check_config(1'b1);
+    for (int n = 0; n < 20; n++) begin
+      send(random_frame(190 + n), 2'($urandom()));
+      gap(15);
+    end
+    drain();
+  endtask
+
   // STIMULUS
   initial begin
     void'($urandom(32'd4242));
@@ -531,6 +562,9 @@ module tb_scorer;
 
     // writes while a swap is pending or in progress, with either bank active
     for (int k = 0; k < 6; k++) busy_sequence(1'(k));
+
+    // shadow copy loaded while the other bank's frames are scored
+    for (int k = 0; k < 4; k++) shadow_load_sequence(1'(k), 1'(k >> 1));
 
     // soft reset in traffic: decisions not yet shown are dropped and the prescale restarts
     for (int k = 0; k < 20; k++) begin
