@@ -7,6 +7,14 @@
     `RP_BD_CFG.register.copy2_r = value; \
   end
 
+// The same in the copy of bank BANK of a banked setting
+`define RP_BD_BANK_WRITE(register, value) \
+  case (bank) \
+    0: `RP_BD_TMR_WRITE(g_bank[0].register, value) \
+    1: `RP_BD_TMR_WRITE(g_bank[1].register, value) \
+    default: $fatal(1, "FAIL: no bank %0d of the settings", bank); \
+  endcase
+
 `define RP_BD_TILE_READ(row, col) \
   word = weight ? `RP_BD_MEM(row, col).u_wgt_ram.mem_r[addr] : `RP_BD_MEM(row, col).u_sched_ram.mem_r[addr];
 
@@ -76,6 +84,8 @@ typedef enum int {
   BD_CTRL,
   BD_DATAPATH,
   BD_LINKS,
+  BD_BANK_PROGRAM,
+  BD_SIGNATURE,
   BD_GAIN,
   BD_GOLDEN,
   BD_MEM,
@@ -89,7 +99,7 @@ typedef enum int {
 typedef struct {
   bd_op_e op;
   int index;  // tile, word, flop or register
-  int which;  // memory, register within the tile, or copy
+  int which;  // memory, register within the tile, copy, or bank of a setting
   int bit_sel;
   int addr;
   logic [255:0] data;
@@ -107,16 +117,25 @@ task automatic bd_request(bd_request_t request);
   wait (bd_served >= ticket);
 endtask
 
-task automatic bd_write_ctrl(logic [7:0] value);
-  bd_request('{op: BD_CTRL, data: 256'(value), default: 0});
+// CTRL bit 0 has one copy, and bit 1 goes to the copy of BANK. II has one copy.
+task automatic bd_write_ctrl(logic [7:0] value, int bank = 0);
+  bd_request('{op: BD_CTRL, which: bank, data: 256'(value), default: 0});
 endtask
 
-task automatic bd_write_datapath(int ii, int egress_periods, int egress_step);
-  bd_request('{op: BD_DATAPATH, index: ii, which: egress_periods, bit_sel: egress_step, default: 0});
+task automatic bd_write_datapath(int ii, int egress_periods, int egress_step, int bank = 0);
+  bd_request('{op: BD_DATAPATH, which: bank, index: ii, addr: egress_periods, bit_sel: egress_step, default: 0});
 endtask
 
-task automatic bd_write_links(link_cfg_t [IN_LINKS-1:0] links);
-  bd_request('{op: BD_LINKS, data: 256'(links), default: 0});
+task automatic bd_write_links(link_cfg_t [IN_LINKS-1:0] links, int bank = 0);
+  bd_request('{op: BD_LINKS, which: bank, data: 256'(links), default: 0});
+endtask
+
+task automatic bd_write_bank_program(int bank, int prologue, int kernel_id, int source_id);
+  bd_request('{op: BD_BANK_PROGRAM, which: bank, index: prologue, bit_sel: kernel_id, addr: source_id, default: 0});
+endtask
+
+task automatic bd_write_signature(int bank, logic [15:0] value);
+  bd_request('{op: BD_SIGNATURE, which: bank, data: 256'(value), default: 0});
 endtask
 
 task automatic bd_write_gain(int k, logic [GAIN_CODE_W-1:0] code);
@@ -171,13 +190,13 @@ endtask
     6: `RP_UP_ACTION(`RP_BD_CORE.u_fe_port.u_strobe) \
     7: `RP_UP_ACTION(`RP_BD_CORE.u_fe_port.u_prev_tag) \
     8: `RP_UP_ACTION(`RP_BD_CORE.u_fe_port.u_inframe) \
-    9: `RP_UP_ACTION(`RP_BD_CFG.u_ctrl) \
+    9: `RP_UP_ACTION(`RP_BD_CFG.u_run) \
     10: `RP_UP_ACTION(`RP_BD_CFG.u_ii) \
-    11: `RP_UP_ACTION(`RP_BD_CFG.u_egress_periods) \
-    12: `RP_UP_ACTION(`RP_BD_CFG.u_egress_step) \
+    11: `RP_UP_ACTION(`RP_BD_CFG.g_bank[0].u_egress_periods) \
+    12: `RP_UP_ACTION(`RP_BD_CFG.g_bank[0].u_egress_step) \
     13: `RP_UP_ACTION(`RP_BD_CORE.u_sequencer.u_scrub) \
     14: `RP_UP_ACTION(`RP_BD_CORE.u_sequencer.u_slot) \
-    15: `RP_UP_ACTION(`RP_BD_CFG.u_bank) \
+    15: `RP_UP_ACTION(`RP_BD_BANK) \
     default: `RP_UP_ACTION(`RP_BD_CORE.u_array.u_alarm) \
   endcase
 
@@ -231,18 +250,28 @@ task automatic bd_serve(bd_request_t request);
   int which = request.which;
   int copy_sel = request.addr;
   int bit_sel = request.bit_sel;
+  int bank = request.which;
   bit weight = request.which[0];
   int addr = request.addr;
   logic [63:0] word = request.data[63:0];
 
   case (request.op)
-    BD_CTRL: `RP_BD_TMR_WRITE(u_ctrl, request.data[7:0])
+    BD_CTRL: begin
+      `RP_BD_TMR_WRITE(u_run, request.data[CTRL_RUN])
+      `RP_BD_BANK_WRITE(u_latent_signed, request.data[CTRL_LATENT_SIGNED])
+    end
     BD_DATAPATH: begin
       `RP_BD_TMR_WRITE(u_ii, request.index)
-      `RP_BD_TMR_WRITE(u_egress_periods, request.which)
-      `RP_BD_TMR_WRITE(u_egress_step, request.bit_sel)
+      `RP_BD_BANK_WRITE(u_egress_periods, request.addr)
+      `RP_BD_BANK_WRITE(u_egress_step, request.bit_sel)
     end
-    BD_LINKS: `RP_BD_TMR_WRITE(u_link_cfg, request.data[$bits(link_cfg_t)*IN_LINKS-1:0])
+    BD_LINKS: `RP_BD_BANK_WRITE(u_link_cfg, request.data[$bits(link_cfg_t)*IN_LINKS-1:0])
+    BD_BANK_PROGRAM: begin
+      `RP_BD_BANK_WRITE(u_prologue, request.index)
+      `RP_BD_BANK_WRITE(u_kernel_id, request.bit_sel)
+      `RP_BD_BANK_WRITE(u_source_id, request.addr)
+    end
+    BD_SIGNATURE: `RP_BD_BANK_WRITE(u_signature, request.data[SIGNATURE_W-1:0])
     BD_GAIN:
       case (request.index)
         0: `RP_BD_GAIN(0) = request.data[GAIN_CODE_W-1:0];

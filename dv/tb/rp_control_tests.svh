@@ -44,18 +44,26 @@ endfunction
   (`RP_BD_CFG.register.copy0_r == value && `RP_BD_CFG.register.copy1_r == value && \
    `RP_BD_CFG.register.copy2_r == value)
 
-// All three copies of every core configuration register against the values given
+`define RP_CTL_BANK_HOLDS(register, value) \
+  (bank == 0 ? `RP_CTL_COPIES_HOLD(g_bank[0].register, value) : `RP_CTL_COPIES_HOLD(g_bank[1].register, value))
+
+// All three copies of every core configuration register, the banked ones in the copy of BANK,
+// against the values given
 function automatic void check_core_config(logic [7:0] ctrl, int ii, int egress_periods, int egress_step,
-                                          link_cfg_t [IN_LINKS-1:0] links, string when);
-  sb.check(`RP_CTL_COPIES_HOLD(u_ctrl, ctrl[CTRL_W-1:0]), $sformatf("%s: CTRL copies %h %h %h, expected %h", when,
-           `RP_BD_CFG.u_ctrl.copy0_r, `RP_BD_CFG.u_ctrl.copy1_r, `RP_BD_CFG.u_ctrl.copy2_r, ctrl[CTRL_W-1:0]));
-  sb.check(`RP_CTL_COPIES_HOLD(u_ii, ii) && `RP_CTL_COPIES_HOLD(u_egress_periods, egress_periods) &&
-           `RP_CTL_COPIES_HOLD(u_egress_step, egress_step),
-           $sformatf("%s: II, EGRESS_PERIODS, EGRESS_STEP copies differ from %0d, %0d, %0d", when, ii, egress_periods,
-                     egress_step));
-  sb.check(`RP_CTL_COPIES_HOLD(u_link_cfg, links), $sformatf("%s: LINK_CFG copies differ from the loaded links", when));
-  sb.check(`RP_CTL_COPIES_HOLD(u_bank, active_bank), $sformatf("%s: BANK copies %0d %0d %0d, expected %0d", when,
-           `RP_BD_CFG.u_bank.copy0_r, `RP_BD_CFG.u_bank.copy1_r, `RP_BD_CFG.u_bank.copy2_r, active_bank));
+                                          link_cfg_t [IN_LINKS-1:0] links, string when, int bank = 0);
+  sb.check(`RP_CTL_COPIES_HOLD(u_run, ctrl[CTRL_RUN]) && `RP_CTL_BANK_HOLDS(u_latent_signed, ctrl[CTRL_LATENT_SIGNED]),
+           $sformatf("%s: CTRL copies %b %b %b, bit 1 of bank %0d, expected %h", when, `RP_BD_CFG.u_run.o_copy,
+                     `RP_BD_CFG.g_bank[0].u_latent_signed.o_copy, `RP_BD_CFG.g_bank[1].u_latent_signed.o_copy, bank,
+                     ctrl[CTRL_W-1:0]));
+  sb.check(`RP_CTL_COPIES_HOLD(u_ii, ii) && `RP_CTL_BANK_HOLDS(u_egress_periods, egress_periods) &&
+           `RP_CTL_BANK_HOLDS(u_egress_step, egress_step),
+           $sformatf("%s: II, EGRESS_PERIODS, EGRESS_STEP copies of bank %0d differ from %0d, %0d, %0d", when, bank, ii,
+                     egress_periods, egress_step));
+  sb.check(`RP_CTL_BANK_HOLDS(u_link_cfg, links), $sformatf("%s: LINK_CFG copies of bank %0d differ from the loaded links",
+                                                            when, bank));
+  sb.check(`RP_BD_BANK.copy0_r == active_bank && `RP_BD_BANK.copy1_r == active_bank && `RP_BD_BANK.copy2_r == active_bank,
+           $sformatf("%s: BANK copies %0d %0d %0d, expected %0d", when, `RP_BD_BANK.copy0_r, `RP_BD_BANK.copy1_r,
+                     `RP_BD_BANK.copy2_r, active_bank));
 endfunction
 
 function automatic link_cfg_t [IN_LINKS-1:0] reset_links();

@@ -869,8 +869,9 @@ module tb_encoder;
       sb.check(tiles_differ(0) == 0 && bank_nonzero(1) == 0,
                $sformatf("%s: %0d words of bank 0 changed by soft reset, %0d of the empty bank 1 not zero", when,
                          tiles_differ(0), bank_nonzero(1)));
-      sb.check(`RP_BD_CFG.u_ii.copy0_r == cfg_ii && `RP_BD_CFG.u_egress_step.copy0_r == cfg_egress_step &&
-               `RP_BD_CFG.u_egress_periods.copy0_r == cfg_egress_periods, $sformatf("%s: datapath registers changed", when));
+      sb.check(`RP_BD_CFG.u_ii.copy0_r == cfg_ii && `RP_BD_CFG.g_bank[0].u_egress_step.copy0_r == cfg_egress_step &&
+               `RP_BD_CFG.g_bank[0].u_egress_periods.copy0_r == cfg_egress_periods,
+               $sformatf("%s: datapath registers changed", when));
     endtask
 
     // Restarts traffic in phase with the frame of period 0, two periods ahead
