@@ -815,7 +815,7 @@ def swap_config(name):
 
 @case
 def swap_kernel_id():
-    assert gen_swap_cases.crc8(b"123456789") == 0xF4
+    assert rp_map.crc8(b"123456789") == 0xF4
     starts = {kernel: swap_config(name) for name, kernel in gen_swap_cases.STARTS}
     changes = {name: swap_config(name) for name, _, _, _ in gen_swap_cases.CHANGES}
     ids = {config.kernel_id for config in list(starts.values()) + list(changes.values())}

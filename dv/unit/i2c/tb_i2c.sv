@@ -54,6 +54,22 @@ module tb_i2c;
   logic cfg_rhit;
   logic cfg_refused;
   cfg_t cfg;
+  bank_cfg_t [1:0] bank_cfg;
+  link_cfg_t [1:0][IN_LINKS-1:0] link_cfg;
+  logic [1:0] cfg_bank_wr;
+  logic active_bank;
+  logic swap_refused;
+  reg_data_t swap_rdata;
+  logic swap_rhit;
+  logic swap_req;
+  logic swap_fault_clr;
+  logic [1:0] mem_bank_wr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_addr_t swap_base;
+  logic swap_fits;
+  logic swap_busy;
+  logic swap_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cfg_mismatch;
   reg_data_t mon_rdata;
   logic mon_rhit;
@@ -91,7 +107,7 @@ module tb_i2c;
   logic [FE_W-1:0] golden_wdata;
   logic golden_rdone;
   logic [FE_W-1:0] golden_rdata;
-  logic [15:0] signature;
+  logic [1:0][SIGNATURE_W-1:0] signature;
   logic missing_event;
   reg_data_t var_rdata;
   logic var_rhit;
@@ -129,7 +145,7 @@ module tb_i2c;
       .i_init_done              (init_done),
       .i_mem_allow              (state == SEQ_CONFIG),
       .i_shadow_allow           (1'b0),
-      .i_active_bank            (1'b0),
+      .i_active_bank            (active_bank),
       .o_reg_wr                 (reg_wr),
       .o_reg_rd                 (reg_rd),
       .o_reg_addr               (reg_addr),
@@ -140,8 +156,8 @@ module tb_i2c;
       .i_mon_rhit               (mon_rhit),
       .i_selftest_rdata         (st_rdata),
       .i_selftest_rhit          (st_rhit),
-      .i_swap_rdata             ('0),
-      .i_swap_rhit              (1'b0),
+      .i_swap_rdata             (swap_rdata),
+      .i_swap_rhit              (swap_rhit),
       .i_var_rdata              (var_rdata),
       .i_var_rhit               (var_rhit),
       .i_alarm                  (alarm),
@@ -154,9 +170,9 @@ module tb_i2c;
       .o_selftest_refused_clr   (selftest_refused_clr),
       .o_soft_reset             (soft_reset),
       .o_selftest_cmd           (selftest_cmd),
-      .o_swap_req               (),
-      .o_swap_fault_clr         (),
-      .o_mem_bank_wr            (),
+      .o_swap_req               (swap_req),
+      .o_swap_fault_clr         (swap_fault_clr),
+      .o_mem_bank_wr            (mem_bank_wr),
       .o_mem_cmd                (mem_cmd),
       .o_mem_wdata              (mem_wdata),
       .i_mem_done               (mem_done),
@@ -190,12 +206,49 @@ module tb_i2c;
       .i_addr        (reg_addr),
       .i_wdata       (reg_wdata),
       .i_state       (state),
+      .i_active_bank (active_bank),
+      .i_swap_busy   (swap_busy),
       .o_rdata       (cfg_rdata),
       .o_rhit        (cfg_rhit),
       .o_refused     (cfg_refused),
       .o_cfg         (cfg),
+      .o_bank_cfg    (bank_cfg),
+      .o_link_cfg    (link_cfg),
       .o_signature   (signature),
+      .o_bank_wr     (cfg_bank_wr),
       .o_tmr_mismatch(cfg_mismatch)
+  );
+
+  // BANK is answered by the swap control, which sees no period or scrub events here.
+  rp_swap_ctrl u_swap (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_soft_reset   (soft_reset),
+      .i_cfg          (cfg),
+      .i_bank_cfg     (bank_cfg),
+      .i_state        (state),
+      .i_period_start (1'b0),
+      .i_start        (1'b0),
+      .i_tiles_stop   (1'b0),
+      .i_scrub_advance(1'b0),
+      .i_scrub_ue     (1'b0),
+      .i_scrub_ue_addr('0),
+      .i_scrub_ue_mem (1'b0),
+      .i_scrub_ue_tile('0),
+      .i_wr           (reg_wr),
+      .i_addr         (reg_addr),
+      .i_wdata        (reg_wdata),
+      .i_swap_req     (swap_req),
+      .i_fault_clr    (swap_fault_clr),
+      .i_bank_wr      (cfg_bank_wr | mem_bank_wr),
+      .o_bank         (active_bank),
+      .o_base         (swap_base),
+      .o_bank_fits    (swap_fits),
+      .o_busy         (swap_busy),
+      .o_refused      (swap_refused),
+      .o_rdata        (swap_rdata),
+      .o_rhit         (swap_rhit),
+      .o_tmr_mismatch (swap_mismatch)
   );
 
   rp_upset_mon u_mon (
@@ -215,7 +268,7 @@ module tb_i2c;
       .i_ecc_uncorrected        (1'b0),
       .i_alarm_set              (1'b0),
       .i_alarm_clr              (alarm_clr),
-      .i_refused_set            (cfg_refused),
+      .i_refused_set            (cfg_refused | swap_refused),
       .i_refused_clr            (refused_clr),
       .i_stuck_set              (stuck_set),
       .i_stuck_clr              (stuck_clr),
@@ -503,21 +556,21 @@ module tb_i2c;
     host_read_check(ADDR_II, '{8'd32, 8'd0, 8'd0}, "datapath reset read");
     host_write(ADDR_II, '{8'd40, 8'd3, 8'd20}, "datapath write");
     check_eq("II written", cfg.ii, 40);
-    check_eq("EGRESS_PERIODS written", cfg.egress_periods, 3);
-    check_eq("EGRESS_STEP written", cfg.egress_step, 20);
+    check_eq("EGRESS_PERIODS written", bank_cfg[0].egress_periods, 3);
+    check_eq("EGRESS_STEP written", bank_cfg[0].egress_step, 20);
     host_read_check(ADDR_II, '{8'd40, 8'd3, 8'd20}, "datapath read-back");
     host_read_check(ADDR_BANK, '{8'd0}, "BANK reset read");
     host_write(ADDR_BANK, '{8'd1}, "BANK write");
-    check_eq("bank written", cfg.bank, 1);
+    check_eq("bank written", active_bank, 1);
     host_read_check(ADDR_BANK, '{8'd1}, "BANK read-back");
     host_write(ADDR_BANK, '{8'd2}, "BANK out of range");
-    check_eq("bank kept", cfg.bank, 1);
+    check_eq("bank kept", active_bank, 1);
     check_eq("BANK refusal sticky", refused_sticky, 1);
     host_write(ADDR_STATUS_CLR, '{8'h20}, "STATUS_CLR after the BANK refusal");
     host_write(ADDR_BANK, '{8'd0}, "BANK back to 0");
-    check_eq("bank 0 again", cfg.bank, 0);
+    check_eq("bank 0 again", active_bank, 0);
     host_write(ADDR_CTRL, '{8'h02}, "CTRL write");
-    check_eq("latent_signed", cfg.latent_signed, 1);
+    check_eq("latent_signed", bank_cfg[0].latent_signed, 1);
     check_eq("run_req", cfg.run_req, 0);
     host_read_check(ADDR_CTRL, '{8'h02, status_byte()}, "CTRL read-back");
     host_read_check(ADDR_CNT_FIRST, '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
@@ -565,11 +618,11 @@ module tb_i2c;
     u_master.spike_len  = 2;
     u_master.spike_high = 1'b1;
     host_write(ADDR_EGRESS_STEP, '{8'd17}, "write with SCL low spikes");
-    check_eq("EGRESS_STEP written under spikes", cfg.egress_step, 17);
+    check_eq("EGRESS_STEP written under spikes", bank_cfg[0].egress_step, 17);
     host_read_check(ADDR_II, '{8'd40, 8'd3, 8'd17}, "read with SCL low spikes");
     u_master.spike_high = 1'b0;
     host_write(ADDR_EGRESS_STEP, '{8'd11}, "write with SCL high spikes");
-    check_eq("EGRESS_STEP written under spikes", cfg.egress_step, 11);
+    check_eq("EGRESS_STEP written under spikes", bank_cfg[0].egress_step, 11);
     host_read_check(ADDR_II, '{8'd40, 8'd3, 8'd11}, "read with SCL high spikes");
     u_master.spike_len = 0;
   endtask
@@ -737,7 +790,7 @@ module tb_i2c;
     u_master.half = 480;
     host_read_check(16'h0000, '{8'h52, VARIANT}, "standard-mode read");
     host_write(ADDR_EGRESS_PERIODS, '{8'd6}, "standard-mode write");
-    check_eq("EGRESS_PERIODS in standard mode", cfg.egress_periods, 6);
+    check_eq("EGRESS_PERIODS in standard mode", bank_cfg[0].egress_periods, 6);
     u_master.half = 20;
   endtask
 
@@ -784,7 +837,7 @@ module tb_i2c;
 
   task automatic test_signature_and_variant();
     host_write(ADDR_SIGNATURE_LO, '{8'h34, 8'h12}, "SIGNATURE write");
-    check_eq("SIGNATURE value", signature, 16'h1234);
+    check_eq("SIGNATURE value", signature[0], 16'h1234);
     host_read_check(ADDR_SIGNATURE_LO, '{8'h34, 8'h12, 8'h0C}, "SIGNATURE and SELFTEST_STATUS");
     host_read_check(ADDR_VAR_FIRST, '{8'h5A, 8'h5B, 8'h58}, "variant bus read");
     host_read_check(ADDR_VAR_LAST, '{8'hA5}, "variant bus last address");
@@ -843,7 +896,7 @@ module tb_i2c;
         #1 check_eq("state upset: mismatch", i2c_mismatch, 1);
       end
     join
-    check_eq("write completed under a state upset", cfg.egress_step, 9);
+    check_eq("write completed under a state upset", bank_cfg[0].egress_step, 9);
     fork
       host_read_check(ADDR_II, '{8'd40, 8'd6, 8'd9}, "read under a transmit upset");
       begin

@@ -372,8 +372,8 @@ module tb_tile_mem;
       count_m = 1;
     end
 
-    // A read takes the voted base of the copy registers in its own cycle
-    exp_addr = (vote_addr(base_reg_q) + exp_step) % MEM_DEPTH;
+    // Step 0 takes the base that arrived with its sync, a later step the copy registers
+    exp_addr = (vote_addr(exp_step == 0 ? base_wire_q : base_reg_q) + exp_step) % MEM_DEPTH;
     issued = '0;
     if (exp_rd) begin
       issued = expect_exec(ram_word(0, exp_addr), ram_word(1, exp_addr));
@@ -848,8 +848,7 @@ module tb_tile_mem;
     sync_base = {3{mem_addr_t'(base)}};
   endtask
 
-  // Both banks hold their own random program. The base may change only in the cycle before a
-  // period sync, which the sequencer never does while running, but the tile must take it there.
+  // Both banks hold their own random program. The base may change only with a period sync.
   task automatic test_banks();
     int reads_before[MEM_BANKS];
     int mismatch_before;
@@ -865,17 +864,16 @@ module tb_tile_mem;
       fail($sformatf("base 128: %0d bank 0 and %0d bank 1 reads, expected 0 and 45",
                      n_reads[0] - reads_before[0], n_reads[1] - reads_before[1]));
 
-    // Bank 0 for two periods, then bank 1 again. The last step before the switch is counted
-    // here and still reads bank 1.
-    wait_cycle(next_sync - 1);
+    // Bank 0 for two periods, then bank 1 again. Each base is driven with its period sync.
+    wait_cycle(next_sync);
     drive_base(0);
     reads_before = n_reads;
     run_periods(2);
-    wait_cycle(next_sync - 1);
+    wait_cycle(next_sync);
     drive_base(BANK_DEPTH);
     run_periods(1);
-    if (n_reads[0] - reads_before[0] != 2 * 15 || n_reads[1] - reads_before[1] != 1)
-      fail($sformatf("base 0: %0d bank 0 and %0d bank 1 reads, expected 30 and 1",
+    if (n_reads[0] - reads_before[0] != 2 * 15 || n_reads[1] - reads_before[1] != 0)
+      fail($sformatf("base 0: %0d bank 0 and %0d bank 1 reads, expected 30 and 0",
                      n_reads[0] - reads_before[0], n_reads[1] - reads_before[1]));
 
     // One wrong copy on the wires across a period sync, then one copy register upset
