@@ -136,6 +136,11 @@ package rp_trigger_pkg;
       rp_model_trig_reset();
     endfunction
 
+    // Readout header bits 5:0 of a decision: the output's flags and the frame's bank
+    function int header_flags(rp_trig_out o, rp_frame f);
+      return int'(o.flags) | (f.bank << rp_reg_pkg::READOUT_HEADER_BANK);
+    endfunction
+
     // EVENTS FROM THE MONITORS
     function void arrive(logic [TAG_W-1:0] tag, longint strobe, int cells[CELLS]);
       foreach (cells[j]) raw_seen[int'(tag)][CELL_W*j+:CELL_W] = CELL_W'(cells[j]);
@@ -195,7 +200,7 @@ package rp_trigger_pkg;
           f = sb.pending.pop_front();
           foreach (latents[n]) latents[n] = int'(f.latent[n]);
           void'(rp_model_trig_decide(latents, int'(f.flags), score, pass, phase));
-          rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
+          rp_model_raw_apply(o.cycle, header_flags(o, f), int'(o.bit_out));
           // The counters see the output as it left, so the tallies take it too
           tally(o, 0);
         end else if (!sb.tolerate_output(UNIT_DECISION, o.cycle, text)) begin
@@ -269,7 +274,7 @@ package rp_trigger_pkg;
           queued_tags.push_back(o.tag);
           queued_frames.push_back(f);
         end else ecc_expect.delete(int'(o.tag));
-        rp_model_raw_apply(o.cycle, int'(o.flags), int'(o.bit_out));
+        rp_model_raw_apply(o.cycle, header_flags(o, f), int'(o.bit_out));
       end
 
       // Latency from the last input word. A schedule whose egress is later than the limit allows

@@ -639,7 +639,7 @@ void rp_model_raw_apply(long long decision_cycle, int flags, int trigger_bit) {
   r->stored = !no_slot(r);
   r->queued = r->stored && trigger_bit && !derand_full(decision_cycle);
   r->decide = decision_cycle;
-  r->flags = flags & 0x1F;
+  r->flags = flags & 0x3F; /* flags of the trigger output, bank in bit 5 */
   r->trig = trigger_bit != 0;
   raw.decided++;
   if (r->queued) r->queue_index = raw.queued++;

@@ -112,7 +112,8 @@ void rp_model_raw_header(long long cycle);
 void rp_model_raw_trailer(long long cycle);
 /* Expected overflow flag of the oldest undecided record, or -2 when there is none */
 int rp_model_raw_overflow(long long decision_cycle, int trigger_bit);
-/* Commits the decision of the oldest record; the flags go into its packet header */
+/* Commits the decision of the oldest record; FLAGS (the output flags, the bank in bit 5) go into
+   its packet header */
 void rp_model_raw_apply(long long decision_cycle, int flags, int trigger_bit);
 /* The oldest record was displaced by the golden frame, which is neither stored nor queued */
 void rp_model_raw_drop(void);

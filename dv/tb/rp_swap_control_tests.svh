@@ -30,7 +30,7 @@
       byte unsigned status;
       byte unsigned refused;
       byte unsigned count;
-      read_swap(status, refused, count);
+      reload_read_swap(status, refused, count);
       sb.check(status[SWAP_STATUS_CANCELLED] && !status[SWAP_STATUS_TAKEN] && !status[SWAP_STATUS_PENDING] &&
                !status[SWAP_STATUS_IN_PROGRESS] && !status[SWAP_STATUS_BANK] && refused == 0 && count == 0,
                $sformatf("%s: SWAP_STATUS %b, SWAP_REFUSED %b, SWAP_COUNT %0d, expected cancelled on bank 0", what,

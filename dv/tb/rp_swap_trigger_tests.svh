@@ -189,7 +189,7 @@
       host_write_byte(ADDR_HOST_BANK, 8'd0, "HOST_BANK");
       check_swap_status(8'h00, 8'(1 << SWAP_STATUS_CLEAN | 1 << SWAP_STATUS_BANK | 1 << SWAP_STATUS_PENDING),
                         "scorer of bank 1 just written");
-      wait_shadow_clean("bank 1 after its scorer writes");
+      reload_wait_clean("bank 1 after its scorer writes");
       reload_decide_with(0);
       rp_model_trig_reset();
 
@@ -208,7 +208,7 @@
         begin
           reload_at_slot(first_boundary, duration, 1);
           wait_until(slot(first_boundary + reload_prologue[1] + 3));
-          read_swap(status, refused, count);
+          reload_read_swap(status, refused, count);
           sb.check(status[SWAP_STATUS_TAKEN] && !status[SWAP_STATUS_PENDING] && !status[SWAP_STATUS_IN_PROGRESS] &&
                    status[SWAP_STATUS_BANK] && !status[SWAP_STATUS_CANCELLED] && status[SWAP_STATUS_CLEAN] &&
                    refused == 0 && count == 1,
@@ -220,7 +220,7 @@
           if ((second_boundary - first_boundary) % 2 == 1) second_boundary++;
           reload_at_slot(second_boundary, duration, 0);
           wait_until(slot(second_boundary + reload_prologue[0] + 3));
-          read_swap(status, refused, count);
+          reload_read_swap(status, refused, count);
           sb.check(status[SWAP_STATUS_TAKEN] && !status[SWAP_STATUS_BANK] && refused == 0 && count == 2,
                    $sformatf("after the second swap: SWAP_STATUS %b, SWAP_REFUSED %b, SWAP_COUNT %0d", status, refused,
                              count));

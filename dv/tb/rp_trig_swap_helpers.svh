@@ -1,9 +1,6 @@
     // BANK IMAGES OF THE SWAP TESTS
     // Shared by both benches. A bank image is the mapper's format_bank output: the settings of
     // one network and the words of its bank, prologue first.
-    localparam int SWAP_KERNEL_A = 8'h5A;  // KERNEL_ID of the image first loaded into bank 0
-    localparam int SWAP_KERNEL_B = 8'hB7;
-
     logic [MEM_W-1:0] reload_sched[MEM_BANKS][TILES][BANK_DEPTH];
     logic [MEM_W-1:0] reload_wgt[MEM_BANKS][TILES][BANK_DEPTH];
     logic [GAIN_CODE_W-1:0] reload_gain[MEM_BANKS][FE_WORDS];
@@ -43,6 +40,8 @@
       reload_periods[bank] = -1;
       reload_step[bank] = -1;
       reload_prologue[bank] = -1;
+      reload_kernel[bank] = -1;
+      reload_source[bank] = -1;
 
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "FAIL: cannot open bank image %s", path);
@@ -56,6 +55,9 @@
             "egress_periods": reload_periods[bank] = a;
             "egress_step": reload_step[bank] = a;
             "prologue": reload_prologue[bank] = a;
+            "kernel_id": reload_kernel[bank] = a;
+            "source_id": reload_source[bank] = a;
+            "latent_signed": ;  // the tests choose each bank's sign view themselves
             "bank": bank_seen = a;
             default: $fatal(1, "FAIL: unknown register %s in %s", name, path);
           endcase
@@ -92,10 +94,9 @@
       read_bank_image(cfg_a, 0);
       read_bank_image(cfg_b, 1);
       sb.check(reload_ii[0] == reload_ii[1], $sformatf("bank images at II %0d and %0d", reload_ii[0], reload_ii[1]));
-      reload_kernel[0] = SWAP_KERNEL_A;
-      reload_source[0] = SWAP_KERNEL_B;
-      reload_kernel[1] = SWAP_KERNEL_B;
-      reload_source[1] = SWAP_KERNEL_A;
+      sb.check(reload_source[1] == reload_kernel[0] && reload_source[0] == reload_kernel[1],
+               $sformatf("bank images: kernels %0d and %0d with sources %0d and %0d", reload_kernel[0], reload_kernel[1],
+                         reload_source[0], reload_source[1]));
       foreach (reload_ctrl[b]) reload_ctrl[b] = 8'h00;
       cfg_ii = reload_ii[0];
       cfg_egress_periods = reload_periods[0];
@@ -147,7 +148,7 @@
     endfunction
 
     // SWAP REGISTERS
-    task automatic read_swap(output byte unsigned status, output byte unsigned refused, output byte unsigned count);
+    task automatic reload_read_swap(output byte unsigned status, output byte unsigned refused, output byte unsigned count);
       host_fetch(ADDR_SWAP_STATUS, 3, "SWAP_STATUS, SWAP_REFUSED and SWAP_COUNT");
       status = u_i2c.data_buf[0];
       refused = u_i2c.data_buf[1];
@@ -158,22 +159,22 @@
       byte unsigned status;
       byte unsigned refused;
       byte unsigned count;
-      read_swap(status, refused, count);
+      reload_read_swap(status, refused, count);
       sb.check((status & care) == (expected & care), $sformatf("%s: SWAP_STATUS %b, expected %b under mask %b", what,
                                                                status, expected, care));
     endtask
 
     // Shadow bank clean within one full pass of maintenance slots, counted generously: every slot
     // is II cycles apart in RUN and 32 cycles apart when stopped
-    task automatic wait_shadow_clean(string what);
+    task automatic reload_wait_clean(string what);
       byte unsigned status;
       byte unsigned refused;
       byte unsigned count;
       longint limit = cycle + longint'(2 * CLEAN_PASS + 16) * (cfg_ii > 32 ? cfg_ii : 32);
-      read_swap(status, refused, count);
+      reload_read_swap(status, refused, count);
       while (!status[SWAP_STATUS_CLEAN] && cycle < limit) begin
         repeat (1024) @(negedge clk);
-        read_swap(status, refused, count);
+        reload_read_swap(status, refused, count);
       end
       sb.check(status[SWAP_STATUS_CLEAN], $sformatf("%s: shadow bank not clean after %0d cycles, SWAP_STATUS %b", what,
                                                     limit, status));
