@@ -141,6 +141,8 @@
       logic [MEM_W-1:0] original;
       logic [MEM_W-1:0] code;
 
+      reload_bring_up(duration);
+
       // First executed schedule word of bank 0 away from the frame words
       for (int s = FE_WORDS; s < cfg_ii - 2 && tile < 0; s++)
         for (int t = 0; t < TILES && tile < 0; t++)
@@ -150,8 +152,6 @@
           end
       sb.check(tile >= 0, "bank 0 has no executed schedule word");
       if (tile < 0) finish_test();
-
-      reload_bring_up(duration);
       fork
         while (!traffic_stop) u_fe.run(1);
         begin

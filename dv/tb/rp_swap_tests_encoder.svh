@@ -53,10 +53,13 @@ endtask
 task automatic swap_finish();
   swap_traffic_stop = 1;
   wait (u_fe.requested == 0);
+
+  // The block stays in RUN while the last frames leave, so every slot after the last strobe
+  // counts in MISSING. The count is read before the first of them.
+  check_counter(CNT_MISSING, 0, "MISSING");
   drain();
   check_counter(CNT_LOCKSTEP_ERRORS, 0, "LOCKSTEP_ERRORS");
   check_counter(CNT_ECC_UNCORRECTED, 0, "ECC_UNCORRECTED");
-  check_counter(CNT_MISSING, 0, "MISSING");
   check_counter(CNT_DROPPED, 0, "DROPPED");
   sb.check(sb.ecc_flagged == 0 && alarm === 1'b0, $sformatf("%0d frames with the ECC flag, alarm %b", sb.ecc_flagged, alarm));
 endtask

@@ -123,11 +123,15 @@
     task automatic reload_load_banks();
       settle_after_init();
       for (int b = 0; b < MEM_BANKS; b++) begin
-        for (int t = 0; t < tile_count; t++)
+        // One tile per cycle, because every write service request is a round of the active region
+        // and a whole bank in one time step would exceed the simulator's convergence limit.
+        for (int t = 0; t < tile_count; t++) begin
           for (int s = 0; s < BANK_DEPTH; s++) begin
             bd_write_mem(t, 0, s, reload_sched[b][t][s], b);
             bd_write_mem(t, 1, s, reload_wgt[b][t][s], b);
           end
+          @(negedge clk);
+        end
         bd_write_datapath(reload_ii[b], reload_periods[b], reload_step[b], b);
         bd_write_links(reload_links[b], b);
         bd_write_bank_program(b, reload_prologue[b], reload_kernel[b], reload_source[b]);
