@@ -25,7 +25,8 @@ Hierarchy
        rp_edge_reg x2    (E and S links at the array corners)
        rp_selftest       (rp_cfg_table: golden table, signature)
        rp_sequencer
-       rp_cfg_store      (rp_tmr_reg per register)
+       rp_swap_ctrl      (active bank, swap, clean states)
+       rp_cfg_store      (rp_tmr_reg per register, two copies of the banked ones)
        rp_upset_mon
        rp_array          (read-back register, rp_secded_dec x2)
          rp_tile x16
@@ -346,6 +347,57 @@ the cycle in which the tile must issue the read of step 0. A running tile whose 
 would issue another step reloads to 0 and reports a lockstep error; a counter that wraps
 without a sync is reported too. A start sync sets the tile running and issues the read of
 step 0; a stop sync clears it at the same boundary, so the last period completes.
+
+Hitless reload
+--------------
+
+The swap is held in ``rp_swap_ctrl``, beside the sequencer, which had no room left for it. Its
+state is triplicated in ``rp_tmr_reg`` instances: the active bank (``u_bank``), the swap
+(``u_swap``: pending, in progress, the period of the swap counted from the boundary as 1, and
+the cancelled and taken bits), the base of the current period (``u_base``), the refusal
+reasons (``u_refused``), ``SWAP_COUNT`` (``u_count``), the clean state of each bank
+(``u_clean``: scrub advances since the last host write, saturating at 512, and no double
+error since) and the fault record (``u_fault``). The five checks of the shadow bank that read
+settings (fit of the active bank, source ID, prologue length, fit of the shadow bank, egress
+spacing) are registered a cycle ahead in ``u_checks``, which keeps the products
+``PROLOGUE * II`` and ``II * EGRESS_PERIODS`` off the request path. Both products are
+shift-and-add of three bits.
+
+The boundary is the first running period start in ``RUN`` from the cycle after the
+request. ``rp_swap_ctrl`` forms the base of the starting period in that same cycle: the
+kernel base of the active bank at a start, word 0 of the new bank at the boundary, and ``II``
+more at every period start until the kernel base. The sequencer registers it into its three
+sync copies, so the base reaches the tiles together with the period sync. A tile reads step
+0 in the cycle its sync arrives, so ``rp_tile_ctrl`` takes the base of that read from a vote
+of its input copies, and the base of every later step from its copy registers. The earlier
+scheme, with the base a cycle ahead of the sync, cannot hold a swap, because a swap is taken
+only when the state and the soft reset of the sync cycle allow it.
+
+Every token holds the bank of its period. The sequencer keeps one set of capture and read
+phases per bank. For bank ``b`` the frame in question is the one ``EGRESS_PERIODS`` of that
+bank (one more for a wrapped capture) periods back, and bank ``b``'s phase applies only when
+that token's bank is ``b``, so no search of the table is needed. The egress takes the frame's
+bank from its token into its frame register, and ``rp_uplink_fmt`` puts it in header bit 4.
+The self-test registers the bank with the latents (``check_bank_r``) and compares with the
+signature of that bank. The front end selects the link pairs with ``i_bank`` in the cycle of
+each word, cycles 3 to 7 counted from the strobe at the pins. ``i_bank`` changes in cycle 2
+of a period, so a frame whose period takes the swap sends all four words with the new
+bank's pairs.
+
+A host command to the shadow bank in ``RUN`` waits in the command copy registers of the
+addressed tile (``rp_tile_mem``), which rewrite all three copies with the voted command in
+every cycle. It takes the port in the access cycle of the next maintenance slot, in which no
+execution read is made. The tile raises ``o_mem_wait`` a cycle ahead, and ``rp_array`` ORs the
+tiles' flags into ``o_mem_req``, which tells the sequencer to hold the scrub pointer. From
+``MEM_CMD`` to done takes at most ``II + 6`` cycles. Each tile reports the word and memory of a
+scrub double error from its check register, and ``rp_array`` registers the lowest tile that
+reports in the cycle.
+
+In the trigger variant ``rp_scorer`` keeps both copies of its 35 setting bytes in
+``g_bank[b]``. The frame's bank travels with the triplicated control state through the
+difference, sum and decision stages, and selects the mean, weight, sign mode, shift,
+threshold and prescale of that bank. One prescale count serves both banks. The raw pipe
+stores the bank in the derandomizer's header entry beside the tag.
 
 Reference-network scheduler
 ---------------------------
@@ -1625,7 +1677,17 @@ simulator refuse a ``link`` line with a nonzero delay.
    * - ``i_cfg``
      - in
      - ``cfg_t``
-     - voted configuration
+     - voted ``II`` and ``CTRL.RUN``
+   * - ``i_bank_cfg``
+     - in
+     - ``bank_cfg_t [1:0]``
+     - voted settings of both banks, for the start check and the egress timing of each bank
+   * - ``i_bank``, ``i_base``, ``i_bank_fits``
+     - in
+     - ``logic``, ``mem_addr_t``, ``logic``
+     - from ``rp_swap_ctrl``: the active bank, written into every token at phase 1, the base
+       of a period that starts in this cycle, and the fit of the active bank for the start
+       check
    * - ``i_strobe``
      - in
      - ``logic``
@@ -1643,7 +1705,8 @@ simulator refuse a ``link`` line with a nonzero delay.
    * - ``i_mem_req``
      - in
      - ``tmr_bit_t``
-     - request bits of the memory command copies at the array input
+     - from ``rp_array``: a memory command takes the slot that is in the sync output
+       register, so the scrub pointer holds
    * - ``i_maint_armed``
      - in
      - ``tmr_bit_t``
@@ -1667,13 +1730,18 @@ simulator refuse a ``link`` line with a nonzero delay.
    * - ``o_sync_base``
      - out
      - ``mem_addr_t [2:0]``
-     - registered copies of the bank base, 128 times the configured bank, kept processes
-       like the sync copies
+     - registered copies of ``i_base``, loaded every cycle, kept processes like the sync
+       copies. They change only with a period sync
+   * - ``o_period_start``, ``o_start``, ``o_tiles_stop``, ``o_scrub_advance``
+     - out
+     - ``logic``
+     - to ``rp_swap_ctrl``: a running period sync is formed in this cycle, it is a start from
+       ``ARMED``, a stop sync is formed, the scrub pointer moves on
    * - ``o_eg_cap``
      - out
      - ``logic [1:0]``
      - execution cycle of egress step ``EGRESS_STEP`` (bit 0) and ``EGRESS_STEP+1``
-       (bit 1), every period while the tiles run
+       (bit 1) of the bank of the frame captured
    * - ``o_tok_rd``, ``o_token``
      - out
      - ``logic``, ``token_t``
@@ -1719,8 +1787,21 @@ The sync and maintenance copies (``g_sync[k]``) are each written by a kept proce
 own. Written from one process, Yosys merged the three copies of each bit into one flop, so
 one upset would have reached all three copies in the tiles.
 
+``rp_swap_ctrl``
+^^^^^^^^^^^^^^^^
+
+``rp_swap_ctrl`` takes the voted ``i_cfg`` and ``i_bank_cfg``, the state, the sequencer's
+``i_period_start``, ``i_start``, ``i_tiles_stop`` and ``i_scrub_advance``, the array's scrub
+double error with its word, memory and tile (``i_scrub_ue*``), the register request bus
+(``i_wr``, ``i_addr``, ``i_wdata``) for ``BANK``, the register file's strobes ``i_swap_req`` and
+``i_fault_clr`` in ``S``, and ``i_bank_wr``, the OR of the bank write pulses of the store, the
+register file and the scorer. It gives the active bank ``o_bank``, the base ``o_base`` of a
+period starting in the cycle, ``o_bank_fits``, ``o_busy`` (pending or in progress) for the
+write and command refusals, ``o_refused`` for a refused ``BANK`` write, a read port answering
+one cycle after ``i_addr`` like the store, and ``o_tmr_mismatch``.
+
 ``rp_egress``
-^^^^^^^^^^^^^
+^^^^^^^^^^^^^^
 
 Registers the four egress links on ``o_eg_cap[0]`` and ``o_eg_cap[1]`` and, one cycle after
 ``o_tok_rd`` with a valid token, presents one ``latent_frame_t`` for one cycle. Every output
@@ -1827,13 +1908,17 @@ one answer at most.
 ``rp_cfg_store`` and ``rp_upset_mon``
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``rp_cfg_store`` holds ``CTRL``, ``II``, ``EGRESS_PERIODS``, ``EGRESS_STEP``, ``SIGNATURE``
-and the 16 ``LINK_CFG`` settings in ``rp_tmr_reg`` instances ``u_ctrl``, ``u_ii``,
-``u_egress_periods``, ``u_egress_step``, ``u_signature`` and ``u_link_cfg`` (one 48-bit
-register, link ``l`` in bits ``3l+2:3l``), with a byte write port (``i_wr``, ``i_addr``,
-``i_wdata``, ``i_state``) that refuses datapath writes outside ``CONFIG`` and out-of-range
-values (``o_refused``), a read port (``i_addr``, and ``o_rdata`` and ``o_rhit`` registered one
-cycle later), the voted ``o_cfg``, ``o_link_cfg`` and ``o_signature``, and
+``rp_cfg_store`` holds the settings of one copy (``CTRL.RUN`` in ``u_run``, ``II`` in ``u_ii``
+and ``HOST_BANK`` in ``u_host_bank``) and, in ``g_bank[b]`` for each bank, ``u_latent_signed``,
+``u_egress_periods``, ``u_egress_step``, ``u_prologue``, ``u_kernel_id``, ``u_source_id``,
+``u_signature`` and ``u_link_cfg`` (one 48-bit register, link ``l`` in bits ``3l+2:3l``), every
+one an ``rp_tmr_reg`` with refresh. Its byte write port (``i_wr``, ``i_addr``, ``i_wdata``,
+``i_state``, ``i_active_bank``, ``i_swap_busy``) applies the write rules of the banked
+settings and the range checks and reports a refusal on ``o_refused``. A taken write into
+copy ``b`` pulses ``o_bank_wr[b]`` one cycle later, from the triplicated ``u_bank_wr``, for the
+clean states of ``rp_swap_ctrl``. The read port (``i_addr``, and ``o_rdata`` and ``o_rhit``
+registered one cycle later) reads the copy of ``HOST_BANK``. The outputs are the voted
+``o_cfg``, ``o_bank_cfg``, ``o_link_cfg`` and ``o_signature`` of both banks, and
 ``o_tmr_mismatch``.
 
 ``rp_upset_mon`` keeps the eleven 16-bit saturating counters of the core's register map

@@ -245,6 +245,15 @@ end
 `define RP_BD_TILE_SYNC_FLIP(row, col) \
   `RP_BD_TILE(row, col).u_ctrl.period_copy_r[copy_sel] = ~`RP_BD_TILE(row, col).u_ctrl.period_copy_r[copy_sel];
 
+// A setting written by backdoor is no host write, so the store's own assertions on its copies
+// would see a change they cannot explain. They are off until two edges later.
+longint bd_quiet_until = -1;
+
+function automatic void bd_quiet();
+  $assertoff;
+  bd_quiet_until = cycle + 2;
+endfunction
+
 task automatic bd_serve(bd_request_t request);
   int tile = request.index;
   int which = request.which;
@@ -254,6 +263,11 @@ task automatic bd_serve(bd_request_t request);
   bit weight = request.which[0];
   int addr = request.addr;
   logic [63:0] word = request.data[63:0];
+
+  case (request.op)
+    BD_CTRL, BD_DATAPATH, BD_LINKS, BD_BANK_PROGRAM, BD_SIGNATURE: bd_quiet();
+    default: ;
+  endcase
 
   case (request.op)
     BD_CTRL: begin

@@ -47,4 +47,4 @@
   longint assertions_back = -1;
 
   always @(negedge clk)
-    if (cycle == assertions_back) $asserton;
+    if (cycle == assertions_back || (cycle == bd_quiet_until && cycle >= assertions_back)) $asserton;
