@@ -263,11 +263,12 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - ``rp_encoder_top``, ``rp_trigger_top``
      - the dense case in bank 0 and ``local64_late`` in bank 1, one schedule and one weight word
        of bank 1 written and read back over I2C with ``MEM_ADDR`` bit 7 and bank 0 unchanged by
-       them; A, B and A again, each started and stopped over I2C, with ``II``,
-       ``EGRESS_*``, ``LINK_CFG``, ``CTRL`` bit 1, the gain table and ``BANK`` (and the scorer
-       registers in the trigger variant) written over I2C and read back at each change, and the
-       memories not loaded again: every packet, or every score and decision, as the model of
-       the network of the active bank gives it, and both banks unchanged by the runs
+       them; A, B and A again, each started and stopped over I2C, with ``II``, the gain table
+       and ``BANK``, and through ``HOST_BANK`` the selected bank's ``EGRESS_*``, ``LINK_CFG``
+       and ``CTRL`` bit 1 (and the scorer registers in the trigger variant) written over I2C
+       and read back at each change, and the memories not loaded again: every packet, or every
+       score and decision, as the model of the network of the active bank gives it, the header
+       bank bit of every packet, and both banks unchanged by the runs
    * - ``top_bank_refused``
      - ``rp_encoder_top``
      - ``BANK`` written in ``RUN`` (1 and 0) and with 2, ``0x81``, ``0xFF`` and 3 in ``CONFIG``:
@@ -279,6 +280,74 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        of the memory, planted by backdoor while bank 0 runs: both counted by scrub within the
        pass bound of 1,024 periods, the single error rewritten and read back clean over I2C,
        the double error kept and reported uncorrectable by a host read, and no frame flagged
+   * - ``top_swap_refnet``
+     - ``rp_encoder_top``
+     - the reference network at II 32 with weight set W1 in bank 0 and W2 loaded into bank 1
+       while frames flow (six words of tile 0 and every banked register over I2C through
+       ``HOST_BANK``, the rest by backdoor), the clean state awaited (at least 496 and at most
+       1,040 periods after the last host write), then the swap: every packet bit-exact
+       against the model by the bank of its frame, the header bank bit, none invalid or
+       missing, in order, each bank's latency constant and equal to its egress time + 11, the
+       figures of both kernels (at most 80 cycles, at least 75% of the slots), ``SWAP_STATUS``,
+       ``SWAP_COUNT`` and ``BANK``. A rollback without a new prologue is refused with bits 2
+       and 3, and the rollback with the W2-to-W1 prologue written into bank 0 is bit-exact
+   * - ``top_swap_signed``, ``top_swap_held_ii16``, ``top_swap_ii64_limit``
+     - ``rp_encoder_top``
+     - one swap each, bit-exact by bank for 200 frames after it: between two networks that
+       differ in link pairs, egress time and sign mode; at II 16 from an active
+       ``EGRESS_PERIODS`` of 6 with a prologue of 6 periods; at II 64 with a bank of
+       exactly 128 words
+   * - ``top_swap_refused``
+     - ``rp_encoder_top``
+     - a request in ``CONFIG`` (bits 0 and 6), right after a host write (bit 6), with a wrong
+       ``SOURCE_ID`` (2), a ``PROLOGUE`` one period short (3), a bank that does not fit (4) and
+       an egress too early (5), each first with bit 6 and again after a pass alone; the
+       expected bits come from the refusal table applied to the values written, and every
+       frame stays bit-exact with the running bank. Then the settings are restored, a request
+       is refused until the pass ends and taken after it
+   * - ``top_swap_fault``
+     - ``rp_encoder_top``
+     - a double error planted in the last weight word of tile 6 of the clean shadow bank:
+       fault recorded with ``FAULT_ADDR`` and ``FAULT_WHERE``, bank not clean, counted in
+       ``ECC_UNCORRECTED``, a request refused with bit 6; the word rewritten over I2C, the
+       record kept until ``SWAP`` bit 1, and after a pass the swap taken with 100 frames
+       bit-exact and no flag
+   * - ``top_swap_cancel_config``, ``top_swap_cancel_offphase``
+     - ``rp_encoder_top``
+     - a pending swap met by a configure request (``CTRL.RUN`` cleared by backdoor, because no
+       I2C write can follow the request within its period) and by an off-phase strobe:
+       ``SWAP_STATUS`` bit 4, bank 0 still active, ``SWAP_COUNT`` 0, the frames in flight
+       invalid or valid through the drain as the state gives, and a restart bit-exact on bank 0
+   * - ``top_swap_shadow_access``
+     - ``rp_encoder_top``
+     - in ``RUN``, a write to the active bank and a gain-table read refused; a write to a
+       shadow word landing within ``II + 12`` cycles of ``MEM_CMD`` in the reserved step that a
+       planted single error's rewrite was due in, the rewrite done later and counted, the word
+       read back as written, and every other word of both banks unchanged
+   * - ``trig_swap_scorer``
+     - ``rp_trigger_top``
+     - ``local64_late`` in bank 0 and the dense case in bank 1, each with its own means,
+       weights, shift, threshold, prescale (3 and 2) and sign view; a swap to bank 1 and back:
+       every score and trigger bit against the model by the bank of its frame with one
+       prescale count across both swaps, the readout header bank bit, ``SWAP_STATUS`` and
+       ``SWAP_COUNT``, and the shadow bank not clean right after its scorer writes
+   * - ``swap``
+     - ``rp_swap_ctrl`` with ``rp_sequencer``
+     - against a period model of its own: the base of every sync through a three-period
+       prologue, token banks and tags, captures and reads of both banks in one period, each
+       refusal reason alone, cancels by a double error, a soft reset, an off-phase strobe and a
+       configure request, the length of the swap in progress, the clean state, the fault
+       record and its clear, ``BANK`` writes and refusals, and a request in the last cycle
+       before a boundary
+   * - ``fe_port``
+     - ``rp_fe_port``, ``rp_edge_reg``, ``rp_selftest``
+     - the bank of the link pairs switched in cycle 2 of a period at II 16, 23 and 40, golden
+       frames in the periods of a switch, and the self-test signature of each bank
+   * - ``banked_list``
+     - ``doc/interface.rst``, ``dv/mapper``
+     - every setting that the mapper writes for a bank is banked in the specification's table,
+       and every banked register of the table is written by the mapper for a bank, all 16
+       ``LINK_CFG`` included (the design review's H2)
    * - ``top_upset_campaign``, ``top_upset_full``, ``top_refnet32_upset_full``,
        ``top_upset_pending``
      - ``rp_encoder_top``

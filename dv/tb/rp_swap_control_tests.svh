@@ -51,10 +51,10 @@
       fork
         u_fe.run(boundary + 2);
         begin
+          // The pending swap lasts less than a period, far less than an I2C read, so its status
+          // is read only after the cancel
           pending_swap(boundary, duration, acted);
           wait_until(acted + 4);
-          check_swap_status(8'(1 << SWAP_STATUS_PENDING), 8'(1 << SWAP_STATUS_PENDING | 1 << SWAP_STATUS_CANCELLED),
-                            "swap requested");
           bd_write_ctrl(ctrl_signed);
           invalid = sb.invalidate_in_flight(cycle);
           $display("cycle %0d: RUN cleared with the swap pending, %0d frames in flight", cycle, invalid);

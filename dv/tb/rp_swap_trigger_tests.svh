@@ -104,6 +104,7 @@
           foreach (cells[j]) cells[j] = int'(tsb.raw_seen[int'(f.tag)][CELL_W*j+:CELL_W]);
           reload_model_frame(bank, cells, latents);
           foreach (latents[n]) f.latent[n] = latents[n][ACT_W-1:0];
+          f.bank = bank;
           reload_tag_bank[int'(f.tag)] = bank;
           reload_tag_latents[int'(f.tag)] = latents;
         end
@@ -184,11 +185,13 @@
       // Scorer copies over I2C, bank 0 last so that bank 1, the shadow, is clean first
       u_i2c.half = 8;
       u_i2c.negedge_drive = 1;
+      // A pass takes 16,384 cycles while stopped, and the write of the other copy takes about as
+      // long, so the clean state is read between the two.
       reload_scorer(1, SWAP_PRESCALE_B, SWAP_PASS_B, 1);
-      reload_scorer(0, SWAP_PRESCALE_A, SWAP_PASS_A, 0);
-      host_write_byte(ADDR_HOST_BANK, 8'd0, "HOST_BANK");
       check_swap_status(8'h00, 8'(1 << SWAP_STATUS_CLEAN | 1 << SWAP_STATUS_BANK | 1 << SWAP_STATUS_PENDING),
                         "scorer of bank 1 just written");
+      reload_scorer(0, SWAP_PRESCALE_A, SWAP_PASS_A, 0);
+      host_write_byte(ADDR_HOST_BANK, 8'd0, "HOST_BANK");
       reload_wait_clean("bank 1 after its scorer writes");
       reload_decide_with(0);
       rp_model_trig_reset();
