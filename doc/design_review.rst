@@ -6,7 +6,8 @@ read only the requirements and the plan. They worked concrete cases through it a
 only faults they could show. A second review of the plan, by reading only, added six cases.
 A third review read the revised reference mapping and area sections against the figures of
 the first build, a fourth read the third-round sections on the II 32 mapping and on area,
-and a fifth read the changes made for the release. The last table holds the faults in the
+and a fifth read the changes made for the release. A sixth read the plan's section on the
+hitless reload through a shadow bank. The last table holds the faults in the
 timing between the layout units, found by the first unit layouts and by the port-to-port
 check, with the registers that fix them.
 Every finding below is folded into the design or the specification. The last column names
@@ -430,6 +431,68 @@ a directed test.
      - low
      - Kept for a command pair two cycles apart, which only the unit testbench drives.
      - ``tile_mem`` (deferred scrub read followed by a write)
+
+Review of the hitless reload
+----------------------------
+
+One reviewer read the requirements and the whole plan with its section on the hitless reload
+through a shadow bank, and worked cases where the swap meets the rest of the block: host
+commands in the reserved step, the base add, the scrub bound, the spacing of frames at the
+back end, the token depth, drain, configure, soft reset and self-test during a swap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Network A runs in bank 0 with no prologue and B is swapped in from bank 1 with an
+       A-to-B prologue. A swap back to bank 0 without rewriting it passes every check, the
+       base jumps to A's kernel, and the B frame still in flight gets A's stage-1 operations
+       on B's registers. Its latents are wrong and its flags clean. A prologue built from
+       another kernel, or one period too short, does the same.
+     - high
+     - Each bank carries ``KERNEL_ID`` and ``SOURCE_ID``, written from the mapper's output
+       and protected like every banked setting. A swap is refused unless the shadow's
+       ``SOURCE_ID`` equals the active ``KERNEL_ID`` and its ``PROLOGUE`` is at least the
+       active ``EGRESS_PERIODS`` (``SWAP_REFUSED`` bits 2 and 3).
+     - ``top_swap_refnet`` (a rollback without a new prologue refused with bits 2 and 3, then the
+       rollback with its prologue bit-exact), ``top_swap_refused`` (a wrong ``SOURCE_ID`` and a
+       ``PROLOGUE`` one period short, each refused with no frame changed), ``swap``
+   * - H2
+     - A setting the mapper writes per network but held once (a link pair select, the egress
+       timing, the latent sign mode) serves both banks across the swap, so every frame of one
+       bank is computed or scored with the other network's setting, with no flag.
+     - high
+     - Every setting the mapper writes for a network is banked, the sign mode included, and
+       the specification's list is checked against the mapper's output.
+     - ``banked_list`` (the specification's list against the mapper's bank image),
+       ``top_swap_signed`` (two networks that differ in link pairs, egress time and sign
+       mode, bit-exact across the swap)
+   * - H3
+     - A shadow word takes two upsets between scrub visits, or scrub has already found a
+       double error there, which flags no frame. After the swap the bad step runs idle every
+       period and the alarm flags every frame of the new network until the host reloads.
+     - high
+     - A swap is refused (``SWAP_REFUSED`` bit 6) until 512 scrub advances, a full pass, have
+       covered the bank since the last host write to it or its settings with no double error
+       found in it. The first double error in the shadow bank is recorded with its tile,
+       memory and word.
+     - ``top_swap_refused`` (a request right after a host write refused until the pass
+       ends, then taken), ``top_swap_fault`` (a planted double error refused and recorded,
+       taken after the rewrite and a pass), ``swap``
+   * - H4
+     - At II 16 the active network's egress is at period offset 5. Its frames need five
+       prologue periods, which fit the bank, but a two-bit ``PROLOGUE`` cannot hold 5.
+     - medium
+     - ``PROLOGUE`` is 0 to 7, limited only by ``(PROLOGUE + 1) * II <= 128``, and the
+       specification gives per II the largest active ``EGRESS_PERIODS`` that can be swapped.
+     - ``top_swap_held_ii16`` (a swap at II 16 from an active ``EGRESS_PERIODS`` of 6 with a
+       prologue of 6 periods, bit-exact)
 
 Timing between the layout units
 -------------------------------

@@ -1069,7 +1069,8 @@ applied, each as its own bit. A request that is taken clears ``SWAP_REFUSED``.
    * - 0
      - The state is not ``RUN``.
    * - 1
-     - A swap is pending or in progress.
+     - A swap is pending or in progress, or a memory command is busy. A command taken in
+       ``RUN`` could otherwise land after the boundary, in the bank that has become active.
    * - 2
      - The shadow bank's ``SOURCE_ID`` differs from the active bank's ``KERNEL_ID``.
    * - 3
@@ -1118,7 +1119,8 @@ next start from ``ARMED`` runs its kernel from period 0, as every start does.
 A pending swap whose boundary does not come in ``RUN`` is cancelled: in the first cycle in
 which the state is not ``RUN`` (after a configure request, an off-phase strobe or a soft
 reset), or when a double error is found in the shadow bank while the swap is pending.
-Nothing changes, and ``SWAP_STATUS`` bit 4 reports it.
+Nothing changes, and ``SWAP_STATUS`` bit 4 reports it. A double error found in the boundary
+cycle itself does not stop the swap, and it makes the new active bank not clean.
 
 The largest active ``EGRESS_PERIODS`` from which a swap can be taken follows from refusal
 bits 3 and 4, because the shadow's ``PROLOGUE`` must be at least that value and its bank
@@ -1204,7 +1206,9 @@ reserved step of the next period and takes that step's maintenance slot. The slo
 or rewrite then moves to the next slot, and the scrub pointer holds (see
 `Reserved step and maintenance`_). A command completes within ``II + 12`` cycles of
 ``MEM_CMD``. A command to the active bank, or to the gain or golden frame table, is refused
-outside ``CONFIG``, and so is every command while a swap is pending or in progress.
+outside ``CONFIG``, and so is every command while a swap is pending or in progress. A
+command that is waiting when the tiles stop (a stop sync or a soft reset) completes once the
+tiles have stopped.
 
 Back end by bank
 ^^^^^^^^^^^^^^^^
@@ -1232,7 +1236,8 @@ Swap registers
      - WO
      -
      - Writing 1 to bit 0 requests a swap. Writing 1 to bit 1 clears the fault record. Both
-       act in ``S``, the clear first. Bits read 0.
+       act in ``S``, the clear first, and a clear meeting a new finding in one cycle leaves
+       the finding recorded. Bits read 0.
    * - ``0x0045``
      - ``SWAP_STATUS``
      - RO

@@ -28,8 +28,8 @@ array_cover: smtbmc yices
 tmr: read_slang -D SYNTHESIS -D FORMAL --top rp_formal_tmr rp_tmr_reg.sv rp_formal_tmr.sv
 tmr_bank: read_slang -D SYNTHESIS -D FORMAL -G WIDTH=1 -G RESET_VALUE=0 --top rp_formal_tmr rp_tmr_reg.sv rp_formal_tmr.sv
 tmr_model: prep -top rp_formal_tmr
-seq: read_slang -D SYNTHESIS -D FORMAL -D RP_FORMAL_SMALL_MEM --top rp_formal_seq rp_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_clk_gate.sv rp_latch.sv rp_latch_ram.sv rp_cfg_table.sv rp_fe_port.sv rp_sequencer.sv rp_egress.sv rp_uplink_fmt.sv rp_formal_seq.sv
-seq_cover: read_slang -D SYNTHESIS -D FORMAL -D RP_FORMAL_SMALL_MEM -D RP_COVER_QUIET_INIT --top rp_formal_seq rp_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_clk_gate.sv rp_latch.sv rp_latch_ram.sv rp_cfg_table.sv rp_fe_port.sv rp_sequencer.sv rp_egress.sv rp_uplink_fmt.sv rp_formal_seq.sv
+seq: read_slang -D SYNTHESIS -D FORMAL -D RP_FORMAL_SMALL_MEM --top rp_formal_seq rp_pkg.sv rp_reg_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_clk_gate.sv rp_latch.sv rp_latch_ram.sv rp_cfg_table.sv rp_fe_port.sv rp_sequencer.sv rp_egress.sv rp_uplink_fmt.sv rp_formal_seq.sv
+seq_cover: read_slang -D SYNTHESIS -D FORMAL -D RP_FORMAL_SMALL_MEM -D RP_COVER_QUIET_INIT --top rp_formal_seq rp_pkg.sv rp_reg_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_clk_gate.sv rp_latch.sv rp_latch_ram.sv rp_cfg_table.sv rp_fe_port.sv rp_sequencer.sv rp_egress.sv rp_uplink_fmt.sv rp_formal_seq.sv
 seq_model: prep -top rp_formal_seq
 array_model: read_slang -D SYNTHESIS -D FORMAL -D RP_FORMAL_SMALL_MEM --top rp_formal_array rp_pkg.sv rp_sched_pkg.sv rp_tmr_reg.sv rp_vote3.sv rp_secded_enc.sv rp_secded_dec.sv rp_ram_sp.sv rp_clk_gate.sv rp_tile_ctrl.sv rp_tile_maint.sv rp_tile_mem.sv rp_tile_switch.sv rp_tile_compute.sv rp_tile.sv rp_array.sv rp_formal_array.sv
 array_model: prep -top rp_formal_array
@@ -53,6 +53,7 @@ opt_clean
 [files]
 rtl/pkg/rp_pkg.sv
 rtl/pkg/rp_sched_pkg.sv
+rtl/pkg/rp_reg_pkg.sv
 rtl/common/rp_tmr_reg.sv
 rtl/common/rp_vote3.sv
 rtl/common/rp_secded_enc.sv

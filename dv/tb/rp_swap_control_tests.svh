@@ -48,8 +48,9 @@
 
       reload_bring_up(duration);
       boundary = 4 + (duration + 2 * cfg_ii) / cfg_ii;
+      // No strobe from the boundary on, because the block leaves RUN before it
       fork
-        u_fe.run(boundary + 2);
+        u_fe.run(boundary);
         begin
           // The pending swap lasts less than a period, far less than an I2C read, so its status
           // is read only after the cancel

@@ -213,11 +213,13 @@
           wait_until(slot(first_boundary + reload_prologue[1] + 3));
           reload_read_swap(status, refused, count);
           sb.check(status[SWAP_STATUS_TAKEN] && !status[SWAP_STATUS_PENDING] && !status[SWAP_STATUS_IN_PROGRESS] &&
-                   status[SWAP_STATUS_BANK] && !status[SWAP_STATUS_CANCELLED] && status[SWAP_STATUS_CLEAN] &&
-                   refused == 0 && count == 1,
+                   status[SWAP_STATUS_BANK] && !status[SWAP_STATUS_CANCELLED] && refused == 0 && count == 1,
                    $sformatf("after the first swap: SWAP_STATUS %b, SWAP_REFUSED %b, SWAP_COUNT %0d", status, refused,
                              count));
           check_bank_reads(1, "after the first swap");
+
+          // Bank 0 took its scorer writes less than a pass before, so the swap back waits for it
+          reload_wait_clean("bank 0 before the swap back");
 
           second_boundary = int'((cycle - armed_strobe) / cfg_ii) + 2 + (duration + 2 * cfg_ii) / cfg_ii;
           if ((second_boundary - first_boundary) % 2 == 1) second_boundary++;

@@ -21,7 +21,7 @@ module rp_core
     output logic          [       FE_W-1:0] o_raw_word,
     output logic          [            1:0] o_raw_idx,
     output logic                            o_soft_reset,
-    output logic          [            1:0] o_latent_signed,   // sign mode of each bank
+    output logic          [            1:0] o_latent_signed,     // sign mode of each bank
     output logic                            o_host_bank,
     output logic                            o_active_bank,
     output logic                            o_swap_busy,
@@ -41,151 +41,152 @@ module rp_core
   localparam int FAR_S_FIRST = LINK_S_FIRST - NEAR_LINKS;  // S links among the far links
 
   // CONFIGURATION
-  cfg_t                                        cfg;
-  bank_cfg_t  [           1:0]                 bank_cfg;
-  link_cfg_t  [           1:0][IN_LINKS-1:0]   link_cfg;
-  seq_state_e                                  state;
-  logic       [           1:0][SIGNATURE_W-1:0] signature;
-  logic       [           1:0]                 cfg_bank_wr;
+  cfg_t                                          cfg;
+  bank_cfg_t  [            1:0]                  bank_cfg;
+  link_cfg_t  [            1:0][   IN_LINKS-1:0] link_cfg;
+  seq_state_e                                    state;
+  logic       [            1:0][SIGNATURE_W-1:0] signature;
+  logic       [            1:0]                  cfg_bank_wr;
 
   // SWAP
-  logic                         active_bank;
-  mem_addr_t                    swap_base;
-  logic                         bank_fits;
-  logic                         swap_busy;
-  logic                         swap_refused;
-  reg_data_t                    swap_rdata;
-  logic                         swap_rhit;
-  logic                         swap_req;
-  logic                         swap_fault_clr;
-  logic       [            1:0] mem_bank_wr;
-  logic                         period_start;
-  logic                         seq_start;
-  logic                         tiles_stop;
-  logic                         scrub_advance;
-  logic                         swap_tmr_mismatch;
+  logic                                          active_bank;
+  mem_addr_t                                     swap_base;
+  logic                                          bank_fits;
+  logic                                          swap_busy;
+  logic                                          swap_refused;
+  reg_data_t                                     swap_rdata;
+  logic                                          swap_rhit;
+  logic                                          swap_req;
+  logic                                          swap_fault_clr;
+  logic       [            1:0]                  mem_bank_wr;
+  logic                                          mem_busy;
+  logic                                          period_start;
+  logic                                          seq_start;
+  logic                                          tiles_stop;
+  logic                                          scrub_advance;
+  logic                                          swap_tmr_mismatch;
 
   // FRONT END TO SEQUENCER
-  logic                         accept;
-  tag_t                         accept_tag;
-  logic                         tag_gap;
-  logic                         missing;
-  logic                         strobe;
-  logic                         inframe;
-  logic                         dropped;
-  logic                         expect_strobe;
-  logic                         golden_slot;
-  logic                         displaced;
+  logic                                          accept;
+  tag_t                                          accept_tag;
+  logic                                          tag_gap;
+  logic                                          missing;
+  logic                                          strobe;
+  logic                                          inframe;
+  logic                                          dropped;
+  logic                                          expect_strobe;
+  logic                                          golden_slot;
+  logic                                          displaced;
 
   // EDGE AND EGRESS LINKS
-  logic       [   IN_LINKS-1:0] edge_valid;
-  link_t      [   IN_LINKS-1:0] edge_data;
-  logic       [  FAR_LINKS-1:0] far_valid;
-  link_t      [  FAR_LINKS-1:0] far_data;
-  logic       [       ROWS-1:0] egress_valid;
-  link_t      [       ROWS-1:0] egress_data;
+  logic       [   IN_LINKS-1:0]                  edge_valid;
+  link_t      [   IN_LINKS-1:0]                  edge_data;
+  logic       [  FAR_LINKS-1:0]                  far_valid;
+  link_t      [  FAR_LINKS-1:0]                  far_data;
+  logic       [       ROWS-1:0]                  egress_valid;
+  link_t      [       ROWS-1:0]                  egress_data;
 
   // SYNC AND TOKENS
-  tmr_bit_t                     sync_start;
-  tmr_bit_t                     sync_stop;
-  tmr_bit_t                     sync_period;
-  maint_t     [            2:0] sync_maint;
-  mem_addr_t  [            2:0] sync_base;
-  tmr_bit_t                     maint_armed;
-  tmr_bit_t                     mem_req;
-  logic       [            1:0] eg_cap;
-  logic                         tok_rd;
-  token_t                       token;
+  tmr_bit_t                                      sync_start;
+  tmr_bit_t                                      sync_stop;
+  tmr_bit_t                                      sync_period;
+  maint_t     [            2:0]                  sync_maint;
+  mem_addr_t  [            2:0]                  sync_base;
+  tmr_bit_t                                      maint_armed;
+  tmr_bit_t                                      mem_req;
+  logic       [            1:0]                  eg_cap;
+  logic                                          tok_rd;
+  token_t                                        token;
 
   // ARRAY EVENTS
-  logic                         array_alarm;
-  logic                         array_exec_ce;
-  logic                         array_scrub_ce;
-  logic                         array_scrub_ue;
-  mem_addr_t                    array_scrub_ue_addr;
-  logic                         array_scrub_ue_mem;
-  logic       [  TILE_ID_W-1:0] array_scrub_ue_tile;
-  logic                         array_stuck;
-  logic                         array_lockstep_err;
-  logic                         array_tmr_mismatch;
-  logic                         init_done;
-  logic                         array_running;
+  logic                                          array_alarm;
+  logic                                          array_exec_ce;
+  logic                                          array_scrub_ce;
+  logic                                          array_scrub_ue;
+  mem_addr_t                                     array_scrub_ue_addr;
+  logic                                          array_scrub_ue_mem;
+  logic       [  TILE_ID_W-1:0]                  array_scrub_ue_tile;
+  logic                                          array_stuck;
+  logic                                          array_lockstep_err;
+  logic                                          array_tmr_mismatch;
+  logic                                          init_done;
+  logic                                          array_running;
 
   // MEMORY ACCESS
-  mem_cmd_t   [            2:0] mem_cmd;  // three copies
-  logic       [      MEM_W-1:0] mem_wdata;
-  logic                         mem_done;
-  logic                         mem_refused;
-  logic       [      MEM_W-1:0] mem_rdata;
-  logic                         mem_ce;
-  logic                         mem_ue;
-  logic                         mem_allow;
+  mem_cmd_t   [            2:0]                  mem_cmd;  // three copies
+  logic       [      MEM_W-1:0]                  mem_wdata;
+  logic                                          mem_done;
+  logic                                          mem_refused;
+  logic       [      MEM_W-1:0]                  mem_rdata;
+  logic                                          mem_ce;
+  logic                                          mem_ue;
+  logic                                          mem_allow;
 
   // GAIN TABLE ACCESS
-  logic                         gain_we;
-  logic                         gain_rd;
-  logic       [            1:0] gain_idx;
-  logic       [GAIN_WORD_W-1:0] gain_wdata;
-  logic                         gain_rdone;
-  logic       [GAIN_WORD_W-1:0] gain_rdata;
-  logic                         gain_ce;
-  logic                         gain_ue;
+  logic                                          gain_we;
+  logic                                          gain_rd;
+  logic       [            1:0]                  gain_idx;
+  logic       [GAIN_WORD_W-1:0]                  gain_wdata;
+  logic                                          gain_rdone;
+  logic       [GAIN_WORD_W-1:0]                  gain_rdata;
+  logic                                          gain_ce;
+  logic                                          gain_ue;
 
   // GOLDEN FRAME
-  logic                         golden_we;
-  logic                         golden_rd;
-  logic       [            1:0] golden_idx;
-  logic       [       FE_W-1:0] golden_wdata;
-  logic                         golden_rdone;
-  logic       [       FE_W-1:0] golden_rdata;
-  logic                         golden_ce;
-  logic                         golden_ue;
-  logic                         golden_take;
-  logic       [       FE_W-1:0] golden_word;
+  logic                                          golden_we;
+  logic                                          golden_rd;
+  logic       [            1:0]                  golden_idx;
+  logic       [       FE_W-1:0]                  golden_wdata;
+  logic                                          golden_rdone;
+  logic       [       FE_W-1:0]                  golden_rdata;
+  logic                                          golden_ce;
+  logic                                          golden_ue;
+  logic                                          golden_take;
+  logic       [       FE_W-1:0]                  golden_word;
 
   // SELF-TEST
-  logic                         selftest_cmd;
-  logic                         selftest_refused;
-  logic                         selftest_refused_sticky;
-  logic                         selftest_refused_clr;
-  logic                         selftest_pass;
-  logic                         selftest_fail;
-  reg_data_t                    selftest_rdata;
-  logic                         selftest_rhit;
+  logic                                          selftest_cmd;
+  logic                                          selftest_refused;
+  logic                                          selftest_refused_sticky;
+  logic                                          selftest_refused_clr;
+  logic                                          selftest_pass;
+  logic                                          selftest_fail;
+  reg_data_t                                     selftest_rdata;
+  logic                                          selftest_rhit;
 
   // HOST BUS
-  logic                         bus_wr;
-  logic                         bus_rd;
-  reg_addr_t                    bus_addr;
-  reg_data_t                    bus_wdata;
-  reg_data_t                    bus_rdata;
-  logic                         bus_ready;
-  logic                         reg_wr;
-  logic                         reg_rd;
-  reg_addr_t                    reg_addr;
-  reg_data_t                    reg_wdata;
-  reg_data_t                    cfg_rdata;
-  logic                         cfg_rhit;
-  reg_data_t                    mon_rdata;
-  logic                         mon_rhit;
-  logic                         cfg_refused;
-  logic                         refused_sticky;
-  logic                         alarm_clr;
-  logic                         refused_clr;
-  logic                         stuck_sticky;
-  logic                         stuck_clr;
-  logic                         soft_reset;
-  logic                         var_sel;
+  logic                                          bus_wr;
+  logic                                          bus_rd;
+  reg_addr_t                                     bus_addr;
+  reg_data_t                                     bus_wdata;
+  reg_data_t                                     bus_rdata;
+  logic                                          bus_ready;
+  logic                                          reg_wr;
+  logic                                          reg_rd;
+  reg_addr_t                                     reg_addr;
+  reg_data_t                                     reg_wdata;
+  reg_data_t                                     cfg_rdata;
+  logic                                          cfg_rhit;
+  reg_data_t                                     mon_rdata;
+  logic                                          mon_rhit;
+  logic                                          cfg_refused;
+  logic                                          refused_sticky;
+  logic                                          alarm_clr;
+  logic                                          refused_clr;
+  logic                                          stuck_sticky;
+  logic                                          stuck_clr;
+  logic                                          soft_reset;
+  logic                                          var_sel;
 
   // PROTECTION EVENTS
-  logic                         fe_tmr_mismatch;
-  logic                         seq_tmr_mismatch;
-  logic                         cfg_tmr_mismatch;
-  logic                         i2c_tmr_mismatch;
-  logic                         regs_tmr_mismatch;
-  logic                         selftest_tmr_mismatch;
-  logic                         egress_tmr_mismatch;
-  logic                         core_tmr_mismatch;
+  logic                                          fe_tmr_mismatch;
+  logic                                          seq_tmr_mismatch;
+  logic                                          cfg_tmr_mismatch;
+  logic                                          i2c_tmr_mismatch;
+  logic                                          regs_tmr_mismatch;
+  logic                                          selftest_tmr_mismatch;
+  logic                                          egress_tmr_mismatch;
+  logic                                          core_tmr_mismatch;
 
   // SLOW CONTROL
   rp_i2c_target u_i2c_target (
@@ -225,6 +226,7 @@ module rp_core
       .o_swap_req               (swap_req),
       .o_swap_fault_clr         (swap_fault_clr),
       .o_mem_bank_wr            (mem_bank_wr),
+      .o_mem_busy               (mem_busy),
       .o_reg_wr                 (reg_wr),
       .o_reg_rd                 (reg_rd),
       .o_reg_addr               (reg_addr),
@@ -274,15 +276,15 @@ module rp_core
   );
 
   // VARIANT REGISTER BUS
-  assign var_sel         = (reg_addr >= ADDR_VAR_FIRST) && (reg_addr <= ADDR_VAR_LAST);
-  assign o_var_wr        = reg_wr & var_sel;
-  assign o_var_rd        = reg_rd & var_sel;
-  assign o_var_addr      = reg_addr;
-  assign o_var_wdata     = reg_wdata;
-  assign o_soft_reset    = soft_reset;
-  assign o_host_bank     = cfg.host_bank;
-  assign o_active_bank   = active_bank;
-  assign o_swap_busy     = swap_busy;
+  assign var_sel       = (reg_addr >= ADDR_VAR_FIRST) && (reg_addr <= ADDR_VAR_LAST);
+  assign o_var_wr      = reg_wr & var_sel;
+  assign o_var_rd      = reg_rd & var_sel;
+  assign o_var_addr    = reg_addr;
+  assign o_var_wdata   = reg_wdata;
+  assign o_soft_reset  = soft_reset;
+  assign o_host_bank   = cfg.host_bank;
+  assign o_active_bank = active_bank;
+  assign o_swap_busy   = swap_busy;
 
   for (genvar b = 0; b < MEM_BANKS; b++) begin : g_sign
     assign o_latent_signed[b] = bank_cfg[b].latent_signed;
@@ -332,6 +334,7 @@ module rp_core
       .i_swap_req     (swap_req),
       .i_fault_clr    (swap_fault_clr),
       .i_bank_wr      (cfg_bank_wr | mem_bank_wr | i_var_bank_wr),
+      .i_mem_busy     (mem_busy),
       .o_bank         (active_bank),
       .o_base         (swap_base),
       .o_bank_fits    (bank_fits),
@@ -523,39 +526,39 @@ module rp_core
   rp_sequencer #(
       .II_MIN(II_MIN)
   ) u_sequencer (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_soft_reset  (soft_reset),
-      .i_cfg         (cfg),
-      .i_bank_cfg    (bank_cfg),
-      .i_bank        (active_bank),
-      .i_base        (swap_base),
-      .i_bank_fits   (bank_fits),
-      .i_strobe      (strobe),
-      .i_accept      (accept),
-      .i_tag         (accept_tag),
-      .i_tag_gap     (tag_gap),
-      .i_selftest    (golden_slot),
-      .i_inframe     (inframe),
-      .i_alarm       (array_alarm),
-      .i_mem_req     (mem_req),
-      .i_maint_armed (maint_armed),
-      .o_state       (state),
-      .o_expect      (expect_strobe),
-      .o_period_start(period_start),
-      .o_start       (seq_start),
-      .o_tiles_stop  (tiles_stop),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_soft_reset   (soft_reset),
+      .i_cfg          (cfg),
+      .i_bank_cfg     (bank_cfg),
+      .i_bank         (active_bank),
+      .i_base         (swap_base),
+      .i_bank_fits    (bank_fits),
+      .i_strobe       (strobe),
+      .i_accept       (accept),
+      .i_tag          (accept_tag),
+      .i_tag_gap      (tag_gap),
+      .i_selftest     (golden_slot),
+      .i_inframe      (inframe),
+      .i_alarm        (array_alarm),
+      .i_mem_req      (mem_req),
+      .i_maint_armed  (maint_armed),
+      .o_state        (state),
+      .o_expect       (expect_strobe),
+      .o_period_start (period_start),
+      .o_start        (seq_start),
+      .o_tiles_stop   (tiles_stop),
       .o_scrub_advance(scrub_advance),
-      .o_sync_start  (sync_start),
-      .o_sync_stop   (sync_stop),
-      .o_sync_period (sync_period),
-      .o_sync_maint  (sync_maint),
-      .o_sync_base   (sync_base),
-      .o_eg_cap      (eg_cap),
-      .o_tok_rd      (tok_rd),
-      .o_token       (token),
-      .o_mem_allow   (mem_allow),
-      .o_tmr_mismatch(seq_tmr_mismatch)
+      .o_sync_start   (sync_start),
+      .o_sync_stop    (sync_stop),
+      .o_sync_period  (sync_period),
+      .o_sync_maint   (sync_maint),
+      .o_sync_base    (sync_base),
+      .o_eg_cap       (eg_cap),
+      .o_tok_rd       (tok_rd),
+      .o_token        (token),
+      .o_mem_allow    (mem_allow),
+      .o_tmr_mismatch (seq_tmr_mismatch)
   );
 
   // ARRAY
@@ -564,38 +567,38 @@ module rp_core
       .COLS  (COLS),
       .II_MIN(II_MIN)
   ) u_array (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_edge_valid  (edge_valid),
-      .i_edge_data   (edge_data),
-      .o_egress_valid(egress_valid),
-      .o_egress_data (egress_data),
-      .i_sync_start  (sync_start),
-      .i_sync_stop   (sync_stop),
-      .i_sync_period (sync_period),
-      .i_sync_maint  (sync_maint),
-      .i_sync_base   (sync_base),
-      .i_ii          (cfg.ii),
-      .i_mem_cmd     (mem_cmd),
-      .i_mem_wdata   (mem_wdata),
-      .o_mem_done    (mem_done),
-      .o_mem_refused (mem_refused),
-      .o_mem_rdata   (mem_rdata),
-      .o_mem_ce      (mem_ce),
-      .o_mem_ue      (mem_ue),
-      .o_alarm       (array_alarm),
-      .o_exec_ce     (array_exec_ce),
-      .o_scrub_ce    (array_scrub_ce),
-      .o_scrub_ue    (array_scrub_ue),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_edge_valid   (edge_valid),
+      .i_edge_data    (edge_data),
+      .o_egress_valid (egress_valid),
+      .o_egress_data  (egress_data),
+      .i_sync_start   (sync_start),
+      .i_sync_stop    (sync_stop),
+      .i_sync_period  (sync_period),
+      .i_sync_maint   (sync_maint),
+      .i_sync_base    (sync_base),
+      .i_ii           (cfg.ii),
+      .i_mem_cmd      (mem_cmd),
+      .i_mem_wdata    (mem_wdata),
+      .o_mem_done     (mem_done),
+      .o_mem_refused  (mem_refused),
+      .o_mem_rdata    (mem_rdata),
+      .o_mem_ce       (mem_ce),
+      .o_mem_ue       (mem_ue),
+      .o_alarm        (array_alarm),
+      .o_exec_ce      (array_exec_ce),
+      .o_scrub_ce     (array_scrub_ce),
+      .o_scrub_ue     (array_scrub_ue),
       .o_scrub_ue_addr(array_scrub_ue_addr),
-      .o_scrub_ue_mem(array_scrub_ue_mem),
+      .o_scrub_ue_mem (array_scrub_ue_mem),
       .o_scrub_ue_tile(array_scrub_ue_tile),
-      .o_stuck       (array_stuck),
-      .o_lockstep_err(array_lockstep_err),
-      .o_maint_armed (maint_armed),
-      .o_mem_req     (mem_req),
-      .o_tmr_mismatch(array_tmr_mismatch),
-      .o_running     (array_running)
+      .o_stuck        (array_stuck),
+      .o_lockstep_err (array_lockstep_err),
+      .o_maint_armed  (maint_armed),
+      .o_mem_req      (mem_req),
+      .o_tmr_mismatch (array_tmr_mismatch),
+      .o_running      (array_running)
   );
 
   // EGRESS

@@ -47,6 +47,7 @@ module rp_regfile
     output logic                         o_swap_req,
     output logic                         o_swap_fault_clr,
     output logic       [            1:0] o_mem_bank_wr,
+    output logic                         o_mem_busy,
     output mem_cmd_t   [            2:0] o_mem_cmd,
     output logic       [      MEM_W-1:0] o_mem_wdata,
     input  logic                         i_mem_done,
@@ -428,6 +429,7 @@ module rp_regfile
 
   assign resp_refused = i_mem_refused & ((ctl.kind == MEM_KIND_SCHED) | (ctl.kind == MEM_KIND_WGT));
   assign timed_out = ctl.busy && (ctl.timer == TIMER_W'(MEM_TIMEOUT));
+  assign o_mem_busy = ctl.busy;
   assign load_rdata = ctl.busy & ctl.read_pending & resp_done;
 
   always_comb begin

@@ -25,6 +25,7 @@ module rp_swap_ctrl
     input  logic                       i_swap_req,       // SWAP bit 0, strobe in S
     input  logic                       i_fault_clr,      // SWAP bit 1, strobe in S
     input  logic       [          1:0] i_bank_wr,        // host write to bank b
+    input  logic                       i_mem_busy,       // a host memory command in progress
     output logic                       o_bank,
     output mem_addr_t                  o_base,           // base of the period starting now
     output logic                       o_bank_fits,
@@ -320,7 +321,7 @@ module rp_swap_ctrl
   always_comb begin
     reasons                         = '0;
     reasons[SWAP_REFUSED_NOT_RUN]   = ~running;
-    reasons[SWAP_REFUSED_BUSY]      = busy;
+    reasons[SWAP_REFUSED_BUSY]      = busy | i_mem_busy;
     reasons[SWAP_REFUSED_SOURCE]    = checks[CHECK_SOURCE];
     reasons[SWAP_REFUSED_SHORT]     = checks[CHECK_SHORT];
     reasons[SWAP_REFUSED_FIT]       = checks[CHECK_FIT];

@@ -178,6 +178,7 @@ module tb_fe_seq;
       .i_swap_req     (1'b0),
       .i_fault_clr    (1'b0),
       .i_bank_wr      (2'b00),
+      .i_mem_busy     (1'b0),
       .o_bank         (bank),
       .o_base         (base),
       .o_bank_fits    (bank_fits),

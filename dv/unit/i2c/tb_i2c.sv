@@ -64,6 +64,7 @@ module tb_i2c;
   logic swap_req;
   logic swap_fault_clr;
   logic [1:0] mem_bank_wr;
+  logic mem_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   mem_addr_t swap_base;
   logic swap_fits;
@@ -173,6 +174,7 @@ module tb_i2c;
       .o_swap_req               (swap_req),
       .o_swap_fault_clr         (swap_fault_clr),
       .o_mem_bank_wr            (mem_bank_wr),
+      .o_mem_busy               (mem_busy),
       .o_mem_cmd                (mem_cmd),
       .o_mem_wdata              (mem_wdata),
       .i_mem_done               (mem_done),
@@ -241,6 +243,7 @@ module tb_i2c;
       .i_swap_req     (swap_req),
       .i_fault_clr    (swap_fault_clr),
       .i_bank_wr      (cfg_bank_wr | mem_bank_wr),
+      .i_mem_busy     (mem_busy),
       .o_bank         (active_bank),
       .o_base         (swap_base),
       .o_bank_fits    (swap_fits),

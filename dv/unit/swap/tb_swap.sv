@@ -111,6 +111,7 @@ module tb_swap;
       .i_swap_req     (swap_req),
       .i_fault_clr    (fault_clr),
       .i_bank_wr      (bank_wr),
+      .i_mem_busy     (1'b0),
       .o_bank         (bank),
       .o_base         (base),
       .o_bank_fits    (bank_fits),
