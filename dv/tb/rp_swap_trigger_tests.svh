@@ -166,6 +166,7 @@
       int first_boundary;
       int second_boundary;
       int frames;
+      int missing;
       byte unsigned status;
       byte unsigned refused;
       byte unsigned count;
@@ -236,6 +237,10 @@
       join_any
       wait (traffic_stop);
       wait (u_fe.requested == 0);
+
+      // The block stays in RUN while the readout drains, so every slot after the last strobe
+      // counts in MISSING. The count is taken before the first of them.
+      missing = bd_counter(CNT_MISSING);
       drain();
       frames = u_fe.frames - frames;
       reload_checking = 0;
@@ -255,8 +260,7 @@
       sb.check(reload_count_at_boundary.size() == 2 && reload_count_at_boundary[0] == 2 && reload_count_at_boundary[1] == 1,
                $sformatf("prescale counts %p at the boundaries, expected 2 and 1", reload_count_at_boundary));
       sb.check(tsb.flag_count[FLAG_INVALID] == 0 && tsb.flag_count[FLAG_ECC] == 0 && bd_counter(CNT_DROPPED) == 0 &&
-               bd_counter(CNT_MISSING) == 0,
+               missing == 0,
                $sformatf("invalid %0d, ECC %0d, DROPPED %0d, MISSING %0d around the swaps, expected 0",
-                         tsb.flag_count[FLAG_INVALID], tsb.flag_count[FLAG_ECC], bd_counter(CNT_DROPPED),
-                         bd_counter(CNT_MISSING)));
+                         tsb.flag_count[FLAG_INVALID], tsb.flag_count[FLAG_ECC], bd_counter(CNT_DROPPED), missing));
     endtask
