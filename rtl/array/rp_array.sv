@@ -330,46 +330,32 @@ module rp_array
     end
   end
 
-  // ARMED REWRITES
-  // Each copy of the armed flags is ORed over the tiles and registered on its own, so the
-  // sequencer votes three independent copies.
+  // ARMED REWRITES AND COMMANDS IN THE SLOT
+  // Each copy of the armed and wait flags is ORed over the tiles and registered on its own, so
+  // the sequencer votes three independent copies. A command at the array input takes the port
+  // of a slot at its sync, as in a stopped array. A command waiting in a running tile takes the
+  // slot's own cycle, and the tile says so one cycle ahead.
   tmr_bit_t armed_any;
   tmr_bit_t armed_r;
-
-  always_comb begin
-    armed_any = '0;
-    for (int t = 0; t < TILE_COUNT; t++) begin
-      armed_any |= tile_armed[t];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      armed_r <= '0;
-    end else begin
-      armed_r <= armed_any;
-    end
-  end
-
-  // COMMANDS IN THE SLOT
-  // A command at the array input takes the port of a slot at its sync, as in a stopped array.
-  // A command waiting in a running tile takes the slot's own cycle; the tile says so one cycle
-  // ahead, and the copies are ORed and registered here like the armed flags.
   tmr_bit_t wait_any;
   tmr_bit_t wait_r;
 
   always_comb begin
-    wait_any = '0;
+    armed_any = '0;
+    wait_any  = '0;
     for (int t = 0; t < TILE_COUNT; t++) begin
+      armed_any |= tile_armed[t];
       wait_any |= tile_mem_wait[t];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wait_r <= '0;
+      armed_r <= '0;
+      wait_r  <= '0;
     end else begin
-      wait_r <= wait_any;
+      armed_r <= armed_any;
+      wait_r  <= wait_any;
     end
   end
 

@@ -27,9 +27,17 @@ reads accepted raw frames out on a 16-bit port.
   accumulators), a five-port registered crossbar per tile with 16-bit links, and a
   schedule of up to 64 steps a period, issued two cycles ahead from a registered SRAM
   codeword.
-- Two program banks in every tile: the schedule and weight memories hold 256 words, 128 for
-  each bank, and `BANK` selects in `CONFIG` the bank that runs. The sequencer sends the
-  bank's base with the period syncs in three copies, and every tile reads base plus step.
+- Hitless reload through a shadow bank. The schedule and weight memories of every tile hold
+  256 words, 128 for each of two banks, and every network setting (`EGRESS_*`, `LINK_CFG`,
+  the sign mode, `SIGNATURE`, `PROLOGUE`, `KERNEL_ID`, `SOURCE_ID` and the scorer registers)
+  has a copy per bank, addressed through `HOST_BANK`. While the array runs one bank, the host
+  loads the other over I2C (memory commands take the reserved step) and writes `SWAP`. The
+  swap is taken at a period boundary, the base steps through the new bank's prologue to its
+  kernel, and every frame is timed, flagged, scored and sent by its own bank, with the bank
+  in the uplink and readout headers. A swap is refused, with a bit for each reason, when the
+  prologue was built from another kernel or is too short, the bank does not fit, the frames
+  would come closer than 16 cycles, or the shadow bank has not had a clean scrub pass since
+  its last write. `BANK` still selects the bank directly in `CONFIG`.
 - Group accumulation of each four-lane group into a capture register, a partner-partial
   add, a two-stage requantizer (12-bit multiplier, shift 0 to 31, round half to even, ReLU
   or signed saturation), and a four-word output buffer that the crossbar reads.
@@ -62,17 +70,18 @@ table. Software sees the register map through `sw/rp_regs.h`.
 
 ## Release state
 
-Release 1.0 is commit 5bd4e56. This tree adds the program banks of the tile memories, the
-first part of the hitless reload of the requirements' later work. The swap while running,
-its prologue and the banked network settings are not built yet (known issues), so this tree
-is not a release.
+Release 1.0 is commit 5bd4e56. This tree adds the hitless reload through a shadow bank, the
+first item of the requirements' later work, with its top-level tests on both variants. Its
+closure (cover points for the swap, new mutant rows, synthesis, the layout of the changed
+units and the gate-level runs) has not been done, and some of its tests are not built
+(known issues), so this tree is not a release.
 
-Rows marked *this tree* were measured again on the RTL of this tree (the `make test` runs of
-the program banks and of the class-based testbenches, the CI run and the layouts run on
-c5a23e4, whose RTL is that of this tree). The other figures are those of release 1.0, from
+Rows marked *this tree* were measured on the RTL of this tree by `make test`, `make formal`
+and the CI run. Rows marked *1.0 RTL* were measured on c5a23e4, whose RTL is release 1.0
+with the program banks, before the swap. The other figures are those of release 1.0, from
 commit 3cabe64, with the synthesis and gate-level runs on ff0f062 and the layouts on the
-commits of the layout table. They were not run again for the 256-word memories, and the
-known issues say which of them the banks change.
+commits of the layout table. Synthesis and layout were not run on the RTL of this tree, and
+the known issues say which figures the swap changes.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
@@ -142,8 +151,10 @@ the taps. Every mapping passes the booking checker and runs bit-exact on a cycle
 simulator written from the specification before it is committed. Expected latents, scores,
 decisions and readout contents come from the C reference model in `dv/model/`. For the
 hitless reload, the mapper also builds the prologue of a network change and the image of a
-bank, the simulator runs frames across the change, and the C model holds a network and
-scorer settings per bank. These are ahead of the RTL, whose swap is not built yet.
+bank with every banked setting and both IDs (the kernel ID is a CRC-8 of the kernel's
+codewords), the simulator runs frames across the change, and the C model holds a network,
+scorer settings and egress timing per bank and gives every frame by its bank.
+`dv/mapper/gen_swap_cases.py` writes the swap cases of the top-level tests.
 
 ### Layout
 
@@ -228,25 +239,50 @@ their timing is a figure before placement only.
 
 ## Known issues
 
-- Hitless reload: the program banks, the base in the tile read and `BANK` are built, but the
-  swap while running, the prologue, the banked network settings and the shadow-bank host
-  access in the reserved step are not. The network settings (`EGRESS_PERIODS`,
-  `EGRESS_STEP`, `LINK_CFG`, `CTRL` bit 1, `SIGNATURE` and the scorer registers) are held
-  once, so a change of `BANK` in `CONFIG` must be followed by the settings of that bank's
-  network (`top_bank_select`, `trig_bank_select`). Memory commands are accepted in
-  `CONFIG` only, as before. The mapper's prologue and bank image and the model's banks are
-  checked by the mapper tests and the model's self-check only. The model does not place the
-  bank bit in the uplink header or the readout packet, whose position is not specified yet,
-  and the mapper's simulator loads the new bank at the boundary at once.
-- Layout and synthesis after the program banks: eleven units were laid out again from this
-  tree and pass (the tile, `rp_sequencer`, `rp_cfg_store`, `rp_regfile`, `rp_edge_reg`,
-  `rp_i2c_target`, `rp_egress`, `rp_uplink_fmt`, `rp_upset_mon`, `rp_selftest`,
-  `rp_scorer`). `rp_fe_port` and `rp_raw_pipe` were not run again to the end, so
-  `make pnr` is not shown clean on this tree; their rows are from earlier commits, and
-  `syn/pnr_report.py` fails on them because the package changed. `make synth`,
-  `make synth-trigger`, `make synth-tile` and the gate-level runs were not run again, so
-  their rows, the area rows and the macro count are those of release 1.0, with 64x64 tile
-  macros.
+- Hitless reload, tests not built: at the top level, a pending swap cancelled by a soft
+  reset, a soft reset or a configure request during the prologue, an ECC alarm during the
+  prologue flagging frames of both banks, and a self-test in the first period after the
+  boundary. The unit test `swap` covers the cancel by a soft reset and the end of a swap at a
+  stop of the tiles, and `fe_port` the self-test signature of each bank. A pending swap lasts
+  less than a period and a swap in progress at most nine periods, both far shorter than one
+  I2C access, so the top-level tests clear `CTRL.RUN` by backdoor to meet them, and refusal
+  bit 1 and the pending and in-progress bits are checked in the `swap` unit test only. The
+  half of refusal bit 4 for an `EGRESS_STEP` above II-3 cannot be reached, because the write
+  range check refuses such a value first.
+- Hitless reload, not built: the upset campaigns on a run that swaps every 64 frames; the
+  formal proofs of the swap (the sequencer harness ties bank 0 and base 0, so lockstep and the
+  single-upset property do not cover the base steps and the bank bit); cover points for the
+  swap; and upsets of the new banked registers (bank 1, `PROLOGUE`, the IDs, `HOST_BANK`) in
+  the targeted TMR upset list of the benches, which the `cfg` unit test upsets instead. The
+  full campaigns draw the new flops by class from the regenerated flop lists, but with no
+  swap running.
+- Hitless reload, limits: the gain and mask table has one copy, so two networks that need
+  different gains cannot be swapped without a glitch, as the architecture intends. The
+  mapper's check of frame order (old egress + 1 < II + new egress) is looser than the block's
+  refusal of an egress more than II-16 cycles earlier, so the mapper can write a change that
+  the block refuses. The mapper's array simulator takes the gain table of each
+  configuration at a change, which the one-copy table does not. The swap checks are
+  registered a cycle ahead, which relies on host writes being many cycles apart, as they are
+  over I2C.
+- Hitless reload, weaknesses found by reading: a host command that waits in a tile for a
+  slot that never comes (a sequencer failure) times out in the register file after 127
+  cycles, and could still run later. The frame's bank in the egress frame register, the
+  self-test's compared bank and the array's fault address, memory and tile outputs are
+  single flops, treated as data like the tag. The tile's read of step 0 now takes its base
+  from the input copies of the sync through a vote, the wait flags of the tiles are ORed into
+  the sequencer's slot request, and the sequencer selects a capture and a read through an
+  8-to-1 multiplexer of token bank bits; none of these paths has been through synthesis
+  timing. A backdoor write of a setting switches the design's assertions off for two edges,
+  because the store's assertions cannot tell it from an upset.
+- Synthesis and layout after the swap: `make synth`, `make synth-trigger`, `make synth-tile`,
+  the gate-level runs and the layouts were not run on the RTL of this tree. Every layout
+  unit but `rp_edge_reg`, `rp_i2c_target` and `rp_upset_mon` changed (the tile, the front
+  end, the sequencer with the new swap unit beside it, the store, the register file, the
+  self-test, the egress, the formatter, the scorer and the raw-frame pipeline), so
+  `syn/pnr_report.py` fails on their rows, and the swap unit is not a layout unit yet. The
+  store grows from about 249 to 591 flops and the scorer by about 840. The area rows, the TMR
+  counts and the macro count are those of release 1.0, with 64x64 tile macros. The layout
+  rows are those of the 1.0 RTL; `rp_fe_port` and `rp_raw_pipe` were not laid out again on it.
 - The first scrub of the gain and golden tables comes 256 cycles after reset, which is now
   where `INIT` ends. A backdoor write of a table word in the cycle of a scrub write-back is
   overwritten by it, because the table writes every word it reads back through its write
