@@ -624,8 +624,8 @@ base copy bits.
      - unbounded
    * - ``tmr_bank``
      - ``rp_tmr_reg``, 1 bit, reset value 0
-     - As ``tmr``, for the width and reset value of the ``BANK`` register in
-       ``rp_cfg_store``.
+     - As ``tmr``, for the width and reset value of the active bank register in
+       ``rp_swap_ctrl``.
      - ``abc pdr``
      - unbounded
    * - ``seq``
@@ -641,7 +641,8 @@ base copy bits.
        legal ``EGRESS_PERIODS`` and ``EGRESS_STEP``, for any armed flags and memory request
        copies at the maintenance inputs, and with hard and soft resets at any time.
      - k-induction, ``smtbmc yices``
-     - unbounded (induction length 8)
+     - unbounded (induction length 8). The harness drives the swap inputs with bank 0,
+       base 0 and the same egress timing for both banks, so the swap is not in this proof
    * - ``seq_cover``
      - as ``seq``
      - A frame in flight during an upset of the sequencer phase counter leaves, and a frame
@@ -659,8 +660,8 @@ base copy bits.
        of the tiles or in any sync or base copy from the sequencer. The sync source starts
        at any time, sends a period sync at every phase 0 and stops at any phase. The bank
        is free, but it is written only while the array is stopped and never in the cycle
-       before a start, so the base moves at least a cycle ahead of the start sync as it does
-       in the sequencer. The maintenance source
+       before a start, as ``BANK`` is in ``CONFIG``. Every running period sync may carry any
+       new base with it, as the prologue steps of a swap do. The maintenance source
        gives a slot in the last phase of every running period and, while stopped, in any
        cycle without a start, with at least three cycles without a slot after each one and
        a free arm flag and address. All input links are free. Reset may come at any time.
@@ -684,9 +685,9 @@ frame is presented in phase 1. These hold at II 8 only, because the phase and pe
 compared with slices of the age.
 
 The target runs as many tasks at a time as the machine has cores, longest first. With two
-tasks at a time, on a machine also busy with a simulation build, the whole target took 91 s.
-The tasks took 72 s (``array``), 65 s (``array_cover``), 27 s (``seq_cover``), 16 s
-(``seq``) and 1 s each (``tmr`` and ``tmr_bank``). Every task must stay under the 600 s
+tasks at a time, on a machine also busy with simulation builds and a layout, the tasks took
+67 s (``array``), 60 s (``array_cover``), 21 s (``seq_cover``), 19 s (``seq``) and 1 s each
+(``tmr`` and ``tmr_bank``). Every task must stay under the 600 s
 limit of ``scripts/formal.sh``.
 
 What the proofs leave out:
@@ -1004,6 +1005,13 @@ cover points and the watchdog stay in the module.
 Not covered
 -----------
 
+* At the top level, a pending swap cancelled by a soft reset, a soft reset or configure
+  request during the prologue, an ECC alarm during the prologue and a self-test in the first
+  period after the boundary. The ``swap`` unit test covers the soft-reset cancel and the end
+  of a swap at a tile stop, and ``fe_port`` the signature of each bank.
+* Upset campaigns on a run that swaps between two networks, cover points for the swap, and
+  formal proofs of the base steps and the bank bit (the sequencer harness ties bank 0 and
+  base 0).
 * A full network at II 16 with the largest egress offset. The held case of
   ``trig_ii16_late_derand_full`` carries eight activations per frame and uses the MACs of
   column 3 only.

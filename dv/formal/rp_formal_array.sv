@@ -15,6 +15,8 @@ module rp_formal_array
     input logic                         i_halt,
     input logic                         i_bank_write,
     input logic                         i_bank,
+    input logic                         i_base_move,  // a running period sync carries a new base
+    input mem_addr_t                    i_base,
     input logic     [2*(ROWS+COLS)-1:0] i_edge_valid,
     input link_t    [2*(ROWS+COLS)-1:0] i_edge_data,
     input mem_cmd_t                     i_mem_cmd,
@@ -71,20 +73,23 @@ module rp_formal_array
 
   // BASE SOURCE
   // The bank is written only while the array is stopped and never in a start cycle. The base
-  // then moves at least a cycle ahead of the next start, as it does in the sequencer.
+  // then moves at least a cycle ahead of the next start, as it does in the sequencer. A running
+  // period sync may carry any new base with it, as the prologue steps of a swap do.
   logic            bank_write;
   mem_addr_t       base_r;
+  mem_addr_t       base_now;
   mem_addr_t [2:0] base_copy;
   mem_addr_t [2:0] base_flip;
 
   assign bank_write = !run_r && !i_go && i_bank_write;
+  assign base_now   = (period && !start && i_base_move) ? i_base : base_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       base_r       <= '0;
       base_moved_r <= 1'b0;
     end else begin
-      if (bank_write) base_r <= {i_bank, (MEM_ADDR_W - 1)'(0)};
+      base_r       <= bank_write ? {i_bank, (MEM_ADDR_W - 1)'(0)} : base_now;
       base_moved_r <= bank_write;
     end
   end
@@ -93,7 +98,7 @@ module rp_formal_array
     for (genvar b = 0; b < MEM_ADDR_W; b++) begin : g_bit
       assign base_flip[k][b] = (upset_sel == UPSET_W'(SYNC_UPSETS + MEM_ADDR_W * k + b + 1));
     end
-    assign base_copy[k] = base_r ^ base_flip[k];
+    assign base_copy[k] = base_now ^ base_flip[k];
   end
 
   // MAINTENANCE SOURCE
@@ -257,7 +262,7 @@ module rp_formal_array
       period_base_r <= '0;
       read_en_r     <= '0;
     end else begin
-      if (start || period) period_base_r <= base_r;
+      if (start || period) period_base_r <= base_now;
       read_en_r <= tile_rd_en;
     end
     read_addr_r <= tile_rd_addr;
