@@ -1599,4 +1599,7 @@ Testbench shortcuts
 Most top-level tests load configuration registers into all three copies of their
 triplicated flops and load memories as whole codewords, to keep simulation short. One
 top-level test (``top_i2c_config``) writes registers, the gain table, the golden frame and
-one tile's memories over I2C and reads them back.
+one tile's memories over I2C and reads them back. The tests of requests that meet a swap
+give the soft reset and the self-test command by setting one bit of the register file's
+command strobe register in all three copies at a falling clock edge, so the command acts in
+that cycle as it would in ``S`` of a ``CMD`` write.

@@ -93,6 +93,7 @@ typedef enum int {
   BD_TILE_REG_FLIP,
   BD_TILE_SYNC_FLIP,
   BD_CORE_REG_FLIP,
+  BD_STROBE,
   BD_BENCH  // handled by the bench's own bench_write
 } bd_op_e;
 
@@ -153,6 +154,24 @@ endtask
 // Inverts one bit of flop INDEX of the generated list between two edges
 task automatic bd_flip_flop(int index, int bit_sel);
   bd_request('{op: BD_FLOP_FLIP, index: index, bit_sel: bit_sel, default: 0});
+endtask
+
+// COMMAND STROBES
+// Bits of the strobe register of the register file
+localparam int STROBE_SWAP_FAULT_CLR = 0;
+localparam int STROBE_SWAP_REQ = 1;
+localparam int STROBE_SOFT_RESET = 2;
+localparam int STROBE_SELFTEST = 3;
+localparam int STROBE_SELFTEST_REFUSED_CLR = 4;
+localparam int STROBE_STUCK_CLR = 5;
+localparam int STROBE_REFUSED_CLR = 6;
+localparam int STROBE_ALARM_CLR = 7;
+localparam int STROBE_RD = 8;
+
+// Called at a negedge, the strobe is high in that cycle, which is then S of the command, as
+// for a CMD or SWAP write over I2C. The register reloads its input at the next edge.
+task automatic bd_strobe(int bit_index);
+  bd_request('{op: BD_STROBE, index: bit_index, default: 0});
 endtask
 
 // UPSETS OF TRIPLICATED REGISTERS
@@ -337,6 +356,13 @@ task automatic bd_serve(bd_request_t request);
 `undef RP_BD_TILE_BODY
     BD_CORE_REG_FLIP: `RP_UP_CORE_REG_PATH(which)
 `undef RP_UP_ACTION
+    BD_STROBE: begin
+      if (request.index < 0 || request.index >= $bits(`RP_BD_STROBE.copy0_r))
+        $fatal(1, "FAIL: no command strobe %0d", request.index);
+      `RP_BD_STROBE.copy0_r[request.index] = 1'b1;
+      `RP_BD_STROBE.copy1_r[request.index] = 1'b1;
+      `RP_BD_STROBE.copy2_r[request.index] = 1'b1;
+    end
     default: bench_write(request);
   endcase
 endtask

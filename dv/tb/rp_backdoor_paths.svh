@@ -2,6 +2,8 @@
 `define RP_BD_CFG `RP_BD_CORE.u_cfg_store
 // BANK, the active bank, is a register of the swap control
 `define RP_BD_BANK `RP_BD_CORE.u_swap_ctrl.u_bank
+// Command strobes of the register file, one cycle wide
+`define RP_BD_STROBE `RP_BD_CORE.u_regfile.u_strobe
 `define RP_BD_GAIN(k) `RP_BD_CORE.u_fe_port.u_gain_table.u_ram.g_word[k].u_word.word_r
 `define RP_BD_GOLDEN(k) `RP_BD_CORE.u_selftest.u_golden_table.u_ram.g_word[k].u_word.word_r
 `define RP_BD_STATE `RP_BD_CORE.u_sequencer.o_state

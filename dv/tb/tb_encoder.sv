@@ -1434,6 +1434,8 @@ module tb_encoder;
 
     `include "rp_swap_control_tests.svh"
 
+    `include "rp_swap_meet_tests.svh"
+
 
     // RUN
     task automatic run();
@@ -1483,6 +1485,11 @@ module tb_encoder;
         "swap_cancel_config": test_swap_cancel_config();
         "swap_cancel_offphase": test_swap_cancel_offphase();
         "swap_shadow_access": test_swap_shadow_access();
+        "swap_meet_reset_pending": test_swap_meet_reset_pending();
+        "swap_meet_reset_prologue": test_swap_meet_reset_prologue();
+        "swap_meet_config_prologue": test_swap_meet_config_prologue();
+        "swap_meet_ecc_prologue": test_swap_meet_ecc_prologue();
+        "swap_meet_selftest": test_swap_meet_selftest();
         "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset", "selftest_golden_ecc",
             "selftest_golden_double":
           run_control_test(test_name);
