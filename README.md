@@ -88,13 +88,13 @@ the known issues say which figures the swap changes.
 | Encoder latency, reference network at II 32 | at most 80 cycles after the last input word, the same on every frame | *this tree*: 56 cycles on every one of 300 random frames, bit-exact against the C model | `make test` (`top_refnet_ii32`) |
 | MAC-slot utilization, reference network at II 32 | at least 75% | *this tree*: 78.1% (3,200 network MACs in 4,096 slots); the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
 | Trigger latency | at most 96 cycles after the last input word | 73 cycles on the reference network at II 32, 51 cycles on dense 64 -> 16 | `make test` (`trig_refnet_ii32`, `trig_random`) |
-| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks: encoder, dense 64 -> 16: 396 upsets (90 control, 74 configuration, 75 datapath, 86 single and 71 double SRAM), 6,250 frames, 5 corrupted, each by a datapath upset, 51 double errors in executed words flagged, 20 found by scrub, none missed; reference network at II 32: 396 upsets, 15 frames corrupted, each by a datapath upset, 45 double errors flagged, 23 found by scrub, none missed; trigger variant, reference network at II 32: 395 upsets, 13 frames corrupted, each by a datapath upset, 56 double errors in executed tile words flagged, 16 found by scrub, none missed, and 3 packets read with a planted double store error, each flagged | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
+| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks and the new flops drawn by class, no swap running: encoder, dense 64 -> 16: 395 upsets (88 control, 85 configuration, 74 datapath, 70 single and 78 double SRAM), 6,250 frames, 2 corrupted, each by a datapath upset, 59 double errors in executed words flagged, 19 found by scrub, none missed; reference network at II 32: 394 upsets, 9 frames corrupted, each by a datapath upset, 66 double errors flagged, 19 found by scrub, none missed; trigger variant, reference network at II 32: 396 upsets, 17 frames corrupted, each by a datapath upset, 52 double errors in executed tile words flagged, 18 found by scrub, none missed, and 1 packet read with a planted double store error, flagged | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: 3.64 mm2, with 32 SRAM macros of 1.62 mm2 (known issues) | `make synth` |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
-| Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass | `make formal` |
-| Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.5% of lines (978 of 1,003), 94.4% of branches, 9 of 9 cover points; trigger 97.7% of lines (1,191 of 1,219), 94.4% of branches, 14 of 14 cover points | `make coverage` |
-| Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 47 rows (26 in control logic), all run in CI: 46 killed, 1 proved equivalent by eqy, none waived | `make mutants-ci` |
-| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units passed on release 1.0; *this tree*: 11 of 13 units laid out again pass, the tile with its 256x64 macros among them (layout table below); the front end and the raw-frame pipeline were not run again (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
+| Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass; the array task lets every running period sync carry a new base, as the prologue of a swap does, and the sequencer task does not swap (known issues) | `make formal` |
+| Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,145 of 1,170), 93.5% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,364 of 1,392), 93.3% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
+| Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 45 rows (25 in control logic), all run in CI: 44 killed, 1 proved equivalent by eqy, none waived; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units passed on release 1.0; *1.0 RTL*: 11 of 13 units laid out again pass, the tile with its 256x64 macros among them (layout table below); not run on the RTL of this tree (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | encoder +3.349 ns, trigger variant +2.891 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 400 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 907 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
@@ -104,9 +104,9 @@ A release needs every feature, no known data corruption or hang, and `make pnr` 
 
 | Release condition | State |
 |---|---|
-| Every feature of both variants | release 1.0: built and tested at the top level; this tree: the hitless swap of the program banks is not built yet |
+| Every feature of both variants | release 1.0: built and tested at the top level; this tree: the hitless reload is built and tested at the top level on both variants, with the tests listed in the known issues not built |
 | No known data corruption or hang | none is known; no item of the known-issues list is one, and the frames that the campaigns find corrupted are each tied to a datapath upset, as the requirement allows |
-| `make pnr` clean | release 1.0: every one of the 13 units; this tree: 11 units pass, and the front end and the raw-frame pipeline have to be laid out again |
+| `make pnr` clean | release 1.0: every one of the 13 units; this tree: not run, ten units and the new swap unit have to be laid out |
 
 ## Build and test
 
@@ -186,7 +186,10 @@ first.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| Program banks (*this tree*) | dense 64 -> 16 in bank 0 and local64_late in bank 1, run A, B and A again with only `BANK` and the settings written: 3 x 40 frames bit-exact on the encoder, and the same on the trigger variant with its scorer settings; `BANK` refused outside `CONFIG` and above 1 with the frames unchanged; planted single and double errors in bank 1 found by scrub within the 1,024-period pass bound, no frame flagged | `make test` (`top_bank_select`, `trig_bank_select`, `top_bank_refused`, `top_bank_scrub`) |
+| Hitless reload, reference network at II 32 (*this tree*) | W1 running, W2 loaded into bank 1 while frames flow, swap and rollback: 5,724 frames, every packet bit-exact by the bank of its frame, none invalid or missing, 56 cycles on every frame of both kernels, 78.1% of the slots for both; the rollback without a new prologue refused with `SWAP_REFUSED` bits 2 and 3 | `make test` (`top_swap_refnet`) |
+| Hitless reload, other swaps (*this tree*) | between networks that differ in link pairs, egress time and sign mode; at II 16 from `EGRESS_PERIODS` 6 with a six-period prologue; at II 64 with a bank of 128 words; trigger variant with a scorer per bank and one prescale count: every packet, or score, decision and readout header, bit-exact by bank | `make test` (`top_swap_signed`, `top_swap_held_ii16`, `top_swap_ii64_limit`, `trig_swap_scorer`) |
+| Swap refusals and the shadow bank (*this tree*) | refusal bits 0 and 2 to 6 each shown with no frame changed; the clean state reached between 496 and 1,040 periods after a host write; a planted double error recorded with its tile, memory and word and the swap taken after the rewrite and a pass; shadow writes in `RUN` landing within `II + 12` cycles; cancels by a configure request and an off-phase strobe | `make test` (`top_swap_refused`, `top_swap_fault`, `top_swap_shadow_access`, `top_swap_cancel_config`, `top_swap_cancel_offphase`) |
+| Program banks selected in `CONFIG` (*this tree*) | dense 64 -> 16 in bank 0 and local64_late in bank 1, run A, B and A again with `BANK` and each bank's settings written through `HOST_BANK`: 3 x 40 frames bit-exact on the encoder, and the same on the trigger variant with its scorer settings; `BANK` refused outside `CONFIG` and above 1 with the frames unchanged; planted single and double errors in bank 1 found by scrub within the 1,024-period pass bound, no frame flagged | `make test` (`top_bank_select`, `trig_bank_select`, `top_bank_refused`, `top_bank_scrub`) |
 | Top-level testbench build (*this tree*), with coverage | encoder 443 s of CPU time (298 s wall), trigger 489 s (327 s), each with two build jobs in a `make test` of three jobs on eight cores; in the two-core CI run 678 s (433 s wall) and 647 s (490 s); the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on the same machine | `make test` (`build/test/time/build_top_*`) |
 | `make test` on two cores (*this tree*) | 96 passed, 0 failed in 2,866 s wall, `.ci/run` held to two cores | `bash .ci/run` |
 | Reference network at II 48 | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
@@ -201,8 +204,8 @@ first.
 | Reset synchronizer upsets in traffic | each of the six chain flops upset once in traffic on either variant: 28 of 28 frames exact, configuration unchanged, and `i_rst_n` still resets the block | `make test` (`top_reset_sync_upset`, `trig_reset_sync_upset`, `tmr`) |
 | Memory-command response upsets | every copy bit of the response registers of two tiles and the array upset around a `MEM_CMD` write and with no command in flight (180 commands): `MEM_STATUS` reads done only, data exact | `make test` (`top_mem_response_upset`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
-| Upset campaign, reference network at II 32, by class | *this tree*: 396 upsets (81 control, 86 configuration, 80 datapath, 81 single and 68 double SRAM, the SRAM upsets over all 256 words of both banks); 6,250 frames, 15 corrupted, each tied to a datapath upset; 45 double errors in executed words flagged, 23 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
-| Upset campaign, trigger variant, by class (reference network at II 32) | *this tree*: 395 upsets (66 control, 92 configuration, 77 datapath, 83 single SRAM with 14 in the raw store, 77 double SRAM with 5 in the raw store); 6,250 decisions and 2,880 packets, 13 frames corrupted, each tied to a datapath upset; 56 double errors in executed tile words flagged, 16 found by scrub, none missed; 3 packets read with a planted double store error | `make test` (`trig_upset_full`) |
+| Upset campaign, reference network at II 32, by class | *this tree*: 394 upsets (78 control, 78 configuration, 80 datapath, 73 single and 85 double SRAM, the SRAM upsets over all 256 words of both banks); 6,250 frames, 9 corrupted, each tied to a datapath upset; 66 double errors in executed words flagged, 19 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
+| Upset campaign, trigger variant, by class (reference network at II 32) | *this tree*: 396 upsets (80 control, 88 configuration, 70 datapath, 82 single SRAM with 9 in the raw store, 76 double SRAM with 6 in the raw store); 6,250 decisions and 2,880 packets, 17 frames corrupted, each tied to a datapath upset; 52 double errors in executed tile words flagged, 18 found by scrub, none missed; 1 packet read with a planted double store error | `make test` (`trig_upset_full`) |
 
 ### Layout by unit
 
