@@ -324,6 +324,19 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        shadow word landing within ``II + 12`` cycles of ``MEM_CMD`` in the reserved step that a
        planted single error's rewrite was due in, the rewrite done later and counted, the word
        read back as written, and every other word of both banks unchanged
+   * - ``top_swap_meet_reset_pending``, ``top_swap_meet_reset_prologue``,
+       ``top_swap_meet_config_prologue``, ``top_swap_meet_ecc_prologue``,
+       ``top_swap_meet_selftest``
+     - ``rp_encoder_top``
+     - the reference network swap at II 32 met by a soft reset while pending (cancelled, bank
+       0 kept, the restart bit-exact on bank 0) and in the prologue (frames in flight lost,
+       bank 1 kept, the restart runs its kernel bit-exact), by a configure request in the
+       prologue (both frames in flight invalid), by a double error planted in a prologue
+       word (the frames of both banks in flight flagged, no other), and by self-tests whose
+       golden frame takes the boundary slot or the first kernel period (compared with the new
+       bank's ``SIGNATURE``, which differs from the old one). The soft reset and self-test
+       commands are raised in the register file's strobe register, because no I2C write can
+       follow the request within the window
    * - ``trig_swap_scorer``
      - ``rp_trigger_top``
      - ``local64_late`` in bank 0 and the dense case in bank 1, each with its own means,
@@ -1005,10 +1018,8 @@ cover points and the watchdog stay in the module.
 Not covered
 -----------
 
-* At the top level, a pending swap cancelled by a soft reset, a soft reset or configure
-  request during the prologue, an ECC alarm during the prologue and a self-test in the first
-  period after the boundary. The ``swap`` unit test covers the soft-reset cancel and the end
-  of a swap at a tile stop, and ``fe_port`` the signature of each bank.
+* Requests that meet a swap with a prologue longer than one period, and refusal bit 1 at the
+  top level, which no I2C write can reach (the ``swap`` unit test covers it).
 * Upset campaigns on a run that swaps between two networks, cover points for the swap, and
   formal proofs of the base steps and the bank bit (the sequencer harness ties bank 0 and
   base 0).

@@ -242,16 +242,15 @@ their timing is a figure before placement only.
 
 ## Known issues
 
-- Hitless reload, tests not built: at the top level, a pending swap cancelled by a soft
-  reset, a soft reset or a configure request during the prologue, an ECC alarm during the
-  prologue flagging frames of both banks, and a self-test in the first period after the
-  boundary. The unit test `swap` covers the cancel by a soft reset and the end of a swap at a
-  stop of the tiles, and `fe_port` the self-test signature of each bank. A pending swap lasts
-  less than a period and a swap in progress at most nine periods, both far shorter than one
-  I2C access, so the top-level tests clear `CTRL.RUN` by backdoor to meet them, and refusal
-  bit 1 and the pending and in-progress bits are checked in the `swap` unit test only. The
-  half of refusal bit 4 for an `EGRESS_STEP` above II-3 cannot be reached, because the write
-  range check refuses such a value first.
+- Hitless reload, test limits: a pending swap lasts less than a period and a swap in progress
+  at most nine periods, both far shorter than one I2C access, so the top-level tests meet
+  them with testbench shortcuts (`CTRL.RUN` cleared by backdoor, and a soft reset or
+  self-test command raised in the register file's strobe register). Refusal bit 1 and the
+  pending and in-progress bits are checked in the `swap` unit test only. The half of refusal
+  bit 4 for an `EGRESS_STEP` above II-3 cannot be reached, because the write range check
+  refuses such a value first. The tests of requests that meet a swap (`top_swap_meet_*`) run
+  one case, the reference network at II 32 with a one-period prologue, and place each event
+  once per seed; the ECC one hits a schedule word of the boundary period only.
 - Hitless reload, not built: the upset campaigns on a run that swaps every 64 frames; the
   formal proofs of the swap (the sequencer harness ties bank 0 and base 0, so lockstep and the
   single-upset property do not cover the base steps and the bank bit); cover points for the
