@@ -1434,6 +1434,10 @@ module tb_encoder;
 
     `include "rp_swap_control_tests.svh"
 
+    `include "rp_swap_campaign.svh"
+
+    `include "rp_swap_campaign_encoder.svh"
+
 
     // RUN
     task automatic run();
@@ -1483,6 +1487,7 @@ module tb_encoder;
         "swap_cancel_config": test_swap_cancel_config();
         "swap_cancel_offphase": test_swap_cancel_offphase();
         "swap_shadow_access": test_swap_shadow_access();
+        "swap_upset_full": test_swap_upset_full();
         "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset", "selftest_golden_ecc",
             "selftest_golden_double":
           run_control_test(test_name);

@@ -841,6 +841,10 @@ module tb_trigger;
 
     `include "rp_swap_trigger_tests.svh"
 
+    `include "rp_swap_campaign.svh"
+
+    `include "rp_swap_campaign_trigger.svh"
+
 
     // RUN
     task automatic run();
@@ -885,6 +889,7 @@ module tb_trigger;
         "upset_full": test_upset_full();
         "bank_select": test_bank_select();
         "swap_scorer": test_swap_scorer();
+        "swap_upset_full": test_swap_upset_full();
         "reset_sync_upset", "selftest_golden_ecc", "selftest_golden_double": run_control_test(test_name);
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
