@@ -219,9 +219,8 @@ function automatic bit clean_unsettled(int bank);
 endfunction
 
 function automatic bit needs_recovery(int bank, bit clean);
-  return !clean && !clean_unsettled(bank) &&
-         (bank_written[bank] < 0 || cycle >= bank_written[bank] + longint'(2 * CLEAN_PASS + PASS_SLACK) * cfg_ii ||
-          bank_dirty[bank]);
+  return !clean && (bank_dirty[bank] || bank_written[bank] < 0 ||
+                    cycle >= bank_written[bank] + longint'(2 * CLEAN_PASS + PASS_SLACK) * cfg_ii);
 endfunction
 
 function automatic void note_host_write(int bank);

@@ -81,7 +81,10 @@ task automatic swap_requests_trigger(longint stop, output int taken);
     sb.check(known < 0 || status[SWAP_STATUS_CLEAN] == known[0],
              $sformatf("%s: SWAP_STATUS %b, bank %0d expected %s", label, status, shadow, known == 1 ? "clean" : "not clean"));
 
-    if (clean_unsettled(shadow)) $display("cycle %0d: %s: left out, the clean pass of bank %0d may end", cycle, label, shadow);
+    // A pass that may end during the request could flip the reasons, so only a bank that reads
+    // clean already is requested then
+    if (clean_unsettled(shadow) && !status[SWAP_STATUS_CLEAN] && !bank_dirty[shadow])
+      $display("cycle %0d: %s: left out, the clean pass of bank %0d may end", cycle, label, shadow);
     else if (needs_recovery(shadow, status[SWAP_STATUS_CLEAN])) begin
       host_write_byte(ADDR_HOST_BANK, 8'(shadow), "HOST_BANK");
       host_write_byte(ADDR_KERNEL_ID, 8'(reload_kernel[shadow]), "KERNEL_ID again");
