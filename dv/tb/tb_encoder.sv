@@ -1436,6 +1436,10 @@ module tb_encoder;
 
     `include "rp_swap_meet_tests.svh"
 
+    `include "rp_swap_campaign.svh"
+
+    `include "rp_swap_campaign_encoder.svh"
+
 
     // RUN
     task automatic run();
@@ -1490,6 +1494,7 @@ module tb_encoder;
         "swap_meet_config_prologue": test_swap_meet_config_prologue();
         "swap_meet_ecc_prologue": test_swap_meet_ecc_prologue();
         "swap_meet_selftest": test_swap_meet_selftest();
+        "swap_upset_full": test_swap_upset_full();
         "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset", "selftest_golden_ecc",
             "selftest_golden_double":
           run_control_test(test_name);
