@@ -251,13 +251,24 @@ their timing is a figure before placement only.
   refuses such a value first. The tests of requests that meet a swap (`top_swap_meet_*`) run
   one case, the reference network at II 32 with a one-period prologue, and place each event
   once per seed; the ECC one hits a schedule word of the boundary period only.
-- Hitless reload, not built: the upset campaigns on a run that swaps every 64 frames; the
-  formal proofs of the swap (the sequencer harness ties bank 0 and base 0, so lockstep and the
-  single-upset property do not cover the base steps and the bank bit); cover points for the
-  swap; and upsets of the new banked registers (bank 1, `PROLOGUE`, the IDs, `HOST_BANK`) in
-  the targeted TMR upset list of the benches, which the `cfg` unit test upsets instead. The
-  full campaigns draw the new flops by class from the regenerated flop lists, but with no
-  swap running.
+- Upset campaigns on a swapping run (`top_swap_upset_full`, `trig_swap_upset_full`): a swap is
+  requested every 64 frames, but most requests are refused, rightly, because the shadow bank
+  is not clean. The campaign plants a double error about every 2,500 cycles, scrub finds
+  those in words no step executes, and a bank with such a finding stays not clean until the
+  host writes it and a pass of 512 periods (about 16,400 cycles at II 32) ends without a new
+  one. The bench rewrites the shadow's `KERNEL_ID` and clears the fault record as a host would,
+  and still only 2 of 35 requests (encoder) and 5 of 49 (trigger) were taken in the helper's
+  runs. Swapping every 64 frames under this upset rate is therefore not shown. No upset landed
+  on a new flop while a swap was in progress. The scorer's banked copies are drawn in the
+  control class, because `scripts/flop_list.py` classes a flop by its unit.
+- Hitless reload, not built: the formal proof of the swap in the sequencer harness (it ties
+  bank 0 and base 0; the array task covers a base carried by any period sync), cover points
+  for the swap, and upsets of the new banked registers (bank 1, `PROLOGUE`, the IDs,
+  `HOST_BANK`) in the targeted TMR upset list of the benches, which the `cfg` unit test
+  upsets instead.
+- The mutant rows M03 (`rp_cfg_store`) and M68 (`rp_raw_pipe`) left the table because the
+  lines they were drawn on are gone, and three rows of `rp_cfg_store` (M20, M50, M66) take the
+  same lines in their new alignment.
 - Hitless reload, limits: the gain and mask table has one copy, so two networks that need
   different gains cannot be swapped without a glitch, as the architecture intends. The
   mapper's check of frame order (old egress + 1 < II + new egress) is looser than the block's
