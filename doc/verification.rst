@@ -337,6 +337,13 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        bank's ``SIGNATURE``, which differs from the old one). The soft reset and self-test
        commands are raised in the register file's strobe register, because no I2C write can
        follow the request within the window
+   * - ``top_swap_upset_full``, ``trig_swap_upset_full``
+     - ``rp_encoder_top``, ``rp_trigger_top``
+     - the full campaign of each variant (200,000 cycles, one upset every 500 by class, the
+       same attribution) on a run that requests a swap every 64 frames between two networks
+       whose banks hold prologues built from each other, every frame checked by the bank of
+       its frame. A shadow bank with a double error is written again, as a host would, and
+       most requests are refused as not clean (see the README's known issues)
    * - ``trig_swap_scorer``
      - ``rp_trigger_top``
      - ``local64_late`` in bank 0 and the dense case in bank 1, each with its own means,

@@ -188,6 +188,7 @@ first.
 |---|---|---|
 | Hitless reload, reference network at II 32 (*this tree*) | W1 running, W2 loaded into bank 1 while frames flow, swap and rollback: 5,724 frames, every packet bit-exact by the bank of its frame, none invalid or missing, 56 cycles on every frame of both kernels, 78.1% of the slots for both; the rollback without a new prologue refused with `SWAP_REFUSED` bits 2 and 3 | `make test` (`top_swap_refnet`) |
 | Hitless reload, other swaps (*this tree*) | between networks that differ in link pairs, egress time and sign mode; at II 16 from `EGRESS_PERIODS` 6 with a six-period prologue; at II 64 with a bank of 128 words; trigger variant with a scorer per bank and one prescale count: every packet, or score, decision and readout header, bit-exact by bank | `make test` (`top_swap_signed`, `top_swap_held_ii16`, `top_swap_ii64_limit`, `trig_swap_scorer`) |
+| Upset campaigns on a swapping run (*this tree*) | encoder, reference network W1 and W2 at II 32: 392 upsets (74 control, 70 configuration, 71 datapath, 68 single and 59 double SRAM), 6,250 frames, 10 corrupted, each tied to a datapath upset, 42 double errors in executed words flagged, 17 found by scrub, none missed, 3 of 37 swap requests taken; trigger variant: 331 upsets, 6,250 decisions, 1 frame corrupted by a datapath upset of the raw store, 37 double errors flagged, 16 found by scrub, 5 of 49 swaps taken (known issues) | `make test` (`top_swap_upset_full`, `trig_swap_upset_full`) |
 | Swap refusals and the shadow bank (*this tree*) | refusal bits 0 and 2 to 6 each shown with no frame changed; the clean state reached between 496 and 1,040 periods after a host write; a planted double error recorded with its tile, memory and word and the swap taken after the rewrite and a pass; shadow writes in `RUN` landing within `II + 12` cycles; cancels by a configure request and an off-phase strobe | `make test` (`top_swap_refused`, `top_swap_fault`, `top_swap_shadow_access`, `top_swap_cancel_config`, `top_swap_cancel_offphase`) |
 | Program banks selected in `CONFIG` (*this tree*) | dense 64 -> 16 in bank 0 and local64_late in bank 1, run A, B and A again with `BANK` and each bank's settings written through `HOST_BANK`: 3 x 40 frames bit-exact on the encoder, and the same on the trigger variant with its scorer settings; `BANK` refused outside `CONFIG` and above 1 with the frames unchanged; planted single and double errors in bank 1 found by scrub within the 1,024-period pass bound, no frame flagged | `make test` (`top_bank_select`, `trig_bank_select`, `top_bank_refused`, `top_bank_scrub`) |
 | Top-level testbench build (*this tree*), with coverage | encoder 443 s of CPU time (298 s wall), trigger 489 s (327 s), each with two build jobs in a `make test` of three jobs on eight cores; in the two-core CI run 678 s (433 s wall) and 647 s (490 s); the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on the same machine | `make test` (`build/test/time/build_top_*`) |
@@ -257,8 +258,7 @@ their timing is a figure before placement only.
   those in words no step executes, and a bank with such a finding stays not clean until the
   host writes it and a pass of 512 periods (about 16,400 cycles at II 32) ends without a new
   one. The bench rewrites the shadow's `KERNEL_ID` and clears the fault record as a host would,
-  and still only 2 of 35 requests (encoder) and 5 of 49 (trigger) were taken in the helper's
-  runs. Swapping every 64 frames under this upset rate is therefore not shown. No upset landed
+  and still only 3 of 37 requests (encoder) and 5 of 49 (trigger) were taken. Swapping every 64 frames under this upset rate is therefore not shown. No upset landed
   on a new flop while a swap was in progress. The scorer's banked copies are drawn in the
   control class, because `scripts/flop_list.py` classes a flop by its unit.
 - Hitless reload, not built: the formal proof of the swap in the sequencer harness (it ties
