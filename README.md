@@ -98,7 +98,7 @@ the known issues say which figures the swap changes.
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | encoder +3.349 ns, trigger variant +2.891 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 400 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 907 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
-| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 147 passed, 0 failed in 66 min 46 s (4,006 s) from a clean clone of 73d8f0a with an empty HOME, held to 2 cores with `taskset` (lint 49 s, elab 52 s, test 2,866 s, coverage 8 s, formal 63 s, mutants 1,008 s); layouts and other test runs used the other six cores meanwhile. Half an hour is missed (known issues) | `bash .ci/run` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 165 passed, 0 failed in 28 min 41 s (1,721 s) from a clean clone with an empty HOME, held to 6 cores with `taskset` while a layout ran on the other two (lint 46 s, elab 34 s, test 1,250 s, coverage 10 s, formal 35 s, mutants 377 s). Not run on 2 cores on this tree; the tree before the swap took 66 min 46 s there, and the test stage of this tree takes 6,147 s of CPU time against about 5,000 s before (known issues) | `bash .ci/run` |
 
 A release needs every feature, no known data corruption or hang, and `make pnr` clean.
 
@@ -304,10 +304,12 @@ their timing is a figure before placement only.
   write of the last tile word reaches the tiles in the first cycle of `CONFIG`, one cycle
   after the sequencer leaves `INIT`. No host command can arrive that early over I2C, but a
   backdoor write of that word in that cycle is lost, which the same wait avoids.
-- CI time: `.ci/run` held to two cores takes 67 minutes, within the 120-minute limit but over
-  the half hour aimed at. The test stage is 48 minutes of it, most of that the upset
-  campaigns of 200,000 cycles, and the mutants take 17 minutes. On eight cores it was not
-  timed on this tree.
+- CI time: `.ci/run` was not run on two cores on this tree. On six cores it took 29 minutes.
+  The tree before the swap took 67 minutes on two cores, within the 120-minute limit but over
+  the half hour aimed at, with a test stage of 48 minutes, most of it the upset campaigns of
+  200,000 cycles. The swap adds 19 top-level tests, about 1,100 s of CPU time with coverage,
+  two of them campaigns, so the two-core run is expected near 80 minutes, which is an
+  estimate, not a measurement.
 - Top-level testbench builds: ten minutes of one core were aimed at. The encoder bench took
   7.4 minutes of CPU time and the trigger bench 8.2 in a run on eight cores, but 11.3 and 10.8
   minutes in the two-core CI run, on the same machine with other work on the other cores. The
