@@ -98,7 +98,7 @@ the known issues say which figures the swap changes.
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | encoder +3.349 ns, trigger variant +2.891 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 400 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 907 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
-| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 165 passed, 0 failed in 28 min 41 s (1,721 s) from a clean clone with an empty HOME, held to 6 cores with `taskset` while a layout ran on the other two (lint 46 s, elab 34 s, test 1,250 s, coverage 10 s, formal 35 s, mutants 377 s). Not run on 2 cores on this tree; the tree before the swap took 66 min 46 s there, and the test stage of this tree takes 6,147 s of CPU time against about 5,000 s before (known issues) | `bash .ci/run` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 165 passed, 0 failed in 28 min 41 s (1,721 s) from a clean clone with an empty HOME, held to 6 cores with `taskset` while a layout ran on the other two (lint 46 s, elab 34 s, test 1,250 s, coverage 10 s, formal 35 s, mutants 377 s). Not run on 2 cores on this tree; the tree before the swap took 66 min 46 s there, and the test stage of this tree takes 6,147 s of CPU time (known issues) | `bash .ci/run` |
 
 A release needs every feature, no known data corruption or hang, and `make pnr` clean.
 
