@@ -287,6 +287,14 @@ their timing is a figure before placement only.
   8-to-1 multiplexer of token bank bits; none of these paths has been through synthesis
   timing. A backdoor write of a setting switches the design's assertions off for two edges,
   because the store's assertions cannot tell it from an upset.
+- Tile layout on the RTL of this tree fails (`make pnr-unit UNIT=rp_tile`, run on 0c2171a,
+  whose tile sources are those of this tree): every net routed and no DRC, hold +0.190 /
+  +0.021 ns, but setup -2.910 ns at the slow corner and -1.780 ns at the fast corner, all on
+  the new `o_mem_wait` output. The tile forms it through logic from its sync and command
+  inputs (`i_sync_*`, `i_mem_cmd`), a port-to-port path in one cycle that arrives at 4.658 ns
+  against a 2.700 ns budget. The flag must leave a register, a cycle earlier, before the
+  tile can be laid out. The step-0 read of the base from the sync inputs met timing in
+  that run. This is the first attempt at this layout.
 - Synthesis and layout after the swap: `make synth`, `make synth-trigger`, `make synth-tile`,
   the gate-level runs and the layouts were not run on the RTL of this tree. Every layout
   unit but `rp_edge_reg`, `rp_i2c_target` and `rp_upset_mon` changed (the tile, the front
