@@ -644,6 +644,17 @@ module rp_sequencer
   assign new_token.flags.ecc      = i_accept & alarm_prev;
   assign new_token.flags.invalid  = 1'b0;
 
+  // A start or a soft reset clears the table with the active bank, so the timing of the
+  // captures of periods before it is that of the active bank.
+  token_table_t cleared;
+
+  always_comb begin
+    cleared = '0;
+    for (int i = 0; i < TOKENS; i++) begin
+      cleared[i].bank = i_bank;
+    end
+  end
+
   always_comb begin
     tokens_nxt = tokens;
 
@@ -653,13 +664,8 @@ module rp_sequencer
     end
 
     // new period
-    // A start clears the table with the bank of the start, so the timing of the captures of
-    // periods before it is that of the active bank.
     if (start) begin
-      tokens_nxt = '0;
-      for (int i = 0; i < TOKENS; i++) begin
-        tokens_nxt[i].bank = i_bank;
-      end
+      tokens_nxt = cleared;
     end
     if (token_write) begin
       tokens_nxt[period] = new_token;
@@ -681,12 +687,7 @@ module rp_sequencer
       end
     end
 
-    if (i_soft_reset) begin
-      tokens_nxt = '0;
-      for (int i = 0; i < TOKENS; i++) begin
-        tokens_nxt[i].bank = i_bank;
-      end
-    end
+    if (i_soft_reset) tokens_nxt = cleared;
   end
 
   // ASSERTIONS
