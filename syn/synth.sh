@@ -77,9 +77,11 @@ python3 syn/synth_report.py --json "$out/$top.json" --top "$top" --units syn/uni
 
 # TIMING
 # Paths from reset are left out: before placement the reset net is one unbuffered net with a
-# fanout of every flop, so its delay here says nothing about the placed design, where the flow
-# buffers it. In the tile, the reset input stands for the synchronizer outside it. In the
-# tops, the synchronizer flops are found by name at any depth, so that a change in how the
+# fanout of every flop, so its delay here says nothing about the placed design. The release is
+# timed by the layout units instead, from the synchronizer to its output in the reset class and
+# from each unit's reset input to its flops, and the tree between them is a requirement on the
+# top level. In the tile, the reset input stands for the synchronizer outside it. In the tops,
+# the synchronizer flops are found by name at any depth, so that a change in how the
 # synchronizer is built does not leave reset paths in the report.
 case "$top" in
   rp_tile) reset_from='[get_ports i_rst_n]' ;;

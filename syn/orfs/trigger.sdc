@@ -13,9 +13,10 @@ set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
 # MEMORY WRITE DATA
-# The register file loads the write data with the command and holds it until the tile has
-# answered, and commands run only while the array is stopped. A tile writes the data one cycle
-# after the command reaches it, so the bus to the SRAM data pins has two cycles.
+# The register file loads the write data when it sends the command to the tiles and holds it
+# until the tile has answered. A tile registers the command on arrival and writes the SRAM no
+# earlier than the cycle after, in CONFIG and in RUN alike, so the bus to the SRAM data pins
+# has two cycles.
 set wdata_pins [get_pins u_core/u_array/i_mem_wdata*]
 set_multicycle_path -setup 2 -through $wdata_pins
 set_multicycle_path -hold 1 -through $wdata_pins

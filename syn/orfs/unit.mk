@@ -41,8 +41,9 @@ else ifeq ($(UNIT),rp_raw_pipe)
   export DIE_AREA  = 0 0 1480 640
   export CORE_AREA = 20 20 1460 620
   export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
-else ifeq ($(UNIT),rp_edge_reg)
-  # Its 68 flops of about 49 um2 each would give a core of under 90 um at 45 %.
+else ifneq ($(filter rp_edge_reg rp_rst_sync,$(UNIT)),)
+  # The corner register's 68 flops of about 49 um2 each would give a core of under 90 um at
+  # 45 %, and the synchronizer's six far less.
   export DIE_AREA  = 0 0 160 160
   export CORE_AREA = 20 20 140 140
 else

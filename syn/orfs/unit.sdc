@@ -11,10 +11,11 @@ set first_register [lindex [lsort [lmap pin $register_clocks {get_full_name $pin
 unit_port_budgets $::env(DESIGN_NAME) $clock_period [get_pins $first_register]
 
 # MEMORY WRITE DATA
-# The register file loads the write data with the command and holds it until the tile has
-# answered, and commands run only while the array is stopped. A tile writes the data one
-# cycle after the command reaches it, so the bus from the register file to the SRAM data
-# pins has two cycles, on either side of the unit boundary.
+# The register file loads the write data when it sends the command to the tiles and holds it
+# until the tile has answered. A tile registers the command on arrival and writes the SRAM no
+# earlier than the cycle after, at once in CONFIG and in the reserved step's slot in RUN, so
+# the bus from the register file to the SRAM data pins has two cycles, on either side of the
+# unit boundary.
 set wdata_in [get_ports -quiet i_mem_wdata*]
 if { [llength $wdata_in] > 0 } {
   set_multicycle_path -setup 2 -from $wdata_in
@@ -27,11 +28,20 @@ if { [llength $wdata_out] > 0 } {
 }
 
 # LINK CONFIGURATION
-# LINK_CFG is written only in CONFIG, while the links are idle, and a frame can enter the
-# front end no earlier than the next I2C command. The path from the voted link configuration
-# through the pair multiplexers to the links therefore has two cycles.
+# The active bank's LINK_CFG is written only in CONFIG, while the links are idle, and a frame
+# can enter the front end no earlier than the next I2C command. The shadow bank's copy is
+# written in RUN but selected only by a swap, which needs a clean scrub pass after the last
+# write to that bank. The path from both copies through the pair multiplexers to the links
+# therefore has two cycles. The bank select itself is timed in one cycle.
 set link_cfg_in [get_ports -quiet i_link_cfg*]
 if { [llength $link_cfg_in] > 0 } {
   set_multicycle_path -setup 2 -from $link_cfg_in
   set_multicycle_path -hold 1 -from $link_cfg_in
+}
+
+# RESET SYNCHRONIZER
+# The block's reset pin is asynchronous to the clock, and the chains that it clears resolve
+# its release in their first flop.
+if { $::env(DESIGN_NAME) eq "rp_rst_sync" } {
+  set_false_path -from [get_ports i_rst_n]
 }
