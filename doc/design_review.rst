@@ -613,3 +613,26 @@ layout unit.
        ``top_selftest``, ``trig_selftest``, ``top_selftest_golden_ecc`` and
        ``trig_selftest_golden_ecc`` (an error planted in golden word 0 three cycles after the
        command is not seen by that golden frame, and one in a later word is)
+   * - X12
+     - The I2C inputs passed spikes that fast mode must suppress. A 4-cycle (41.7 ns) pulse on
+       SCL before the first address bit of a fast-mode write made the target miss its own
+       address, and 3- and 4-cycle pulses elsewhere lost acknowledges, made false START or
+       STOP conditions or had the target drive SDA in a master's bit. The three-sample filter
+       passes every pulse that three edges see.
+     - high
+     - A six-sample filter on both lines, so any pulse seen by five edges or fewer (every
+       pulse of up to 50 ns at 96 MHz) is lost. A register takes a written value, and is
+       sampled for a read, three cycles later.
+     - ``i2c`` (glitch cases on SCL and SDA in every phase of a byte)
+   * - X13
+     - The unit constraints were weaker than the claim that the port budgets add up. The wire
+       classes were those of the old 900 x 660 um tile (6.2 mm for the array and broadcast
+       classes against the 6.68 mm half perimeter of the current array), which made the
+       broadcast outputs of the sequencer and the register file and the outputs of the
+       configuration store late. Outputs were timed into no load, inputs had ideal
+       transitions, the reset release was timed nowhere across the array, and the shadow
+       bank had made the reasons of both exceptions untrue.
+     - high
+     - Wire classes of the current tile, an output load and an input slew, a reset class with
+       the synchronizer laid out as a unit, and current reasons for both exceptions.
+     - ``make pnr`` (``syn/pnr_report.py``, every unit against its limits)

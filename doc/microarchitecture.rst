@@ -704,6 +704,11 @@ both corners, DRC count, unrouted nets) and the port-to-port paths of every unit
 ``rp_array``, ``rp_core`` and the tops is not laid out, and ``make synth`` times it at full
 size.
 
+That glue includes the swap control (``rp_swap_ctrl``). Its base output answers the
+sequencer's period start in the same cycle, a path from port to port in one cycle, so it can
+only be laid out together with the sequencer. It therefore sits beside the sequencer in
+``rp_core`` and is not a layout unit.
+
 .. list-table::
    :header-rows: 1
 
@@ -716,7 +721,7 @@ size.
    * - ``rp_raw_pipe``
      - die 1480 x 640 um, pins on the left and right edges only
      - banks 0 and 2 (256x64 and 256x48) at the bottom, bank 1 (256x64) at the top
-   * - ``rp_edge_reg``
+   * - ``rp_edge_reg``, ``rp_rst_sync``
      - die 160 x 160 um, because 45 % would give a core narrower than the power ring needs
      - none
    * - every other unit
@@ -732,19 +737,20 @@ so a path from a register in one unit to a register in the next fits in one cycl
 wire between them is within the length bound of its class.
 
 Port delays are given relative to the clock at a reference register of each unit, because
-the top-level tree balances the registers of all units, not their clock pins. The top level
-must bring the edge to the registers of any two units within 0.1 ns of each other. It is not
-laid out, so this bound is a requirement on its tree and not a result. Before CTS every
-register sees the ideal edge, and the first register clock pin by name serves as the
-reference. After CTS the reference is the register with the median insertion delay, so a
-deep tree inside a unit (the tile's, built around its SRAM clock pins) is neither charged to
-its outputs nor credited to its inputs.
+the top-level tree balances the registers of all units, not their clock pins. The budgets
+assume that the registers of any two units see the edge within 0.1 ns of each other (the skew
+bound). Before CTS every register sees the ideal edge, and the first register clock pin by
+name serves as the reference. After CTS the reference is the register with the median
+insertion delay, so a deep tree inside a unit (the tile's, built around its SRAM clock pins)
+is neither charged to its outputs nor credited to its inputs.
 
 A connection fits the period when the output arrival of the launching unit, the wire and the
 skew bound add up to no more than the input arrival that the receiving unit assumes, all at
 the slow corner. The wire allowances are for repeated wires at the flow's average signal RC,
-0.39 ns/mm. Each output limit in the SDC is derived from the input arrival, the wire
-allowance and the skew bound.
+0.39 ns/mm, counted from the input of the first repeater to the receiving pin. Each output
+limit in the SDC is derived from the input arrival, the wire allowance and the skew bound.
+The array is 3,600 x 3,080 um, four tiles of 900 x 770 um on a side, and half its perimeter
+is 6.68 mm.
 
 .. list-table::
    :header-rows: 1
@@ -766,19 +772,26 @@ allowance and the skew bound.
        ``o_stuck``, ``o_maint_armed``, ``o_lockstep_err``, ``o_tmr_mismatch``,
        ``o_running`` and ``o_step`` of the tile), configuration to every tile (``o_cfg*``
        of the configuration store)
-     - 6.2 mm, half the array's perimeter
-     - 2.4 ns
-     - 2.7 ns
+     - 6.68 mm, half the array's perimeter
+     - 2.62 ns
+     - 2.48 ns
      - 5.2 ns
    * - broadcast
      - syncs and memory commands to every tile (``o_sync_*`` of the sequencer, ``o_mem_cmd``
        of the register file, ``i_sync_*`` and ``i_mem_cmd`` of the tile), soft reset to the
        corner registers (``o_soft_reset`` of the register file, ``i_soft_reset`` of
        ``rp_edge_reg``)
-     - 6.2 mm
-     - 2.4 ns
-     - 1.2 ns
-     - 3.7 ns
+     - 6.68 mm
+     - 2.62 ns
+     - 1.18 ns
+     - 3.9 ns
+   * - reset
+     - reset release from the synchronizer's vote to every unit (``o_rst_n`` of
+       ``rp_rst_sync``, ``i_rst_n`` of every other unit)
+     - 6.68 mm
+     - 2.62 ns
+     - 2.48 ns
+     - 5.2 ns
    * - far leg
      - front end to the corner register of links 8 to 15 (``o_far_*`` of ``rp_fe_port``,
        ``i_link_*`` of ``rp_edge_reg``)
@@ -796,24 +809,44 @@ allowance and the skew bound.
 The tile uses the syncs and memory commands in the cycle they arrive, so its inputs assume
 an early arrival, and the sequencer and the register file must drive them straight from a
 register. The soft reset travels as far to reach the corner registers and takes the same
-class. The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which registers them at
-the corner of the array. The corner register has nothing but an input buffer, its hold delay,
-the valid gate and its setup time behind its link inputs, about 1 ns at the slow corner, so
-they may arrive as late as 9.2 ns, and the front end may launch the far legs late. Its reset
-arrives as at any other unit.
+class. The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which
+registers them at the corner of the array. The corner register has nothing but an input
+buffer, its hold delay, the valid gate and its setup time behind its link inputs, about 1 ns
+at the slow corner, so they may arrive as late as 9.2 ns, and the front end may launch the
+far legs late. Its reset arrives as at any other unit.
 
-Two connections have two cycles for setup, and they are the only timing exceptions of the
+Every output drives 0.034 pF, the input of a first repeater (``sg13g2_buf_16``, 16 fF) behind
+at most 0.1 mm of wire (17 fF at 0.173 fF/um). The delay of the output driver into that
+repeater is therefore part of the output arrival and not of the wire. Every input sees a
+transition of 0.35 ns at most, the slew at the end of one 0.84 mm segment of a repeated
+wire (6.68 mm with seven repeaters). We estimated that slew by hand from the segment's Elmore
+delay at the slow corner, and no make target measures it. For hold, every input takes a fast
+edge of 0.05 ns.
+
+Two connections have two cycles for setup, and they are the only multicycle paths of the
 SDC:
 
 * Memory write data, from ``o_mem_wdata`` of the register file to ``i_mem_wdata`` of the
-  tile. The register file loads the data with the command and holds it until the tile has
-  answered, and commands run only while the array is stopped.
+  tile. The register file loads the data when it sends the command to the tiles and holds it
+  until the tile has answered. A tile registers the command on arrival and writes the SRAM
+  no earlier than the cycle after, at once in CONFIG and in the reserved step's slot in RUN.
 * ``LINK_CFG``, from ``i_link_cfg`` of the front end through the pair multiplexers to the
-  links. It is written only in CONFIG while the links are idle, and a frame can enter the
-  front end no earlier than the next I2C command.
+  links. The active bank's copy is written only in CONFIG, while the links are idle, and a
+  frame can enter the front end no earlier than the next I2C command. The shadow bank's copy
+  is written in RUN, but it is selected only by a swap, which needs a clean scrub pass after
+  the last write to that bank. The bank select (``i_bank``) is timed in one cycle.
 
 The limit of ``o_mem_wdata``, a neighbour-class output, is therefore a cycle later, at
 14.5 ns.
+
+The reset release leaves the vote of ``rp_rst_sync``, which is laid out as a unit of its own
+so that its output is timed in the reset class. The reset input of every other unit arrives at
+5.2 ns like any other input, and each unit times the release from that pin to its flops. The
+synchronizer's own ``i_rst_n`` is the block's reset pin, asynchronous to the clock, and is a
+false path, because its chains resolve the release in their first flop. ``make synth`` leaves
+out the paths from the synchronizer flops, because before placement the reset net is one
+unbuffered net to every flop. The release is timed by the layout units, and the tree between
+them is a requirement on the top level.
 
 ``make pnr`` reports every unit from its routed database with the extracted parasitics
 (``syn/orfs/unit_report.tcl``). ``syn/pnr_report.py`` prints one row per unit with the routed
@@ -868,13 +901,13 @@ arrives at 9.2 ns the corner register has room for one delay cell, about 0.58 ns
 corner and 0.25 ns at the fast one, which leaves little hold margin for an input that may
 change 0.2 ns before the edge. A far leg runs from the front end, off the north-west corner of
 the array, to the north-east or the south-west corner, so it is at least the array's height of
-2.64 mm. On Metal5 alone, the layer of least RC in the platform data, with a
-``sg13g2_buf_16`` driver and no repeater, that length takes 0.164 ns at the fast corner from
-the driver's output to the receiving pin. We timed it with OpenSTA on 20 RC segments, a hand
-estimate and not a make target. The link inputs of ``rp_edge_reg`` therefore take a minimum
-input delay of -0.05 ns, with 0.15 ns for the wire, and the top-level layout must not route a
-far leg faster than that. Its reset and soft reset keep the 0.2 ns of every other input and
-arrive early enough to take the delay cells they need. In ``make pnr-unit UNIT=rp_edge_reg``
+3.08 mm. On Metal5 alone, the layer of least RC in the platform data, with a
+``sg13g2_buf_16`` driver and no repeater, a wire of 2.64 mm took 0.164 ns at the fast corner
+from the driver's output to the receiving pin. We timed it with OpenSTA on 20 RC segments, a
+hand estimate and not a make target. The same wire at 3.08 mm or more takes longer, so the
+link inputs of ``rp_edge_reg`` take a minimum input delay of -0.05 ns, with 0.15 ns for the
+wire. Its reset and soft reset keep the 0.2 ns of every other input and arrive early enough
+to take the delay cells they need. In ``make pnr-unit UNIT=rp_edge_reg``
 the unit met setup by 0.113 ns at the slow corner and hold by 0.244 ns at the fast corner,
 so repair stopped short of its 0.4 ns target behind one delay cell per input.
 
@@ -1026,13 +1059,12 @@ link valids agree in every cycle. The front end used to apply the gate itself, w
 path from ``i_soft_reset`` to ``o_far_valid`` (0.47 ns in ``make ports``). The soft reset
 reaches the corners from the register file in the broadcast class.
 
-The array is 3,600 x 2,640 um (tiles of 900 x 660 um), and the front end is 771 um square at
-45 % utilization, off the north-west corner of the array. Every leg to a tile ends at the
-middle of the tile's edge. A leg from the front end is the Manhattan distance from the
-north-west corner of the array plus one side of the front end, as in the estimate below, and a
-leg from a corner register starts at its corner of the array. The delays are the lengths at
-0.39 ns/mm, the flow's average signal RC at the slow corner. These are hand estimates from the
-floorplan, not a make target.
+The front end is 771 um square at 45 % utilization, off the north-west corner of the array.
+Every leg to a tile ends at the middle of the tile's edge. A leg from the front end is the
+Manhattan distance from the north-west corner of the array plus one side of the front end,
+as in the estimate below, and a leg from a corner register starts at its corner of the
+array. The delays are the lengths at 0.39 ns/mm, the flow's average signal RC at the slow
+corner. These are hand estimates from the floorplan, not a make target.
 
 A connection fits when the launching unit's output arrival, the wire and the skew bound of
 0.1 ns add up to no more than the input arrival of the receiving unit. The budgets are those of
@@ -1050,8 +1082,8 @@ the unit constraints (``syn/orfs/unit.sdc``, port budgets):
      - 1.0 ns (2.5 mm)
      - 5.2 ns
    * - array
-     - 2.7 ns
-     - 2.4 ns (6.2 mm)
+     - 2.48 ns
+     - 2.62 ns (6.68 mm)
      - 5.2 ns
    * - far leg
      - 7.3 ns
@@ -1071,49 +1103,50 @@ the unit constraints (``syn/orfs/unit.sdc``, port budgets):
      - Budget
      - Worst sum
    * - W links, front end to rows 0, 1, 2 and 3
-     - 1.10, 1.76, 2.42 and 3.08 mm
-     - 0.43, 0.69, 0.94 and 1.20 ns
+     - 1.16, 1.93, 2.70 and 3.47 mm
+     - 0.45, 0.75, 1.05 and 1.35 ns
      - array
-     - 4.00 ns of 5.2 ns
+     - 3.93 ns of 5.2 ns
    * - N links, front end to columns 0, 1, 2 and 3
      - 1.22, 2.12, 3.02 and 3.92 mm
      - 0.48, 0.83, 1.18 and 1.53 ns
      - array
-     - 4.33 ns of 5.2 ns
+     - 4.11 ns of 5.2 ns
    * - E links, front end to the north-east corner register
      - 4.37 mm
      - 1.70 ns
      - far leg
      - 9.10 ns of 9.2 ns
    * - E links, north-east corner to rows 0, 1, 2 and 3 of column 3
-     - 0.33, 0.99, 1.65 and 2.31 mm
-     - 0.13, 0.39, 0.64 and 0.90 ns
+     - 0.39, 1.16, 1.93 and 2.70 mm
+     - 0.15, 0.45, 0.75 and 1.05 ns
      - corner leg
-     - 4.80 ns of 5.2 ns
+     - 4.95 ns of 5.2 ns
    * - S links, front end to the south-west corner register
-     - 3.41 mm
-     - 1.33 ns
+     - 3.85 mm
+     - 1.50 ns
      - far leg
-     - 8.73 ns of 9.2 ns
+     - 8.90 ns of 9.2 ns
    * - S links, south-west corner to columns 0, 1, 2 and 3 of row 3
      - 0.45, 1.35, 2.25 and 3.15 mm
      - 0.18, 0.53, 0.88 and 1.23 ns
      - corner leg
      - 5.13 ns of 5.2 ns
 
-The W link to row 3, the N links to columns 2 and 3 and the south-west corner's link to
-column 3 are longer than the neighbour allowance. With the neighbour budget they would sum to
-5.40, 5.38, 5.73 and 5.43 ns. The unit constraints give the array budget to ``o_edge_valid``
-and ``o_edge_data`` of the front end, under which the W and N links fit with 0.87 ns or more to
-spare, and the corner-leg budget to the outputs of ``rp_edge_reg``, under which the
-south-west corner's link to column 3 fits with 0.07 ns to spare. Each of these ports is driven
+The W links to rows 2 and 3, the N links to columns 2 and 3, the north-east corner's link to
+row 3 and the south-west corner's link to column 3 are longer than the neighbour allowance.
+With the neighbour budget they would sum to 5.25, 5.55, 5.38, 5.73, 5.25 and 5.43 ns. The unit
+constraints give the array budget to ``o_edge_valid`` and ``o_edge_data`` of the front end,
+under which the W and N links fit with 1.09 ns or more to spare, and the corner-leg budget to
+the outputs of ``rp_edge_reg``, under which the corner links fit with 0.07 ns or more to
+spare (the south-west corner's link to column 3). Each of these ports is driven
 by a register, through a pair multiplexer at most, so their limits should hold, but no layout
 has checked it yet.
 
 The E leg to the north-east corner is 1.705 ns at three decimals, 0.095 ns inside the far-leg
-allowance, which leaves little margin for an estimate of this precision. The corner register
-must therefore sit at the corner itself, and the top-level layout must time this leg. The S
-leg fits with 0.47 ns to spare.
+allowance. That leaves little margin for an estimate of this precision, so the corner register
+is placed at the corner itself (`Top-level requirements`_). The S leg fits with 0.30 ns to
+spare.
 
 The far outputs of the front end are launched from the gain stage's registers through the
 multiplier, rounding, saturation and the pair multiplexer. Mapped by hand with Yosys and ABC on
@@ -1121,11 +1154,10 @@ the slow library and timed with OpenSTA before placement (ideal clock, no wires,
 target), they arrive at 6.99 ns, 0.31 ns inside their budget. The near outputs arrive at
 0.91 ns on the same run. No layout of the front end has timed either yet.
 
-The 0.39 ns/mm comes from an estimate of the longest link before the corner registers were
-built, the E input of tile (3,3), which ran 4,371 um east and 2,310 um south, 6.68 mm in all.
-We timed a buffered wire of that length with OpenSTA at the slow corner. The wire was split
-into RC segments, and driven by a chain of ``sg13g2_buf_16`` repeaters from a 0.2 ns input
-slew. The delay runs from the driver input to the last receiving pin.
+The 0.39 ns/mm comes from a buffered wire of 6.68 mm, half the array's perimeter, which we
+timed with OpenSTA at the slow corner. The wire was split into RC segments, and driven by a
+chain of ``sg13g2_buf_16`` repeaters from a 0.2 ns input slew. The delay runs from the driver
+input to the last receiving pin. These runs are hand estimates and not a make target.
 
 .. list-table::
    :header-rows: 1
@@ -1144,6 +1176,34 @@ slew. The delay runs from the driver input to the last receiving pin.
 The average signal RC is the flow's figure for a route spread over every layer, and we use it
 as a bound for every leg above. On Metal4 and Metal5 alone the legs would take about half as
 long.
+
+Top-level requirements
+^^^^^^^^^^^^^^^^^^^^^^
+
+The top level is not laid out, and no make target checks it. The unit budgets hold on the
+chip only if its layout meets the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Reason
+   * - every connection within the wire length bound of its class
+     - wire allowances (`Timing`_)
+   * - the clock tree brings the edge to the registers of any two units within 0.1 ns
+     - skew bound of every budget (`Timing`_, `Hold`_)
+   * - no far leg faster than 0.15 ns at the fast corner
+     - hold of the corner register's link inputs (`Hold`_)
+   * - the first repeater within 0.1 mm of every unit output
+     - output load of 0.034 pF (`Timing`_)
+   * - every unit input with a slew of at most 0.35 ns at the slow corner
+     - input transition (`Timing`_)
+   * - the reset tree from the synchronizer's vote to the reset input of every unit within
+       2.62 ns at the slow corner, a buffered tree whose every leg is at most 6.68 mm of
+       repeated wire
+     - reset class (`Timing`_)
+   * - the north-east corner register at the corner itself
+     - 0.095 ns left on the E far leg (`Edge links across the array`_)
 
 Unit ports
 ----------
@@ -1307,7 +1367,8 @@ triplicated register.
      - in
      - ``logic [63:0]``
      - codeword to write, a broadcast bus held from the command until the tile answers (a
-       two-cycle path in the constraints, because the array is stopped while it is used)
+       two-cycle path in the constraints, because the tile writes the SRAM no earlier than the
+       cycle after the command)
    * - ``o_ctrl``, ``o_coef``, ``o_wgt``
      - out
      - ``sched_ctrl_t``, ``rq_coef_t``, ``wgt_word_t``
