@@ -1202,8 +1202,9 @@ chip only if its layout meets the following:
        2.62 ns at the slow corner, a buffered tree whose every leg is at most 6.68 mm of
        repeated wire
      - reset class (`Timing`_)
-   * - the north-east corner register at the corner itself
-     - 0.095 ns left on the E far leg (`Edge links across the array`_)
+   * - both corner registers at their corners
+     - 0.095 ns left on the E far leg and 0.07 ns on the south-west corner's link to column 3
+       (`Edge links across the array`_)
 
 Unit ports
 ----------
