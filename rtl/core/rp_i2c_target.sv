@@ -17,7 +17,7 @@ module rp_i2c_target
     output logic            o_tmr_mismatch
 );
 
-  localparam int FILTER_LEN = 3;
+  localparam int FILTER_LEN = 6;
   localparam int BIT_CNT_W = 4;
 
   typedef enum logic [2:0] {
@@ -64,7 +64,8 @@ module rp_i2c_target
   ctl_t                  ctl_nxt;
 
   // SPIKE FILTER
-  // A level is taken only after FILTER_LEN equal samples, so pulses of up to two cycles are lost.
+  // A level is taken only after FILTER_LEN equal samples. A pulse of up to 50 ns meets at most
+  // five clock edges at 96 MHz and is lost.
   logic [FILTER_LEN-1:0] scl_hist_r;
   logic [FILTER_LEN-1:0] sda_hist_r;
   logic                  scl_r;
