@@ -19,13 +19,18 @@
     end
   end
 
+  // SCL phase of the tests that run the bus fast, in clock cycles. The target drives SDA eight
+  // cycles after it samples SCL low and filters its own change like any other, so below nine
+  // cycles it sees that change after SCL has risen, as a START or STOP.
+  localparam int SCL_PHASE_CYCLES = 10;
+
   // COMMAND TIMING AT THE I2C PINS
-  // The command of a one-byte write acts in cycle S, seven cycles after the first edge that
+  // The command of a one-byte write acts in cycle S, ten cycles after the first edge that
   // samples SCL low at the end of the eighth data bit, which is the 35th SCL high phase of
   // the transfer (interface specification, I2C access and Soft reset). This needs the master
   // to change its lines at falling edges.
   localparam int CMD_SCL_HIGHS = 35;
-  localparam int CMD_ACT_EDGES = 7;
+  localparam int CMD_ACT_EDGES = 10;
   logic scl_seen;
   logic sda_seen;
   int scl_highs = -1;
