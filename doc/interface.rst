@@ -770,8 +770,12 @@ mode. A write transfer carries the register address, high byte first, and then d
 A read transfer returns bytes from the current register address. The address steps by one
 after every data byte in both directions, so a read of a register is normally a write of the
 two address bytes, a repeated START and a read. The target acknowledges its own address
-only after ``INIT`` has ended, and never stretches the clock. Pulses on SCL or SDA shorter
-than three clock cycles are ignored.
+only after ``INIT`` has ended, and never stretches the clock.
+
+SCL and SDA each pass a two-flop synchronizer and a filter that takes a new level only after
+six equal samples in a row. A pulse that five or fewer rising clock edges sample is
+therefore lost. At 96 MHz this covers every pulse of up to 50 ns, the spike suppression
+(``tSP``) of fast mode.
 
 The target fetches the next byte of a read transfer as soon as the previous byte has been
 shifted out, before the host acknowledges it. A read transfer therefore also reads the
@@ -782,17 +786,18 @@ registers and the register address are held in triplicated flops, so one upset c
 disturb a transfer.
 
 Counting from the first clock edge that samples ``i_scl`` low at the end of the eighth bit of
-a data byte as edge 0, the register takes the written value at edge 7. The two synchronizer
-flops, the three-sample filter and the request register of the register file make up this
-delay. ``CMD`` and ``STATUS_CLR`` act one cycle later (see `Soft reset`_): ``S`` is the cycle
-between edges 7 and 8, and a sticky bit that ``STATUS_CLR`` clears is clear from edge 8.
+a data byte as edge 0, the register takes the written value at edge 10. The two synchronizer
+flops, the six-sample filter and the request register of the register file make up this
+delay. ``CMD``, ``STATUS_CLR`` and ``SWAP`` act one cycle later (see `Soft reset`_): ``S`` is
+the cycle between edges 10 and 11, and a sticky bit that ``STATUS_CLR`` clears is clear from
+edge 11.
 
 A byte of a read transfer is read with the same timing, counting from the end of the eighth
-bit of the device address or of the byte before it: its register is sampled at edge 7, as a
+bit of the device address or of the byte before it: its register is sampled at edge 10, as a
 register written then would still show its old value, and the counter snapshot of a low-byte
-read is taken at that edge. The byte reaches the target's transmit register three cycles
-later, long before the SCL low phase in which its first bit is driven, so the target needs no
-clock stretching for it.
+read is taken at that edge. The byte reaches the target's transmit register at edge 12, long
+before the SCL low phase in which its first bit is driven, so the target needs no clock
+stretching for it.
 
 Configuration tables
 ^^^^^^^^^^^^^^^^^^^^
@@ -852,8 +857,8 @@ Soft reset
 A soft reset clears the frame path and keeps the configuration. The host gives it by writing
 1 to ``CMD`` bit 0. It acts in one cycle, called ``S`` here. Counting from the first clock
 edge that samples ``i_scl`` low at the end of the eighth bit of the data byte as edge 0,
-``S`` is the cycle between edges 7 and 8 (see `I2C access`_). Every register it clears takes
-its reset value at the end of ``S``.
+``S`` is the cycle between edges 10 and 11 (see `I2C access`_). Every register it clears
+takes its reset value at the end of ``S``.
 
 .. list-table::
    :header-rows: 1

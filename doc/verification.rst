@@ -804,11 +804,14 @@ transfer rests on the reasoning in the table, and no test upsets these flops dur
      - Test
    * - ``u_i2c_target.u_sync.meta_r``, ``u_i2c_target.u_sync.sync_r``
      - An upset gives one wrong sample of SCL or SDA. The filter behind them changes a line
-       level only when three samples in a row agree, so the sample is ignored.
+       level only when six samples in a row agree, so the sample alone makes no level. Next
+       to an edge it moves the edge as a flipped history bit does.
      - full campaigns, between transfers
    * - ``u_i2c_target.scl_hist_r``, ``u_i2c_target.sda_hist_r``
-     - The filter history. One flipped sample is ignored, and next to an edge it moves the
-       edge by one cycle, which is far inside the I2C setup and hold times at 96 MHz.
+     - The filter history. One flipped sample alone makes no level. Next to an edge it moves
+       the edge one cycle earlier or up to six cycles (63 ns) later, which is inside the
+       fast-mode data setup time (100 ns) and the 300 ns SDA hold that the I2C-bus
+       specification asks of a transmitting device.
      - full campaigns, between transfers
    * - ``u_regfile.wdata_r``
      - The codeword of a tile memory write, with its check bits. An upset is a single-bit
