@@ -518,6 +518,16 @@ which no accepted frame is in flight, and enters ``ARMED``. A soft reset moves `
 ``RUN`` and ``DRAIN`` to ``ARMED`` and ``STOPPING`` to ``CONFIG`` in one cycle (see
 `Soft reset`_).
 
+A strobe at the pins in cycle ``c`` is classified in cycle ``c+1`` with the state of that
+cycle, and a state change that it causes holds from ``c+2``. A command acting in ``S``
+therefore sees ``DRAIN`` when the off-phase strobe was at the pins in ``S-2`` or earlier. A
+``CTRL`` write acts in its cycle ``S`` (see `Soft reset`_), and the state it causes holds
+from ``S+1``, so a strobe at the pins in ``S`` meets the new state. A configure request
+marks invalid every frame whose flags are read in ``S+1`` or later. ``DRAIN`` ends with the
+first expected slot ``P`` at the pins that comes no earlier than the cycle that classified
+the off-phase strobe and the flag read of the last frame in flight. A strobe in ``P`` is
+dropped, and ``ARMED`` takes one from ``P+1``.
+
 Registers
 ^^^^^^^^^
 
@@ -559,7 +569,7 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
      - ``STATUS_CLR``
      - WO
      -
-     - Writing 1 to bit 4, 5, 6 or 7 clears that sticky bit of ``STATUS``.
+     - Writing 1 to bit 4, 5, 6 or 7 clears that sticky bit of ``STATUS``. Reads 0.
    * - ``0x0005``
      - ``CMD``
      - WO
@@ -645,10 +655,11 @@ every address from ``0x0100`` to ``0x01FF`` reads 0.
 
 ``II`` and ``BANK`` are datapath configuration. A write to them outside ``CONFIG``, or with a
 value outside its range, is refused: the register keeps its value and ``STATUS`` bit 5 is
-set. The banked registers follow the rules of `Banked settings`_, with the same range checks.
-The range of ``BANK`` is 0 to 1, that of ``PROLOGUE`` and ``LINK_CFG`` 0 to 7, and that of
-``HOST_BANK`` 0 to 1, so a write with any higher bit set is refused. ``KERNEL_ID`` and
-``SOURCE_ID`` take every value. ``EGRESS_PERIODS`` stops at 6 because the
+set. A write to a read-only or unlisted address is ignored and does not set ``STATUS``
+bit 5. The banked registers follow the rules of `Banked settings`_, with the same range
+checks. The range of ``BANK`` is 0 to 1, that of ``PROLOGUE`` and ``LINK_CFG`` 0 to 7, and
+that of ``HOST_BANK`` 0 to 1, so a write with any higher bit set is refused. ``KERNEL_ID``
+and ``SOURCE_ID`` take every value. ``EGRESS_PERIODS`` stops at 6 because the
 token of a frame must be read before the frame eight periods later reuses its entry in the
 token table, and the flags are read ``ALARM_LAT`` cycles after the second capture, which
 can fall into the next period.
@@ -698,7 +709,7 @@ data only.
      - RW
      - 0
      - Bits 3:0 tile (row * 4 + column), bits 5:4 memory: 0 schedule, 1 weight, 2 gain
-       table, 3 golden frame table.
+       table, 3 golden frame table. Bits 7:6 are ignored and read 0.
    * - ``0x0021``
      - ``MEM_ADDR``
      - RW
@@ -710,7 +721,7 @@ data only.
      - WO
      -
      - Writing 1 to bit 0 writes the staging data to the selected word. Writing 1 to bit 1
-       reads the selected word into the staging bytes.
+       reads the selected word into the staging bytes. Reads 0.
    * - ``0x0023``
      - ``MEM_STATUS``
      - RO
@@ -779,7 +790,9 @@ therefore lost. At 96 MHz this covers every pulse of up to 50 ns, the spike supp
 
 The target fetches the next byte of a read transfer as soon as the previous byte has been
 shifted out, before the host acknowledges it. A read transfer therefore also reads the
-register after its last byte, which matters only for the counter snapshot.
+register after its last byte, which matters only for the counter snapshot. After a read
+transfer the register address is that of the last byte sent plus one, because the byte
+fetched ahead is not sent.
 
 The bus state machine with the filtered SCL and SDA levels, the receive and transmit shift
 registers and the register address are held in triplicated flops, so one upset copy does not
@@ -1549,7 +1562,8 @@ with the copy of its own bank.
      - ``SCORE_SHIFT``
      - RW
      - 0
-     - Bits 4:0 right shift of the sum. Bits 7:5 read 0.
+     - Bits 4:0 right shift of the sum. Bits 7:5 read 0. A write takes bits 4:0 and is not
+       refused for bits 7:5.
    * - ``0x0121``
      - ``THRESHOLD``
      - RW
@@ -1594,9 +1608,9 @@ with the copy of its own bank.
 
 The counters are 16 bits wide, low byte first, and saturate. A read of a counter's low byte
 keeps a copy of its high byte, and a later read of the high byte returns that copy, so the two
-bytes of one value are read together. A high byte read without a low byte read before it
-returns the copy of the last low byte read (0 after reset). A packet cut by a soft reset is not
-counted. Other addresses from ``0x0100`` to ``0x01FF`` read 0.
+bytes of one value are read together. Each counter keeps its own copy, taken at the last read
+of its low byte. Reset clears the copies to 0, and a soft reset keeps them. A packet cut by a
+soft reset is not counted. Other addresses from ``0x0100`` to ``0x01FF`` read 0.
 
 Testbench shortcuts
 -------------------
