@@ -124,7 +124,8 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        in the cycle after ``o_reg_rd``, atomic counter reads
        across a carry, gain and golden table read-back with done within four cycles of the
        command on the register bus, upsets of one copy of the I2C state
-       in mid-transfer
+       in mid-transfer, pulses of up to 50 ns on SCL and SDA in every phase of fast-mode
+       transfers (see `Pulses on the I2C lines`_)
    * - ``uplink``
      - egress and uplink formatter
      - packet format, empty and invalid slots, packets cut by soft resets, frames dropped by a
@@ -501,6 +502,67 @@ cycle of an upset of the decision registers or the one after. Broken uplink fram
 accepted only within ``ALARM_LAT + 7`` cycles after an upset of the egress or the uplink
 formatter, and a held readout word may change only in the cycle of an upset of the readout
 data register or the one after.
+
+Pulses on the I2C lines
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Fast-mode inputs must suppress pulses of up to 50 ns (UM10204, Table 10, tSP). The ``i2c``
+test checks that one such pulse leaves a transfer exactly as it would be without it. A
+second master in the bench runs every phase at its fast-mode minimum at 96 MHz: SCL low for
+125 cycles and high for 58, tHD;STA, tSU;STA and tSU;STO of 58 cycles and tBUF of 125, with
+SDA changed in the middle of the low phase. SCL then runs at 525 kHz, faster than a legal bus
+would.
+
+Each transfer writes both bytes of ``SIGNATURE``, or reads them back after a repeated START,
+and carries one pulse. A pulse pulls a line low, or high by releasing the master's pull-down
+for a moment. A high pulse on SDA therefore shows only where the target does not hold the
+line low, and we never put an SDA pulse into the target's acknowledge or into a read bit of
+0. The unit bench has no timescale, so one clock period of 10 time units stands for 1/96 MHz
+and the start of a pulse is drawn in tenths of a period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Length
+     - Rising edges that sample it
+   * - 1 to 5 cycles
+     - ``n`` periods less 0.2
+     - exactly ``n``
+   * - 50 ns
+     - 4.8 periods
+     - 4 or 5
+
+Pulses keep two cycles away from the ends of their SCL phase, and an SDA pulse in a low phase
+comes after the master's change of SDA. The phases fall into these classes:
+
+* bus free, before the START and after the STOP;
+* START, its hold time and the low phase before the first bit;
+* device address bits, register address and data bits written by the master;
+* the target's acknowledge, and the master's acknowledge and final NACK;
+* read bits;
+* repeated START, the low phase before it, its setup and hold times and the low phase after;
+* STOP, the low phase before it and its setup time.
+
+Each line deals every class at both SCL levels from a shuffled deck, except the bus-free
+class, which has no low phase, and SDA in the target's acknowledge. Lines and widths take
+turns over 144 drawn cases. Case 0 comes first and pulls SCL high for four cycles, 60 cycles
+into the low phase after the START, across the master's first change of SDA.
+
+A case passes when:
+
+* in every SCL high phase ``o_sda_oe`` is high in the target's bits of 0 and low in every other
+  bit, START, STOP and bus-free phase;
+* a write gives exactly its two register writes on the register bus and ``SIGNATURE`` holds
+  the value;
+* a read returns the bytes last written. The master samples the line without the pulse, as a
+  master with its own spike filter would;
+* the next transfer passes as well. The last case is followed by a read without a pulse.
+
+A failed case is listed with the phase and what was seen. The bus is then cleared with up to
+nine SCL clocks and a STOP, and ``HOST_BANK`` and ``SIGNATURE`` are written again, so every
+case starts from a known state. The run ends with one line giving the cases and failures per
+line and width.
 
 Coverage
 --------
@@ -1003,8 +1065,9 @@ their sources by relative paths. Each row prints its CPU seconds beside its resu
 
 Several benches are written with their build in mind. Verilator inlines a module task at
 every call, and keeps a task out of line only when it touches no module variable. ``tb_i2c``
-therefore hands every I2C transfer to one process that calls the master model, and compares
-golden words at full width in a task of their own. Its generated C++ is 3.4 MB, against 49 MB
+therefore hands every I2C transfer to one process that calls the master model, runs every
+transfer of its fast-mode master from one call in the glitch test, and compares golden words
+at full width in a task of their own. Its generated C++ is 4 MB, against 49 MB
 with every call inlined, and its build with coverage takes under a minute of CPU time.
 ``tile_mem`` is converted with ``--unroll-count 1`` (in its file list), because unrolling its
 loops takes Verilator over two minutes.
@@ -1034,3 +1097,5 @@ Not covered
   ``trig_ii16_late_derand_full`` carries eight activations per frame and uses the MACs of
   column 3 only.
 * The trigger latency limit at an egress time above 68 cycles, which no schedule can meet.
+* I2C pulses in standard mode, two pulses in one transfer, pulses on both lines at once, and
+  pulses within two cycles of an SCL edge, where a pulse merges with the edge.

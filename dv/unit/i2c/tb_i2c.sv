@@ -14,24 +14,42 @@ module tb_i2c;
   localparam int MAX_ERRORS = 20;
   localparam int QUIET_CYCLES = 8;
 
+  // The unit build has no timescale. One clock period of CLK_PERIOD time units stands for
+  // 1/96 MHz, so 50 ns is 4.8 periods.
+  localparam int CLK_PERIOD = 10;
+  localparam int PULSE_50NS = 50 * 96 * CLK_PERIOD / 1000;
+
   logic clk;
   logic rst_n = 1'b0;
 
   initial clk = 1'b0;
-  always #5 clk = ~clk;
+  always #(CLK_PERIOD / 2) clk = ~clk;
 
   // I2C BUS
+  // Both masters and the target share open-drain lines. A pulse that pulls a line high models
+  // a pull-down that lets go for a moment, so it shows only where no other device holds the
+  // line low. The fast-mode master samples the line without the pulse.
   logic scl;
+  logic master_scl;
   logic master_sda;
+  logic fm_scl = 1'b1;
+  logic fm_sda = 1'b1;
+  logic scl_pull = 1'b0;
+  logic scl_release = 1'b0;
+  logic sda_pull = 1'b0;
+  logic sda_release = 1'b0;
   logic sda_oe;
+  logic sda_quiet;
   logic sda_line;
 
-  assign sda_line = master_sda & ~sda_oe;
+  assign scl = master_scl & (fm_scl | scl_release) & ~scl_pull;
+  assign sda_quiet = master_sda & fm_sda & ~sda_oe;
+  assign sda_line = master_sda & (fm_sda | sda_release) & ~sda_oe & ~sda_pull;
 
   rp_i2c_master u_master (
       .i_clk(clk),
       .i_sda(sda_line),
-      .o_scl(scl),
+      .o_scl(master_scl),
       .o_sda(master_sda)
   );
 
@@ -926,6 +944,470 @@ module tb_i2c;
     host_read_check(ADDR_MEM_STATUS, '{8'h02}, "command done under a status upset");
   endtask
 
+  // FAST-MODE MASTER
+  // Every phase is at its fast-mode minimum (UM10204, Table 10): tLOW and tBUF of 1.3 us,
+  // tHIGH, tHD;STA, tSU;STA and tSU;STO of 0.6 us. SCL then runs at 525 kHz, above fSCL,
+  // which only leaves the target less time. SDA changes in the middle of the low phase.
+  localparam int FM_LOW = 125;
+  localparam int FM_HIGH = 58;
+
+  typedef enum int {
+    PH_BUS_FREE,
+    PH_START,
+    PH_ADDR_BIT,
+    PH_WRITE_BIT,
+    PH_TARGET_ACK,
+    PH_MASTER_ACK,
+    PH_READ_BIT,
+    PH_RESTART,
+    PH_STOP
+  } phase_class_e;
+  localparam int PHASE_CLASSES = 9;
+
+  typedef struct {
+    phase_class_e cls;
+    string        name;
+    bit           scl;
+    int           cycles;
+    bit           sda_early;  // master's SDA before the middle of the phase
+    bit           sda;        // master's SDA from the middle on
+    bit           target;     // the bit belongs to the target
+    bit           level;      // the bit's level on the bus
+  } phase_t;
+
+  phase_t plan[$];
+  phase_t fm_phase;
+  int fm_index = -1;  // phase being run, -1 between transfers
+  byte unsigned fm_read[$];
+  logic [23:0] fm_writes[$];  // {address, data} of every register write
+  string problems[$];
+  int owner_flagged;
+
+  function automatic void plan_phase(input phase_class_e cls, input string name,
+                                     input bit scl_level, input int cycles, input bit sda,
+                                     input bit target = 1'b0, input bit level = 1'b1);
+    phase_t ph;
+    ph.cls = cls;
+    ph.name = name;
+    ph.scl = scl_level;
+    ph.cycles = cycles;
+    ph.sda_early = (scl_level || plan.size() == 0) ? sda : plan[$].sda;
+    ph.sda = sda;
+    ph.target = target;
+    ph.level = level;
+    plan.push_back(ph);
+  endfunction
+
+  // In a read byte the target sends the bits and the master gives ack_level
+  function automatic void plan_byte(input phase_class_e cls, input string name,
+                                    input byte unsigned value, input bit read = 1'b0,
+                                    input bit ack_level = 1'b0);
+    string ack_name;
+    for (int i = 7; i >= 0; i--) begin
+      string bit_name;
+      bit_name = $sformatf("%s bit %0d", name, i);
+      plan_phase(cls, {bit_name, ", SCL low"}, 1'b0, FM_LOW, read | value[i], read, value[i]);
+      plan_phase(cls, {bit_name, ", SCL high"}, 1'b1, FM_HIGH, read | value[i], read, value[i]);
+    end
+    if (read) begin
+      ack_name = {ack_level ? string'("master NACK of ") : string'("master ACK of "), name};
+      plan_phase(PH_MASTER_ACK, {ack_name, ", SCL low"}, 1'b0, FM_LOW, ack_level, 1'b0, ack_level);
+      plan_phase(PH_MASTER_ACK, {ack_name, ", SCL high"}, 1'b1, FM_HIGH, ack_level, 1'b0,
+                 ack_level);
+    end else begin
+      ack_name = {"target ACK of ", name};
+      plan_phase(PH_TARGET_ACK, {ack_name, ", SCL low"}, 1'b0, FM_LOW, 1'b1, 1'b1, 1'b0);
+      plan_phase(PH_TARGET_ACK, {ack_name, ", SCL high"}, 1'b1, FM_HIGH, 1'b1, 1'b1, 1'b0);
+    end
+  endfunction
+
+  // The low phase of the first bit after a START belongs to the START
+  function automatic void plan_address(input phase_class_e start_cls, input bit read);
+    int first;
+    string name;
+    first = plan.size();
+    name  = read ? string'("read device address") : string'("device address");
+    plan_byte(PH_ADDR_BIT, name, {DEVICE, read});
+    plan[first].cls  = start_cls;
+    plan[first].name = {plan[first].name, " after START"};
+  endfunction
+
+  // A write carries data bytes after the register address. A read takes the bytes after a
+  // repeated START, and they are what the target is expected to send.
+  function automatic void plan_transfer(input bit read, input reg_addr_t addr,
+                                        input byte unsigned bytes[$]);
+    string name;
+    plan.delete();
+    plan_phase(PH_BUS_FREE, "bus free before START", 1'b1, FM_LOW, 1'b1);
+    plan_phase(PH_START, "START hold", 1'b1, FM_HIGH, 1'b0);
+    plan_address(PH_START, 1'b0);
+    plan_byte(PH_WRITE_BIT, "register address high byte", addr[15:8]);
+    plan_byte(PH_WRITE_BIT, "register address low byte", addr[7:0]);
+    if (read) begin
+      plan_phase(PH_RESTART, "SCL low before repeated START", 1'b0, FM_LOW, 1'b1);
+      plan_phase(PH_RESTART, "repeated START setup", 1'b1, FM_HIGH, 1'b1);
+      plan_phase(PH_RESTART, "repeated START hold", 1'b1, FM_HIGH, 1'b0);
+      plan_address(PH_RESTART, 1'b1);
+    end
+    foreach (bytes[i]) begin
+      name = $sformatf("%s byte %0d", read ? string'("read") : string'("data"), i);
+      plan_byte(read ? PH_READ_BIT : PH_WRITE_BIT, name, bytes[i], read, i == bytes.size() - 1);
+    end
+    plan_phase(PH_STOP, "SCL low before STOP", 1'b0, FM_LOW, 1'b0);
+    plan_phase(PH_STOP, "STOP setup", 1'b1, FM_HIGH, 1'b0);
+    plan_phase(PH_BUS_FREE, "bus free after STOP", 1'b1, FM_LOW, 1'b1);
+  endfunction
+
+  // verilator lint_off ZERODLY
+  // None of the computed delays here or in the pulse injection is zero.
+
+  // The plan runs to its end whatever the target answers, so a pulse always meets the phase
+  // it was drawn for.
+  task automatic run_plan();
+    byte unsigned value;
+    int bits;
+    fm_read.delete();
+    bits = 0;
+    @(negedge clk);
+    foreach (plan[i]) begin
+      fm_phase = plan[i];
+      fm_index = i;
+      fm_scl   = plan[i].scl;
+      fm_sda   = plan[i].sda_early;
+      #(plan[i].cycles / 2 * CLK_PERIOD);
+      fm_sda = plan[i].sda;
+      if (plan[i].scl && plan[i].cls == PH_READ_BIT) begin
+        value = {value[6:0], sda_quiet};
+        bits++;
+        if (bits % 8 == 0) fm_read.push_back(value);
+      end
+      #((plan[i].cycles - plan[i].cycles / 2) * CLK_PERIOD);
+    end
+    fm_index = -1;
+  endtask
+
+  // Clocks SCL until the target lets SDA go, then gives a STOP
+  task automatic clear_bus();
+    @(negedge clk);
+    for (int i = 0; i < 9 && !sda_quiet; i++) begin
+      fm_scl = 1'b0;
+      #(FM_LOW * CLK_PERIOD);
+      fm_scl = 1'b1;
+      #(FM_HIGH * CLK_PERIOD);
+    end
+    fm_scl = 1'b0;
+    #(FM_LOW / 2 * CLK_PERIOD);
+    fm_sda = 1'b0;
+    #((FM_LOW - FM_LOW / 2) * CLK_PERIOD);
+    fm_scl = 1'b1;
+    #(FM_HIGH * CLK_PERIOD);
+    fm_sda = 1'b1;
+    #(FM_LOW * CLK_PERIOD);
+  endtask
+
+  // verilator lint_off BLKSEQ
+  // The monitors note what they see at once for the test thread.
+
+  // BIT OWNERSHIP
+  // While the master holds SCL high, the target drives SDA in its own bits only, and there at
+  // the bit's level. Each phase is reported once.
+  always @(posedge clk) begin
+    if (fm_index >= 0 && fm_index != owner_flagged && fm_phase.scl &&
+        sda_oe !== (fm_phase.target && !fm_phase.level)) begin
+      owner_flagged = fm_index;
+      problems.push_back(
+          {"target ", sda_oe ? string'("pulls") : string'("releases"), " SDA in ", fm_phase.name});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fm_index >= 0 && bus_wr) fm_writes.push_back({bus_addr, bus_wdata});
+  end
+
+  // verilator lint_on BLKSEQ
+
+  // PULSE INJECTION
+  localparam int WIDTHS = 6;  // seen by 1 to 5 rising edges, then 50 ns at any phase
+  localparam int MARGIN = 2;  // cycles between a pulse and the ends of its phase
+
+  typedef struct {
+    bit sda;
+    bit high;
+    int phase;   // plan phase, -1 for no pulse
+    int start;   // time units from the start of the phase
+    int length;  // time units
+    int width;
+  } pulse_t;
+
+  pulse_t pulse;
+
+  function automatic void set_pulse(input bit on);
+    scl_pull    = on && !pulse.sda && !pulse.high;
+    scl_release = on && !pulse.sda && pulse.high;
+    sda_pull    = on && pulse.sda && !pulse.high;
+    sda_release = on && pulse.sda && pulse.high;
+  endfunction
+
+  task automatic inject_pulse();
+    if (pulse.phase < 0) return;
+    wait (fm_index == pulse.phase);
+    #(pulse.start);
+    set_pulse(1'b1);
+    #(pulse.length);
+    set_pulse(1'b0);
+  endtask
+
+  // verilator lint_on ZERODLY
+
+  // Rising clock edges inside a pulse that starts offset units after a falling edge, or -1
+  // when an end of the pulse meets an edge
+  function automatic int edges_seen(input int offset, input int length);
+    int count;
+    count = 0;
+    for (int t = CLK_PERIOD / 2; t <= offset + length; t += CLK_PERIOD) begin
+      if (t == offset || t == offset + length) return -1;
+      if (t > offset) count++;
+    end
+    return count;
+  endfunction
+
+  // Where the target holds SDA low no pulse shows. Elsewhere the pulse goes against the
+  // master's level from the middle of the phase on.
+  function automatic bit sda_pulse_shows(input phase_t ph, output bit high);
+    high = !ph.sda;
+    return !(ph.target && !ph.level);
+  endfunction
+
+  // Picks a phase of the class and SCL level in which the pulse shows, and a place and
+  // sub-cycle phase in it. An SDA pulse in a low phase goes after the master's change in the
+  // middle.
+  function automatic bit draw_pulse(input bit on_sda, input int width, input phase_class_e cls,
+                                    input bit scl_level);
+    int eligible[$];
+    int offset;
+    int seen;
+    int first;
+    int last;
+    bit high;
+    bit shows;
+    foreach (plan[i]) begin
+      shows = !on_sda || sda_pulse_shows(plan[i], high);
+      if (shows && plan[i].cls == cls && plan[i].scl == scl_level) eligible.push_back(i);
+    end
+    if (eligible.size() == 0) return 1'b0;
+    pulse.sda   = on_sda;
+    pulse.width = width;
+    pulse.phase = eligible[$urandom_range(eligible.size()-1)];
+    if (on_sda) void'(sda_pulse_shows(plan[pulse.phase], pulse.high));
+    else pulse.high = !plan[pulse.phase].scl;
+    pulse.length = width < WIDTHS - 1 ? (width + 1) * CLK_PERIOD - 2 : PULSE_50NS;
+    do begin
+      offset = $urandom_range(CLK_PERIOD - 1);
+      seen   = edges_seen(offset, pulse.length);
+    end while (seen < 0 || (width < WIDTHS - 1 && seen != width + 1));
+    first = MARGIN;
+    if (on_sda && !plan[pulse.phase].scl) first += plan[pulse.phase].cycles / 2;
+    last = plan[pulse.phase].cycles - MARGIN - (offset + pulse.length + CLK_PERIOD - 1) /
+        CLK_PERIOD;
+    pulse.start = $urandom_range(last, first) * CLK_PERIOD + offset;
+    return 1'b1;
+  endfunction
+
+  function automatic string pulse_text(input bit read);
+    string text;
+    text = {pulse.sda ? "SDA" : "SCL", " pulled ", pulse.high ? string'("high") : string'("low")};
+    if (pulse.width < WIDTHS - 1) text = {text, $sformatf(" for %0d cycles", pulse.width + 1)};
+    else text = {text, " for 50 ns"};
+    return $sformatf(
+        "%s at cycle %0.1f of %s, in a %s",
+        text,
+        real'(pulse.start) / CLK_PERIOD,
+        plan[pulse.phase].name,
+        read ? string'("read") : string'("write")
+    );
+  endfunction
+
+  function automatic string bytes_text(input byte unsigned bytes[$]);
+    string text;
+    text = "";
+    foreach (bytes[i]) text = {text, $sformatf(" %02h", bytes[i])};
+    return bytes.size() == 0 ? " none" : text;
+  endfunction
+
+  function automatic string writes_text(input logic [23:0] writes[$]);
+    string text;
+    text = "";
+    foreach (writes[i]) text = {text, $sformatf(" %04h=%02h", writes[i][23:8], writes[i][7:0])};
+    return writes.size() == 0 ? " none" : text;
+  endfunction
+
+  // Runs the plan with the pulse and notes every way in which the transfer differs from one
+  // without it
+  task automatic glitch_transfer(input bit read, input reg_addr_t addr,
+                                 input byte unsigned bytes[$]);
+    logic [23:0] expected_writes[$];
+    bit same;
+    problems.delete();
+    fm_writes.delete();
+    owner_flagged = -1;
+    fork
+      inject_pulse();
+      run_plan();
+    join
+    if (read) begin
+      same = fm_read.size() == bytes.size();
+      foreach (bytes[i]) if (same && fm_read[i] != bytes[i]) same = 1'b0;
+      if (!same) begin
+        problems.push_back({"read", bytes_text(fm_read), ", expected", bytes_text(bytes)});
+      end
+    end else begin
+      foreach (bytes[i]) expected_writes.push_back({addr + reg_addr_t'(i), bytes[i]});
+    end
+    same = fm_writes.size() == expected_writes.size();
+    foreach (expected_writes[i]) if (same && fm_writes[i] != expected_writes[i]) same = 1'b0;
+    if (!same) begin
+      problems.push_back(
+          {"register writes", writes_text(fm_writes), ", expected", writes_text(expected_writes)});
+    end
+    if (!read && addr == ADDR_SIGNATURE_LO && signature[0] != {bytes[1], bytes[0]}) begin
+      problems.push_back($sformatf(
+                         "SIGNATURE %04h, expected %02h%02h", signature[0], bytes[1], bytes[0]));
+    end
+  endtask
+
+  // GLITCH TESTS
+  // One pulse per transfer. Lines and widths take turns. Each line deals its phase classes
+  // with either SCL level from a shuffled deck, and the phase, the place in it and the
+  // sub-cycle phase are drawn. Each transfer writes SIGNATURE or reads it back, and the next
+  // transfer shows that the target came out of the pulse in step with the bus.
+  localparam int GLITCH_CASES = 144;
+  int glitch_run[2][WIDTHS];
+  int glitch_failed[2][WIDTHS];
+
+  // Every class at both SCL levels, except where no pulse on the line can show. A card is
+  // twice the class plus the level.
+  function automatic void deal_classes(input bit on_sda, input int count, output int deck[$]);
+    int cards[$];
+    int swap;
+    int j;
+    for (int c = 0; c < PHASE_CLASSES; c++) begin
+      if (on_sda && c == PH_TARGET_ACK) continue;
+      cards.push_back(2 * c + 1);
+      if (c != PH_BUS_FREE) cards.push_back(2 * c);
+    end
+    deck.delete();
+    for (int i = 0; i < count; i++) deck.push_back(cards[i%cards.size()]);
+    for (int i = count - 1; i > 0; i--) begin
+      j = $urandom_range(i);
+      swap = deck[i];
+      deck[i] = deck[j];
+      deck[j] = swap;
+    end
+  endfunction
+
+  function automatic string tally_text(input int line);
+    string text;
+    text = "";
+    for (int w = 0; w < WIDTHS; w++) begin
+      text = {text, $sformatf(" %0d/%0d", glitch_run[line][w], glitch_failed[line][w])};
+    end
+    return text;
+  endfunction
+
+  task automatic test_glitches();
+    byte unsigned bytes[$];
+    logic [15:0] sig_value;
+    reg_addr_t addr;
+    bit read;
+    bit random;
+    bit on_sda;
+    bit drawn;
+    int n;
+    int width;
+    int failed;
+    int card;
+    int recovery;
+    int scl_deck[$];
+    int sda_deck[$];
+    phase_class_e cls;
+    failed   = 0;
+    recovery = 0;
+    deal_classes(1'b0, GLITCH_CASES / 2, scl_deck);
+    deal_classes(1'b1, GLITCH_CASES / 2, sda_deck);
+
+    // Case -1 writes the first value and case GLITCH_CASES + 1 reads the last one, both
+    // without a pulse. A failed case is followed by two writes that set HOST_BANK and
+    // SIGNATURE again, so the next case starts from a known state.
+    n = -1;
+    while (n <= GLITCH_CASES + 1) begin
+      pulse.phase = -1;
+      addr = recovery == 2 ? ADDR_HOST_BANK : ADDR_SIGNATURE_LO;
+      read = recovery == 0 && n > GLITCH_CASES;
+      random = recovery == 0 && n > 0 && n <= GLITCH_CASES;
+      on_sda = n[0];
+      width = (n - 1) / 2 % WIDTHS;
+      card = 0;
+      if (random) card = on_sda ? sda_deck[(n-1)/2] : scl_deck[(n-1)/2];
+      cls   = phase_class_e'(card / 2);
+      drawn = 1'b0;
+      for (int tries = 0; tries < 100 && !drawn; tries++) begin
+        if (random) begin
+          read = cls inside {PH_MASTER_ACK, PH_READ_BIT, PH_RESTART};
+          read |= $urandom_range(1) == 1;
+        end
+        if (recovery == 2) bytes = '{8'h00};
+        else if (read || recovery == 1) bytes = '{sig_value[7:0], sig_value[15:8]};
+        else bytes = '{byte'($urandom()), byte'($urandom())};
+        plan_transfer(read, addr, bytes);
+        drawn = !random || draw_pulse(on_sda, width, cls, card[0]);
+      end
+      if (!drawn) fail($sformatf("no phase for glitch case %0d", n));
+
+      // SCL pulled high for four cycles across the master's first SDA change after START
+      if (n == 0 && recovery == 0) begin
+        width        = 3;
+        pulse.sda    = 1'b0;
+        pulse.high   = 1'b1;
+        pulse.phase  = 2;
+        pulse.start  = 60 * CLK_PERIOD;
+        pulse.length = 4 * CLK_PERIOD;
+        pulse.width  = width;
+      end
+
+      glitch_transfer(read, addr, bytes);
+      if (!read && addr == ADDR_SIGNATURE_LO) sig_value = {bytes[1], bytes[0]};
+      if (pulse.phase >= 0) glitch_run[pulse.sda][width]++;
+      if (problems.size() > 0) begin
+        failed++;
+        if (recovery > 0) begin
+          $display("FAIL glitch recovery after case %0d: %s", n, problems[0]);
+        end else if (pulse.phase >= 0) begin
+          glitch_failed[pulse.sda][width]++;
+          $display("FAIL glitch case %0d, %s: %s", n, pulse_text(read), problems[0]);
+        end else begin
+          $display("FAIL glitch transfer without a pulse: %s", problems[0]);
+        end
+        for (int i = 1; i < problems.size() && i < 4; i++) $display("  and %s", problems[i]);
+        if (problems.size() > 4) $display("  and %0d more", problems.size() - 4);
+      end
+
+      if (recovery > 0) begin
+        recovery--;
+      end else if (problems.size() > 0) begin
+        clear_bus();
+        recovery = 2;
+      end
+      if (recovery == 0) n++;
+    end
+
+    // Every failed case is listed above, so they bypass the stop after MAX_ERRORS
+    checks += GLITCH_CASES + 3;
+    errors += failed;
+    $display(
+        "glitch: %0d cases, %0d failures; cases/failures at 1 to 5 cycles and 50 ns: SCL%s, SDA%s",
+        GLITCH_CASES + 1, failed, tally_text(0), tally_text(1));
+  endtask
+
   // SEQUENCE
   initial begin
     stuck_set = 1'b0;
@@ -962,6 +1444,7 @@ module tb_i2c;
     test_atomic_counter();
     test_i2c_upsets();
     test_mem_status_upset();
+    test_glitches();
     check_eq("no monitor upset", mon_mismatch, 0);
     check_eq("every table read timed", table_reads_timed, table_reads);
 
@@ -976,7 +1459,7 @@ module tb_i2c;
 
   initial begin
     // about five times the length of a passing run
-    #40us;
+    #100us;
     $display("FAIL tb_i2c time-out");
     $fatal(1, "tb_i2c time-out");
   end
