@@ -786,7 +786,9 @@ only after ``INIT`` has ended, and never stretches the clock.
 SCL and SDA each pass a two-flop synchronizer and a filter that takes a new level only after
 six equal samples in a row. A pulse that five or fewer rising clock edges sample is
 therefore lost. At 96 MHz this covers every pulse of up to 50 ns, the spike suppression
-(``tSP``) of fast mode.
+(``tSP``) of fast mode. The target drives SDA eight cycles after the edge that samples SCL
+low and sees its own change through the same filter, so every SCL phase must last at least
+nine clock cycles, far below the phases of standard and fast mode.
 
 The target fetches the next byte of a read transfer as soon as the previous byte has been
 shifted out, before the host acknowledges it. A read transfer therefore also reads the
