@@ -26,16 +26,18 @@ set ::input_early   [expr {$::skew_bound + $::output_early}]
 #                                tile (half the array's perimeter)
 #   broadcast   2.62 ns 6.68 mm  syncs and memory commands to every tile, which the tile uses
 #                                in their arrival cycle, so they leave straight from a register,
-#                                and the soft reset to the corner registers
+#                                and the soft reset to every unit
 #   reset       2.62 ns 6.68 mm  reset release from the synchronizer's vote to every unit
 #   far leg     1.8 ns  4.6 mm   front end to the corner register of links 8 to 15
 #   corner leg  1.3 ns  3.3 mm   corner register to the tiles of column 3 or row 3
 # The corner register has only an input buffer, its hold delay and its setup time behind its
 # inputs, about 1 ns at the slow corner, so its link inputs may arrive late. That leaves the
 # front end's far outputs the gain multiplier of the cycle before. Its reset arrives as at any
-# other unit, and its soft reset in the broadcast class.
+# other unit, and its soft reset in the broadcast class. The tile's paths from the broadcast
+# inputs kept 1.45 ns at an arrival of 3.9 ns (make pnr-unit UNIT=rp_tile), so the class
+# arrives at 4.4 ns and leaves its drivers 1.68 ns.
 set ::input_arrival           5.2
-set ::input_arrival_broadcast 3.9
+set ::input_arrival_broadcast 4.4
 set ::input_arrival_corner    9.2
 
 # FAR LEG HOLD
@@ -98,7 +100,7 @@ proc unit_port_classes { design } {
       return [dict create array_out {o_edge_*} far_out {o_far_*}]
     }
     rp_edge_reg {
-      return [dict create broadcast_in {i_soft_reset} corner_in {i_link_*} corner_out {o_*}]
+      return [dict create corner_in {i_link_*} corner_out {o_*}]
     }
     rp_rst_sync {
       return [dict create reset_out {o_rst_n}]
@@ -125,7 +127,9 @@ proc unit_port_budgets { design period ref_pin } {
 
   set_input_delay -max $::input_arrival {*}$ref $inputs
   set_input_delay -min [expr {-$::input_early}] {*}$ref $inputs
-  set broadcast_in [unit_class_ports $classes broadcast_in]
+  # The register file drives the soft reset in the broadcast class, so every unit may take it
+  # at the broadcast arrival.
+  set broadcast_in [concat [unit_class_ports $classes broadcast_in] [get_ports -quiet i_soft_reset]]
   if { [llength $broadcast_in] > 0 } {
     set_input_delay -max $::input_arrival_broadcast {*}$ref $broadcast_in
   }
