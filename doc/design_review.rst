@@ -416,7 +416,7 @@ a directed test.
        they reach the tile, after crossing the array, where they used to enter registers.
      - medium
      - The syncs and memory commands leave their units straight from a register and take the
-       broadcast budget (3.9 ns at the tile pins, after a 2.62 ns wire across the array), so
+       broadcast budget (4.4 ns at the tile pins, after a 2.62 ns wire across the array), so
        the tile layout times these paths inside the tile against it. The voted II is
        registered in the tile as it arrives (X6).
      - ``make pnr-unit UNIT=rp_tile``

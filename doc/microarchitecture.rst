@@ -778,13 +778,12 @@ is 6.68 mm.
      - 5.2 ns
    * - broadcast
      - syncs and memory commands to every tile (``o_sync_*`` of the sequencer, ``o_mem_cmd``
-       of the register file, ``i_sync_*`` and ``i_mem_cmd`` of the tile), soft reset to the
-       corner registers (``o_soft_reset`` of the register file, ``i_soft_reset`` of
-       ``rp_edge_reg``)
+       of the register file, ``i_sync_*`` and ``i_mem_cmd`` of the tile), soft reset to every
+       unit (``o_soft_reset`` of the register file, ``i_soft_reset`` of every other unit)
      - 6.68 mm
      - 2.62 ns
-     - 1.18 ns
-     - 3.9 ns
+     - 1.68 ns
+     - 4.4 ns
    * - reset
      - reset release from the synchronizer's vote to every unit (``o_rst_n`` of
        ``rp_rst_sync``, ``i_rst_n`` of every other unit)
@@ -808,8 +807,10 @@ is 6.68 mm.
 
 The tile uses the syncs and memory commands in the cycle they arrive, so its inputs assume
 an early arrival, and the sequencer and the register file must drive them straight from a
-register. The soft reset travels as far to reach the corner registers and takes the same
-class. The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which
+register. In the first layout under these classes the tile's paths from the broadcast inputs
+kept 1.45 ns at an arrival of 3.9 ns (``make pnr-unit UNIT=rp_tile``), so the class arrives
+at 4.4 ns and leaves its drivers 1.68 ns. The soft reset travels as far, to the corner
+registers and every other unit, and takes the same class. The far legs carry links 8 to 15 from the front end to ``rp_edge_reg``, which
 registers them at the corner of the array. The corner register has nothing but an input
 buffer, its hold delay, the valid gate and its setup time behind its link inputs, about 1 ns
 at the slow corner, so they may arrive as late as 9.2 ns, and the front end may launch the
