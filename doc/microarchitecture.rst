@@ -909,11 +909,12 @@ hand estimate and not a make target. The same wire at 3.08 mm or more takes long
 link inputs of ``rp_edge_reg`` take a minimum input delay of -0.05 ns, with 0.15 ns for the
 wire. Its reset and soft reset keep the 0.2 ns of every other input and arrive early enough
 to take the delay cells they need. In ``make pnr-unit UNIT=rp_edge_reg``
-the unit met setup by 0.113 ns at the slow corner and hold by 0.244 ns at the fast corner,
+the unit met setup by 0.031 ns at the slow corner and hold by 0.124 ns at the fast corner,
 so repair stopped short of its 0.4 ns target behind one delay cell per input.
 
-In ``make pnr-unit UNIT=rp_regfile`` none of the register file's 457 output bits is driven by
-a delay cell, and its 1,107 delay cells sit on the input side. It measures 113,839 um2. An
+In a layout of the register file under the former budgets (``make pnr-unit UNIT=rp_regfile``
+on c5a23e4) none of its 457 output bits was driven by a delay cell, and its 1,107 delay cells
+sat on the input side. It measured 113,839 um2, and 115,746 um2 under the present budgets. An
 earlier revision of its RTL, without the registered request and strobes and under earlier
 budgets, measured 118,900 um2 with the hold delay cells at its outputs and 83,100 um2 without
 them.
@@ -1141,8 +1142,10 @@ constraints give the array budget to ``o_edge_valid`` and ``o_edge_data`` of the
 under which the W and N links fit with 1.09 ns or more to spare, and the corner-leg budget to
 the outputs of ``rp_edge_reg``, under which the corner links fit with 0.07 ns or more to
 spare (the south-west corner's link to column 3). Each of these ports is driven
-by a register, through a pair multiplexer at most, so their limits should hold, but no layout
-has checked it yet.
+by a register, through a pair multiplexer at most. In ``make pnr-unit`` the front end's
+``o_edge_data`` arrives at 1.996 ns against 2.48 ns and the corner register's outputs at
+1.146 ns against 3.8 ns. The front end's bank select still reaches ``o_edge_data`` in the
+same cycle, which its layout reports as a port-to-port path and the known issues list.
 
 The E leg to the north-east corner is 1.705 ns at three decimals, 0.095 ns inside the far-leg
 allowance. That leaves little margin for an estimate of this precision, so the corner register
@@ -1153,7 +1156,8 @@ The far outputs of the front end are launched from the gain stage's registers th
 multiplier, rounding, saturation and the pair multiplexer. Mapped by hand with Yosys and ABC on
 the slow library and timed with OpenSTA before placement (ideal clock, no wires, not a make
 target), they arrive at 6.99 ns, 0.31 ns inside their budget. The near outputs arrive at
-0.91 ns on the same run. No layout of the front end has timed either yet.
+0.91 ns on the same run. In ``make pnr-unit UNIT=rp_fe_port`` the far outputs arrive at
+6.516 ns against 7.3 ns.
 
 The 0.39 ns/mm comes from a buffered wire of 6.68 mm, half the array's perimeter, which we
 timed with OpenSTA at the slow corner. The wire was split into RC segments, and driven by a

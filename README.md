@@ -71,17 +71,15 @@ table. Software sees the register map through `sw/rp_regs.h`.
 ## Release state
 
 Release 1.0 is commit 5bd4e56. This tree adds the hitless reload through a shadow bank, the
-first item of the requirements' later work, with its top-level tests on both variants. Its
-closure (cover points for the swap, new mutant rows, synthesis, the layout of the changed
-units and the gate-level runs) has not been done, and some of its tests are not built
+first item of the requirements' later work, with its top-level tests on both variants, and
+an I2C spike filter that loses every pulse of up to 50 ns. Synthesis, the gate-level runs
+and the layout of every unit were run on its RTL under unit constraints for the current
+tile. Four layout units still fail and the swap has no cover points or mutant rows yet
 (known issues), so this tree is not a release.
 
-Rows marked *this tree* were measured on the RTL of this tree by `make test`, `make formal`
-and the CI run. Rows marked *1.0 RTL* were measured on c5a23e4, whose RTL is release 1.0
-with the program banks, before the swap. The other figures are those of release 1.0, from
-commit 3cabe64, with the synthesis and gate-level runs on ff0f062 and the layouts on the
-commits of the layout table. Synthesis and layout were not run on the RTL of this tree, and
-the known issues say which figures the swap changes.
+Rows marked *this tree* were measured on the RTL of this tree by `make test`, `make formal`,
+the synthesis, gate-level and layout targets and the CI run. The other figures are those of
+release 1.0, from commit 3cabe64.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
@@ -89,16 +87,16 @@ the known issues say which figures the swap changes.
 | MAC-slot utilization, reference network at II 32 | at least 75% | *this tree*: 78.1% (3,200 network MACs in 4,096 slots); the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
 | Trigger latency | at most 96 cycles after the last input word | 73 cycles on the reference network at II 32, 51 cycles on dense 64 -> 16 | `make test` (`trig_refnet_ii32`, `trig_random`) |
 | Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks and the new flops drawn by class, no swap running: encoder, dense 64 -> 16: 395 upsets (88 control, 85 configuration, 74 datapath, 70 single and 78 double SRAM), 6,250 frames, 2 corrupted, each by a datapath upset, 59 double errors in executed words flagged, 19 found by scrub, none missed; reference network at II 32: 394 upsets, 9 frames corrupted, each by a datapath upset, 66 double errors flagged, 19 found by scrub, none missed; trigger variant, reference network at II 32: 396 upsets, 17 frames corrupted, each by a datapath upset, 52 double errors in executed tile words flagged, 18 found by scrub, none missed, and 1 packet read with a planted double store error, flagged | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: 3.64 mm2, with 32 SRAM macros of 1.62 mm2 (known issues) | `make synth` |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: *this tree* 3.84 mm2, with 32 SRAM macros of 2.98 mm2 (known issues) | `make synth` |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass; the array task lets every running period sync carry a new base, as the prologue of a swap does, and the sequencer task does not swap (known issues) | `make formal` |
-| Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,145 of 1,170), 93.5% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,364 of 1,392), 93.3% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
+| Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,139 of 1,164), 93.5% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,358 of 1,386), 93.4% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
 | Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 45 rows (25 in control logic), all run in CI: 44 killed, 1 proved equivalent by eqy, none waived; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
-| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | 13 of 13 units passed on release 1.0; *1.0 RTL*: 11 of 13 units laid out again pass, the tile with its 256x64 macros among them (layout table below); not run on the RTL of this tree (known issues) | `make pnr-unit`, `syn/pnr_report.py` |
-| Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | encoder +3.349 ns, trigger variant +2.891 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
-| Gate level from X in Icarus | one top-level test passes; every control output known after reset | encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (20,801 cycles, 400 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (28,083 cycles, 907 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: 10 of 14 units pass; the tile, the front end, the sequencer and the raw-frame pipeline fail on paths that the swap added or moved (layout table below, known issues). 13 of 13 units passed on release 1.0 | `make pnr-unit`, `syn/pnr_report.py` |
+| Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.287 ns, trigger variant +2.784 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
+| Gate level from X in Icarus | one top-level test passes; every control output known after reset | *this tree*: encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (26,139 cycles, 351 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (35,232 cycles, 530 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
-| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 165 passed, 0 failed in 28 min 41 s (1,721 s) from a clean clone with an empty HOME, held to 6 cores with `taskset` while a layout ran on the other two (lint 46 s, elab 34 s, test 1,250 s, coverage 10 s, formal 35 s, mutants 377 s). Not run on 2 cores on this tree; the tree before the swap took 66 min 46 s there, and the test stage of this tree takes 6,147 s of CPU time (known issues) | `bash .ci/run` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 165 passed, 0 failed in 46 min 30 s (2,790 s) from a clean clone with an empty HOME, held to 2 cores with `taskset` while layouts ran on the other six (lint 23 s, elab 20 s, test 2,083 s, coverage 6 s, formal 33 s, mutants 639 s); over the half hour aimed at (known issues) | `bash .ci/run` |
 
 A release needs every feature, no known data corruption or hang, and `make pnr` clean.
 
@@ -106,7 +104,7 @@ A release needs every feature, no known data corruption or hang, and `make pnr` 
 |---|---|
 | Every feature of both variants | release 1.0: built and tested at the top level; this tree: the hitless reload is built and tested at the top level on both variants, with the tests listed in the known issues not built |
 | No known data corruption or hang | none is known; no item of the known-issues list is one, and the frames that the campaigns find corrupted are each tied to a datapath upset, as the requirement allows |
-| `make pnr` clean | release 1.0: every one of the 13 units; this tree: not run, ten units and the new swap unit have to be laid out |
+| `make pnr` clean | release 1.0: every one of the 13 units; this tree: 10 of 14 units, with the tile, the front end, the sequencer and the raw-frame pipeline failing |
 
 ## Build and test
 
@@ -162,14 +160,17 @@ The encoder is too large for one flow run, so `make pnr` lays it out unit by uni
 config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`). The
 units are the tile (`rp_tile`, with its two 256x64 SRAMs), `rp_fe_port`, `rp_edge_reg`,
 `rp_selftest`, `rp_sequencer`, `rp_upset_mon`, `rp_regfile`, `rp_i2c_target`,
-`rp_cfg_store`, `rp_egress` and `rp_uplink_fmt`, and for the trigger variant `rp_scorer` and
-`rp_raw_pipe` with its three SRAMs. Together they hold every cell of both variants except
-the glue in `rp_array`, `rp_core` and the tops, which `make synth` times at full size. Units
+`rp_cfg_store`, `rp_egress`, `rp_uplink_fmt` and the reset synchronizer `rp_rst_sync`, and
+for the trigger variant `rp_scorer` and `rp_raw_pipe` with its three SRAMs. Together they
+hold every cell of both variants except the swap control unit and the glue in `rp_array`,
+`rp_core` and the tops, which `make synth` times at full size. Units
 are timed at 10.4 ns with propagated clocks at the slow and fast corners, with minimum and
 maximum delays on every port relative to a reference register of the unit. The port budgets
 of connected units add up to the period under a stated bound of 0.1 ns on the clock skew
-between any two units, which the top-level clock tree must meet. The memory write data and
-the `LINK_CFG` settings have two cycles and are the only timing exceptions.
+between any two units, and every output drives a stated load. The top level must meet the
+requirements that the microarchitecture notes list with the budgets. The memory write data
+and the `LINK_CFG` settings have two cycles, and the synchronizer's asynchronous reset pin is
+a false path; these are the only timing exceptions.
 `syn/pnr_report.py` prints a row per unit and fails on a missed figure, a late output, a
 port-to-port path in one cycle, a missing report or an unparsed line. The Layout section of
 the microarchitecture notes gives the budgets and the lengths of the links that cross the
@@ -191,17 +192,18 @@ first.
 | Upset campaigns on a swapping run (*this tree*) | encoder, reference network W1 and W2 at II 32: 392 upsets (74 control, 70 configuration, 71 datapath, 68 single and 59 double SRAM), 6,250 frames, 10 corrupted, each tied to a datapath upset, 42 double errors in executed words flagged, 17 found by scrub, none missed, 3 of 37 swap requests taken; trigger variant: 331 upsets, 6,250 decisions, 1 frame corrupted by a datapath upset of the raw store, 37 double errors flagged, 16 found by scrub, 5 of 49 swaps taken (known issues) | `make test` (`top_swap_upset_full`, `trig_swap_upset_full`) |
 | Swap refusals and the shadow bank (*this tree*) | refusal bits 0 and 2 to 6 each shown with no frame changed; the clean state reached between 496 and 1,040 periods after a host write; a planted double error recorded with its tile, memory and word and the swap taken after the rewrite and a pass; shadow writes in `RUN` landing within `II + 12` cycles; cancels by a configure request and an off-phase strobe | `make test` (`top_swap_refused`, `top_swap_fault`, `top_swap_shadow_access`, `top_swap_cancel_config`, `top_swap_cancel_offphase`) |
 | Program banks selected in `CONFIG` (*this tree*) | dense 64 -> 16 in bank 0 and local64_late in bank 1, run A, B and A again with `BANK` and each bank's settings written through `HOST_BANK`: 3 x 40 frames bit-exact on the encoder, and the same on the trigger variant with its scorer settings; `BANK` refused outside `CONFIG` and above 1 with the frames unchanged; planted single and double errors in bank 1 found by scrub within the 1,024-period pass bound, no frame flagged | `make test` (`top_bank_select`, `trig_bank_select`, `top_bank_refused`, `top_bank_scrub`) |
-| Top-level testbench build (*this tree*), with coverage | encoder 443 s of CPU time (298 s wall), trigger 489 s (327 s), each with two build jobs in a `make test` of three jobs on eight cores; in the two-core CI run 678 s (433 s wall) and 647 s (490 s); the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on the same machine | `make test` (`build/test/time/build_top_*`) |
-| `make test` on two cores (*this tree*) | 96 passed, 0 failed in 2,866 s wall, `.ci/run` held to two cores | `bash .ci/run` |
+| Top-level testbench build (*this tree*), with coverage | in the two-core CI run, encoder 312 s of CPU time (192 s wall) and trigger 322 s (212 s), each with two build jobs; the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on an eight-core machine | `make test` (`build/test/time/build_top_*`) |
+| `make test` on two cores (*this tree*) | 116 passed, 0 failed in 2,083 s wall, `.ci/run` held to two cores | `bash .ci/run` |
 | Reference network at II 48 | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
 | Reference network at II 64 | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Latency, dense 64 -> 16 at II 32 | 34 cycles on every frame | `make test` (`top_dense_random`) |
 | Scheduler solve time | II 32 ring template: 0.5 s to build the stages, 1.6 s for CP-SAT to place the inputs (1 worker, optimal); II 48: 264 s, II 64: about 420 s (3 workers) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
 | Derandomizer full at II 16, largest egress offset (held case) | 248 decisions, 192 overflows and 56 packets as the model; trigger latency 137 cycles, as the specification gives for that offset | `make test` (`trig_ii16_late_derand_full`) |
-| Encoder area by unit (typical library) | tiles 16 x 0.185 = 2.96 mm2 (compute 0.093, memory 0.074, switch 0.010, control 0.009), front end 0.251, self-test 0.136, register file and I2C 0.095, upset monitor 0.056, sequencer 0.051, egress and uplink 0.029, configuration store 0.023, corner registers 0.007, other 0.031 | `make synth` |
-| TMR registers kept through synthesis, encoder | 301 registers, 3,015 flops in each copy, none left without a flop | `make synth` |
-| Trigger variant | 3.91 mm2 of standard cells, 35 SRAM macros of 1.87 mm2; scorer 0.119, raw-frame pipeline 0.178; 378 TMR registers, 3,656 flops in each copy | `make synth-trigger` |
-| One tile | 0.186 mm2 of standard cells, 2 SRAM macros of 0.101 mm2; worst register-to-register path +3.420 ns before placement | `make synth-tile` |
+| Encoder area by unit (typical library, *this tree*) | tiles 16 x 0.192 = 3.08 mm2 (compute 0.093, memory 0.078, switch 0.010, control 0.012), front end 0.256, self-test 0.139, register file and I2C 0.098, sequencer 0.061, configuration store 0.056, upset monitor 0.055, swap control 0.030, egress and uplink 0.029, corner registers 0.007, reset synchronizer 0.0004, other 0.032 | `make synth` |
+| TMR registers kept through synthesis, encoder (*this tree*) | 323 registers, 3,398 flops in each copy, none left without a flop | `make synth` |
+| Trigger variant (*this tree*) | 4.19 mm2 of standard cells, 35 SRAM macros of 3.24 mm2; scorer 0.200, raw-frame pipeline 0.177; 436 TMR registers, 4,322 flops in each copy | `make synth-trigger` |
+| One tile (*this tree*) | 0.192 mm2 of standard cells, 2 SRAM macros of 0.186 mm2; worst register-to-register path +3.308 ns before placement | `make synth-tile` |
+| I2C spikes (*this tree*) | 145 fast-mode transfers with one pulse each, 1 to 5 cycles or 50 ns, on SCL or SDA, in every phase class of a write and of a read with a repeated START: every transfer completes unchanged (47 of them failed with the former three-sample filter) | `make test` (`i2c`) |
 | Reset synchronizer upsets in traffic | each of the six chain flops upset once in traffic on either variant: 28 of 28 frames exact, configuration unchanged, and `i_rst_n` still resets the block | `make test` (`top_reset_sync_upset`, `trig_reset_sync_upset`, `tmr`) |
 | Memory-command response upsets | every copy bit of the response registers of two tiles and the array upset around a `MEM_CMD` write and with no command in flight (180 commands): `MEM_STATUS` reads done only, data exact | `make test` (`top_mem_response_upset`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
@@ -210,32 +212,35 @@ first.
 
 ### Layout by unit
 
-| Unit | Area um2 | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted | Latest output / limit (ns) | Layout run on |
-|---|---|---|---|---|---|---|---|---|
-| `rp_tile` | 423,783 | 68% | 0.324 / 1.700 | 0.176 / 0.084 | 0 | 0 | 2.376 / 2.700 (`o_scrub_ce`) | c5a23e4 |
-| `rp_fe_port` | 309,825 | 55% | 0.000 / 0.000 (latch) | 0.737 / 0.253 | 0 | 0 | 7.079 / 7.300 (`o_far_data`) | f5a1b4d |
-| `rp_edge_reg` | 7,628 | 54% | 0.113 / 0.751 | 0.658 / 0.244 | 0 | 0 | 1.015 / 3.800 (`o_link_data`) | c5a23e4 |
-| `rp_selftest` | 179,544 | 61% | 0.000 / 0.000 (latch) | 0.776 / 0.199 | 0 | 0 | 2.706 / 4.100 (`o_tmr_mismatch`) | c5a23e4 |
-| `rp_sequencer` | 62,209 | 54% | 0.171 / 0.770 | 0.755 / 0.305 | 0 | 0 | 1.029 / 1.200 (`o_sync_maint`) | c5a23e4 |
-| `rp_upset_mon` | 72,249 | 60% | 0.270 / 2.829 | 0.774 / 0.325 | 0 | 0 | 3.177 / 4.100 (`o_tmr_mismatch`) | c5a23e4 |
-| `rp_regfile` | 115,597 | 65% | 0.119 / 0.737 | 0.637 / 0.233 | 0 | 0 | 1.081 / 1.200 (`o_mem_cmd`) | c5a23e4 |
-| `rp_i2c_target` | 19,606 | 61% | 1.704 / 3.090 | 0.643 / 0.263 | 0 | 0 | 2.396 / 4.100 (`o_bus_rd`) | c5a23e4 |
-| `rp_cfg_store` | 33,040 | 63% | 0.210 / 1.655 | 0.652 / 0.297 | 0 | 0 | 2.490 / 2.700 (`o_cfg`) | c5a23e4 |
-| `rp_egress` | 23,888 | 89% | 0.445 / 3.247 | 1.056 / 0.440 | 0 | 0 | 2.001 / 4.100 (`o_tmr_mismatch`) | c5a23e4 |
-| `rp_uplink_fmt` | 30,756 | 87% | 0.356 / 3.006 | 0.766 / 0.378 | 0 | 0 | 2.632 / 4.100 (`o_tmr_mismatch`) | c5a23e4 |
-| `rp_scorer` | 156,490 | 60% | 0.485 / 2.726 | 0.688 / 0.225 | 0 | 0 | 3.420 / 4.100 (`o_tmr_mismatch`) | c5a23e4 |
-| `rp_raw_pipe` | 489,846 | 57% | 0.217 / 2.619 | 0.189 / 0.064 | 0 | 0 | 3.648 / 4.100 (`o_tmr_mismatch`) | 84c9507 |
+| Unit | Area um2 | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted | Latest output / limit (ns) |
+|---|---|---|---|---|---|---|---|
+| `rp_tile` | 430,133 | 69% | -3.942 / -2.774 | 0.261 / 0.019 | 0 | 0 | 4.521 / 2.480 (`o_mem_wait`) |
+| `rp_fe_port` | 321,771 | 58% | -4.803 / -3.620 | 0.665 / 0.161 | 0 | 0 | 1.996 / 2.480 (`o_edge_data`) |
+| `rp_edge_reg` | 7,604 | 54% | 0.031 / 0.694 | 0.347 / 0.124 | 0 | 0 | 1.146 / 3.800 (`o_link_data`) |
+| `rp_selftest` | 180,760 | 61% | 0.000 / 0.000 (latch) | 0.745 / 0.238 | 0 | 0 | 2.136 / 4.100 (`o_tmr_mismatch`) |
+| `rp_sequencer` | no result |  | global route stopped on congestion; -2.225 on the global-route estimate |  |  |  |  |
+| `rp_upset_mon` | 72,064 | 60% | 0.338 / 2.784 | 0.766 / 0.292 | 0 | 0 | 3.280 / 4.100 (`o_tmr_mismatch`) |
+| `rp_regfile` | 115,746 | 64% | 0.366 / 1.156 | 0.722 / 0.266 | 0 | 0 | 1.232 / 1.680 (`o_mem_cmd`) |
+| `rp_i2c_target` | 20,363 | 61% | 1.913 / 3.194 | 0.785 / 0.332 | 0 | 0 | 2.187 / 4.100 (`o_tmr_mismatch`) |
+| `rp_cfg_store` | 73,930 | 61% | 0.303 / 1.570 | 0.685 / 0.288 | 0 | 0 | 2.177 / 2.480 (`o_cfg`) |
+| `rp_egress` | 24,249 | 90% | 0.306 / 3.161 | 0.841 / 0.408 | 0 | 0 | 1.430 / 4.100 (`o_frame`) |
+| `rp_uplink_fmt` | 31,064 | 88% | 0.075 / 3.039 | 0.847 / 0.388 | 0 | 0 | 1.176 / 4.100 (`o_up_data`) |
+| `rp_rst_sync` | 515 | 4% | 1.678 / 2.156 | 0.765 / 0.375 | 0 | 0 | 0.802 / 2.480 (`o_rst_n`) |
+| `rp_scorer` | 262,420 | 60% | 0.458 / 2.665 | 0.773 / 0.254 | 0 | 0 | 3.608 / 4.100 (`o_tmr_mismatch`) |
+| `rp_raw_pipe` | 492,294 | 57% | -0.110 / 2.612 | 0.302 / 0.118 | 0 | 0 | 3.671 / 4.100 (`o_tmr_mismatch`) |
 
-Rows run on c5a23e4 come from `make pnr-unit` on the RTL of this tree, with two cores each
-and two or three units at a time, and `syn/pnr_report.py` finds their sources equal to this
-tree's. The tile, with its two 256x64 macros, is laid out on a die of 900 x 770 um. The
-front end and the raw-frame pipeline rows are those of release 1.0, on f5a1b4d and 84c9507,
-and were not run again (known issues). Setup and hold are the worst slack at each corner
-after detailed route, and the latest output is the worst arrival of any output at the slow
-corner against its budget. The front end and the self-test hold their gain and golden tables
-in latches, and their worst setup path ends at a latch that borrows time, which OpenSTA
-reports as a slack of 0.000 ns. Their worst path to a flip-flop has +0.493 ns (front end)
-and +0.396 ns (self-test) at the slow corner and +3.288 ns and +3.222 ns at the fast corner
+Every row comes from `make pnr-unit` on 67c0851, whose RTL and flow configuration are those
+of this tree, with one or two cores per unit and three to seven units at a time, and
+`syn/pnr_report.py` finds their sources equal to this tree's. The tile, with its two 256x64
+macros, is laid out on a die of 900 x 770 um. Setup and hold are the worst slack at each
+corner after detailed route, and the latest output is the worst arrival of any output at the
+slow corner against its limit. The four failing units are in the known issues: the tile on
+its command wait flag, the front end on the bank select that reaches its links in the same
+cycle (`i_bank` to `o_edge_data`, a port-to-port path), the sequencer on its interface with
+the swap control unit, and the raw-frame pipeline on one input path into its SRAM. The front end and the self-test hold their gain and golden tables in latches, and
+their worst setup path ends at a latch that borrows time, which OpenSTA reports as a slack of
+0.000 ns. Their worst path to a flip-flop has +0.244 ns (front end) and +0.253 ns
+(self-test) at the slow corner and +3.126 ns and +3.127 ns at the fast corner
 (`make pnr-flops`).
 
 The synthesis targets run the OpenROAD flow's own synthesis script (`syn/orfs/synth.mk`), so
@@ -284,26 +289,46 @@ their timing is a figure before placement only.
   single flops, treated as data like the tag. The tile's read of step 0 now takes its base
   from the input copies of the sync through a vote, the wait flags of the tiles are ORed into
   the sequencer's slot request, and the sequencer selects a capture and a read through an
-  8-to-1 multiplexer of token bank bits; none of these paths has been through synthesis
-  timing. A backdoor write of a setting switches the design's assertions off for two edges,
+  8-to-1 multiplexer of token bank bits; these paths are timed by `make synth` before
+  placement, and the tile's base read also by its layout. A backdoor write of a setting switches the design's assertions off for two edges,
   because the store's assertions cannot tell it from an upset.
-- Tile layout on the RTL of this tree fails (`make pnr-unit UNIT=rp_tile`, run on 0c2171a,
-  whose tile sources are those of this tree): every net routed and no DRC, hold +0.190 /
-  +0.021 ns, but setup -2.910 ns at the slow corner and -1.780 ns at the fast corner, all on
-  the new `o_mem_wait` output. The tile forms it through logic from its sync and command
-  inputs (`i_sync_*`, `i_mem_cmd`), a port-to-port path in one cycle that arrives at 4.658 ns
-  against a 2.700 ns budget. The flag must leave a register, a cycle earlier, before the
-  tile can be laid out. The step-0 read of the base from the sync inputs met timing in
-  that run. This is the first attempt at this layout.
-- Synthesis and layout after the swap: `make synth`, `make synth-trigger`, `make synth-tile`,
-  the gate-level runs and the layouts were not run on the RTL of this tree. Every layout
-  unit but `rp_edge_reg`, `rp_i2c_target` and `rp_upset_mon` changed (the tile, the front
-  end, the sequencer with the new swap unit beside it, the store, the register file, the
-  self-test, the egress, the formatter, the scorer and the raw-frame pipeline), so
-  `syn/pnr_report.py` fails on their rows, and the swap unit is not a layout unit yet. The
-  store grows from about 249 to 591 flops and the scorer by about 840. The area rows, the TMR
-  counts and the macro count are those of release 1.0, with 64x64 tile macros. The layout
-  rows are those of the 1.0 RTL; `rp_fe_port` and `rp_raw_pipe` were not laid out again on it.
+- Tile layout fails on the command wait flag, missed after two attempts (`make pnr-unit
+  UNIT=rp_tile`): every net routed, no DRC, hold +0.261 / +0.019 ns, but setup -3.942 ns at
+  the slow corner and -2.774 ns at the fast corner, all on `o_mem_wait`. The tile forms it
+  through logic from its sync and command inputs (`i_sync_*`, `i_mem_cmd`), a port-to-port
+  path in one cycle that arrives at 4.521 ns against its 2.480 ns limit. Every other path of
+  the tile meets timing in that run: outputs by +0.602 ns, paths into registers and the SRAMs
+  by +0.664 ns at the slow corner, the broadcast inputs among them. The flag must come from a
+  register. Because the sequencer needs it in the cycle of the slot, that means moving the
+  slot decision, for example to a sequencer that takes the request a cycle later and steps
+  the scrub pointer back, which changes the swap control's clean-pass input as well. The
+  earlier attempt (0c2171a, under the former constraints) failed on the same path.
+- Front end layout fails on the bank select (`make pnr-unit UNIT=rp_fe_port`, 67c0851, first
+  attempt on this RTL): every net routed, no DRC, hold +0.665 / +0.161 ns, but `i_bank`, the
+  bank of the frame on the links, reaches `o_edge_data` through the link-pair multiplexers in
+  the same cycle (2.083 ns inside the unit, slack -4.803 ns slow and -3.620 ns fast) and
+  `o_far_data` too (slack -1.089 ns). The `LINK_CFG` values themselves have their two cycles
+  and pass. Every other path passes: outputs, and paths into flip-flops by +0.244 ns
+  (`make pnr-flops`). The bank select must come from a register in the front end, taken a
+  cycle before the frame's first word reaches the link multiplexers; it was not built.
+- Raw-frame pipeline layout misses setup by 0.110 ns at the slow corner, missed after two
+  attempts (`make pnr-unit UNIT=rp_raw_pipe`, best run on 67c0851): every net routed, no DRC,
+  hold +0.302 / +0.118 ns, fast-corner setup +2.612 ns. The failing path runs from
+  `i_raw_word` (arriving at 5.2 ns) through two hold delay cells, 1.53 ns at the slow corner,
+  and the store's SECDED encoder into the data pins of the 256x48 SRAM. Hold repair put the
+  delay cells there for the SRAM's hold time at the fast corner. The first attempt, under the
+  constraints before the soft reset took the broadcast class, missed hold by 0.005 ns at the
+  fast corner on the soft reset to the SRAM address and left 4 router shorts of an input net
+  to a Metal4 power stripe. A register between the raw word input and the encoder would
+  remove the path at one cycle of readout latency; it was not built.
+- Sequencer layout fails (`make pnr-unit UNIT=rp_sequencer`, 67c0851, first attempt on this
+  RTL): global route stops on congestion after timing repair, with setup at -2.225 ns on the
+  global-route estimate, all of it on the outputs to the swap control unit (`o_period_start`,
+  `o_start`). The sequencer forms the period sync as `sync_period_nxt` and hands it to
+  `rp_swap_ctrl`, whose base comes back into the sync output register in the same cycle, so
+  these are neighbour-class outputs that leave through logic and a round trip that no unit
+  budget holds. The two units must be laid out as one, or their interface registered; neither
+  was done. The sequencer of release 1.0 had no such interface and passed.
 - The first scrub of the gain and golden tables comes 256 cycles after reset, which is now
   where `INIT` ends. A backdoor write of a table word in the cycle of a scrub write-back is
   overwritten by it, because the table writes every word it reads back through its write
@@ -312,17 +337,22 @@ their timing is a figure before placement only.
   write of the last tile word reaches the tiles in the first cycle of `CONFIG`, one cycle
   after the sequencer leaves `INIT`. No host command can arrive that early over I2C, but a
   backdoor write of that word in that cycle is lost, which the same wait avoids.
-- CI time: `.ci/run` was not run on two cores on this tree. On six cores it took 29 minutes.
-  The tree before the swap took 67 minutes on two cores, within the 120-minute limit but over
-  the half hour aimed at, with a test stage of 48 minutes, most of it the upset campaigns of
-  200,000 cycles. The swap adds 19 top-level tests, about 1,100 s of CPU time with coverage,
-  two of them campaigns, so the two-core run is expected near 80 minutes, which is an
-  estimate, not a measurement.
-- Top-level testbench builds: ten minutes of one core were aimed at. The encoder bench took
-  7.4 minutes of CPU time and the trigger bench 8.2 in a run on eight cores, but 11.3 and 10.8
-  minutes in the two-core CI run, on the same machine with other work on the other cores. The
-  rest of each build is the design itself with its coverage points, which the class-based
-  test programs do not change.
+- CI time: `.ci/run` took 46.5 minutes on two cores, within the 120-minute limit but over the
+  half hour aimed at. The test stage takes 35 minutes of it, most of it the upset campaigns
+  of 200,000 cycles, and the mutants 11 minutes.
+- I2C target: behind the six-sample filter the target changes SDA about 83 ns after SCL falls,
+  which covers the data hold that fast-mode hosts need but not the 300 ns that the I2C-bus
+  specification asks a transmitting device to hold internally. When receiving, it has no
+  hold of its own and relies on the host holding SDA for more than one clock cycle after SCL
+  falls. Every SCL phase must last at least nine clock cycles. The top-level benches and the
+  gate-level trigger bench drive the bus with 10-cycle phases to keep tests short, far faster
+  than fast mode. The spike cases of `i2c` place one pulse per transfer, at least two cycles
+  from an SCL edge, in fast mode only; two pulses in one transfer, pulses on both lines at
+  once and standard mode are not run.
+- The swap control unit (`rp_swap_ctrl`) is not a layout unit. It sits beside the sequencer in
+  `rp_core`, and its base output answers the sequencer's period start in the same cycle, a
+  port-to-port path in one cycle, so it can only be laid out together with the sequencer.
+  `make synth` times it at full size, before placement only.
 - Testbench write service: a backdoor write, register upset or flop force from the test
   program is carried out by one process in the same time step, after the caller has yielded,
   and a flop flip holds that process for 1 ns, so a write queued behind it lands 1 ns later.
@@ -341,24 +371,29 @@ their timing is a figure before placement only.
 - The scrub pass bound is now 1,024 periods. In the full campaigns a double error that only
   scrub can find is waited for up to that bound after the traffic, and the campaign
   reports it.
-- Area: 3.64 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
-  after three attempts and not worked on for this release. One tile is 0.186 mm2
-  (`make synth-tile`) against a share of about 0.105 mm2. A floor from the library's cells
+- Area: 3.84 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
+  after three attempts and not worked on since. One tile is 0.192 mm2 (`make synth-tile`)
+  against a share of about 0.105 mm2. A floor from the library's cells
   puts a lean tile near 0.12 mm2, so 16 tiles and the control periphery alone come to about
   2.18 mm2, and the target cannot be met with this architecture (microarchitecture notes,
   Area).
-- The port budgets assume a top-level clock tree that brings the edge to the registers of any
-  two units within 0.1 ns, and far-leg wires of at least 0.15 ns at the fast corner (a
-  leg is at least the array's height, 2.64 mm). The top level is not laid out, so both are
-  requirements on it, not results. The far-leg and corner-leg wire delays at the slow corner
-  are estimates from the flow's average wire RC per millimetre, and the 0.15 ns minimum is an
-  OpenSTA estimate on Metal5. No make target gives them. The leg to the north-east corner
-  takes 1.70 ns of its 1.8 ns allowance, so the corner register must sit at the corner.
-- Hold is repaired to 0.4 ns on the global-route estimate, and every unit keeps positive
-  hold slack after detailed route, but most end below 0.4 ns at the fast corner. The least
-  margins are in the tile (+0.003 ns) and the raw-frame pipeline (+0.064 ns). In the corner
-  register (`rp_edge_reg`) repair reaches 0.244 ns, because one delay cell fills the setup
-  room behind the 9.2 ns arrival of the far legs.
+- The unit budgets hold on the chip only if the top level meets the requirements listed in
+  the microarchitecture notes (Layout, Top-level requirements): clock skew of at most 0.1 ns
+  between the registers of any two units, far legs of at least 0.15 ns at the fast corner,
+  the first repeater within 0.1 mm of every unit output, input slews of at most 0.35 ns, the
+  reset tree from the synchronizer's vote to every unit within 2.62 ns, and both corner
+  registers at their corners. The top level is not laid out, so these are requirements on it,
+  not results. The wire delays per millimetre, the input slew and the far-leg minimum are hand
+  estimates with OpenSTA and the Elmore delay, and no make target gives them. The far-leg
+  minimum was timed on an unrepeated Metal5 wire of 2.64 mm; a far leg is at least 3.08 mm,
+  but a repeated Metal5 route could be faster, which the top level must not build. The leg to
+  the north-east corner takes 1.70 ns of its 1.8 ns allowance and the south-west corner's
+  link to column 3 leaves 0.07 ns.
+- Hold is repaired to 0.4 ns on the global-route estimate, and every unit laid out keeps
+  positive hold slack after detailed route, but most end below 0.4 ns at the fast corner. The
+  least margins are in the tile (+0.019 ns), the raw-frame pipeline (+0.118 ns) and the
+  corner register (+0.124 ns). In the corner register one delay cell fills the setup room
+  behind the 9.2 ns arrival of the far legs, which leaves its setup at +0.031 ns.
 - The 75% utilization target is met by the requirement's count of network MACs, which
   includes the padding taps of the convolution. The II 32 schedule does not execute those
   taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
