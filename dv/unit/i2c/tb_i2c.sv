@@ -1173,8 +1173,7 @@ module tb_i2c;
 
   // Where the target holds SDA low no pulse shows. Elsewhere the pulse goes against the
   // master's level from the middle of the phase on.
-  function automatic bit sda_pulse_shows(input phase_t ph, output bit high);
-    high = !ph.sda;
+  function automatic bit sda_pulse_shows(input phase_t ph);
     return !(ph.target && !ph.level);
   endfunction
 
@@ -1188,18 +1187,16 @@ module tb_i2c;
     int seen;
     int first;
     int last;
-    bit high;
     bit shows;
     foreach (plan[i]) begin
-      shows = !on_sda || sda_pulse_shows(plan[i], high);
+      shows = !on_sda || sda_pulse_shows(plan[i]);
       if (shows && plan[i].cls == cls && plan[i].scl == scl_level) eligible.push_back(i);
     end
     if (eligible.size() == 0) return 1'b0;
     pulse.sda   = on_sda;
     pulse.width = width;
     pulse.phase = eligible[$urandom_range(eligible.size()-1)];
-    if (on_sda) void'(sda_pulse_shows(plan[pulse.phase], pulse.high));
-    else pulse.high = !plan[pulse.phase].scl;
+    pulse.high = on_sda ? !plan[pulse.phase].sda : !plan[pulse.phase].scl;
     pulse.length = width < WIDTHS - 1 ? (width + 1) * CLK_PERIOD - 2 : PULSE_50NS;
     do begin
       offset = $urandom_range(CLK_PERIOD - 1);
