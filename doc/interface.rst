@@ -786,9 +786,20 @@ only after ``INIT`` has ended, and never stretches the clock.
 SCL and SDA each pass a two-flop synchronizer and a filter that takes a new level only after
 six equal samples in a row. A pulse that five or fewer rising clock edges sample is
 therefore lost. At 96 MHz this covers every pulse of up to 50 ns, the spike suppression
-(``tSP``) of fast mode. The target drives SDA eight cycles after the edge that samples SCL
-low and sees its own change through the same filter, so every SCL phase must last at least
-nine clock cycles, far below the phases of standard and fast mode.
+(``tSP``) of fast mode.
+
+The target changes ``o_sda_oe`` only in an SCL low phase, 30 cycles after the edge that
+samples SCL low. Counting that edge as edge 0, it drives an acknowledge or a data bit at edge
+30, and it releases SDA after either at edge 30 of the next low phase. SCL fell less than one
+clock period before edge 0, so SDA is held for 312.5 to 323 ns after the fall, and for at
+least 302 ns when an upset of the filter takes SCL low one edge early. This meets the hold of
+at least 300 ns that the I2C-bus specification asks a device to provide internally (its note
+on ``tHD;DAT``), well inside the data valid times ``tVD;DAT`` and ``tVD;ACK`` (0.9 us in fast
+mode, 3.45 us in standard mode). A START or a STOP releases SDA at once. The target sees its
+own change through the same filter, so SDA must change on the pin before SCL rises. The SCL
+low phase must therefore last at least 32 clock cycles (333 ns) and the high phase at least
+nine, far below the 1.3 us and 0.6 us of fast mode. The host's data setup time ``tSU;DAT``
+comes out of the rest of the low phase.
 
 The target fetches the next byte of a read transfer as soon as the previous byte has been
 shifted out, before the host acknowledges it. A read transfer therefore also reads the

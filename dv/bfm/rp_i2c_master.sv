@@ -8,7 +8,13 @@ module rp_i2c_master (
 
   localparam int BUF_BYTES = 64;
 
-  int half = 20;  // clock cycles per SCL phase
+  // Fastest bus that the target takes (interface specification, I2C access): an SCL low phase
+  // of 32 clock cycles and a high phase of 10. Benches that run the bus fast use these.
+  localparam int FAST_LOW = 32;
+  localparam int FAST_HIGH = 10;
+
+  int half = 20;  // clock cycles of an SCL high phase and of each half of a START or STOP
+  int low = FAST_LOW;  // clock cycles of an SCL low phase, with SDA changed half / 2 cycles in
   int spike_len = 0;  // SCL spike of this many cycles in every bit, 0 for none
   bit spike_high = 1'b1;  // spike in the high phase (low pulse) or the low phase
   byte unsigned data_buf[BUF_BYTES];
@@ -22,6 +28,11 @@ module rp_i2c_master (
 
   bit negedge_drive = 1'b0;  // change the lines at falling clock edges, away from the target's sampling edge
 
+  task automatic fast_bus();
+    half = FAST_HIGH;
+    low  = FAST_LOW;
+  endtask
+
   task automatic wait_cycles(input int n);
     if (negedge_drive) repeat (n) @(negedge i_clk);
     else repeat (n) @(posedge i_clk);
@@ -30,7 +41,7 @@ module rp_i2c_master (
   // BUS CONDITIONS
   task automatic start();
     o_sda = 1'b1;
-    wait_cycles(half / 2);
+    wait_cycles(low - half / 2);
     o_scl = 1'b1;
     wait_cycles(half);
     o_sda = 1'b0;
@@ -41,7 +52,7 @@ module rp_i2c_master (
 
   task automatic stop();
     o_sda = 1'b0;
-    wait_cycles(half / 2);
+    wait_cycles(low - half / 2);
     o_scl = 1'b1;
     wait_cycles(half);
     o_sda = 1'b1;
@@ -52,7 +63,7 @@ module rp_i2c_master (
   task automatic clock_bit(input bit drive, output bit sampled);
     int low_rest;
     o_sda = drive;
-    low_rest = half - half / 2;
+    low_rest = low - half / 2;
     if (spike_len > 0 && !spike_high) begin
       wait_cycles(low_rest / 2);
       o_scl = 1'b1;

@@ -12,9 +12,6 @@ module tb_gate_trigger;
   localparam int GAIN_CODE_W = 153;
   localparam int DECISION_OFFSET = START_LAT + 1 + ALARM_LAT + 1 + 22;  // strobe to trigger output, less the egress time
   localparam int STATUS_TRIES = 8;
-  // Shortest SCL phase the six-sample filter takes: the target sees its own SDA change through
-  // the filter before SCL rises
-  localparam int SCL_PHASE_CYCLES = 10;
   localparam int DRAIN_LIMIT = 4000;  // cycles after the last strobe
   localparam logic [6:0] I2C_DEVICE = {I2C_ADDR_HIGH, 3'd0};
 
@@ -335,7 +332,7 @@ module tb_gate_trigger;
     if (!$value$plusargs("cfg=%s", cfg)) $fatal(1, "FAIL: no +cfg file");
     read_cfg(cfg);
     read_vectors(dir);
-    u_i2c.half = SCL_PHASE_CYCLES;
+    u_i2c.fast_bus();
     u_i2c.negedge_drive = 1'b1;
 
     repeat (4) @(negedge clk);

@@ -263,7 +263,7 @@ task automatic golden_bring_up();
   longint acted;
   int latents[LATENTS];
 
-  u_i2c.half = SCL_PHASE_CYCLES;
+  u_i2c.fast_bus();
   u_i2c.negedge_drive = 1;
   apply_reset(4);
   // The first edge that samples the reset high is one cycle ahead, and the block runs two edges later

@@ -134,7 +134,7 @@ task automatic test_drain_stop();
   byte unsigned status;
   int value;
 
-  u_i2c.half = SCL_PHASE_CYCLES;
+  u_i2c.fast_bus();
   u_i2c.negedge_drive = 1;
   apply_reset(4);
   wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
@@ -218,7 +218,7 @@ task automatic test_reset_sync_upset();
   if (flops.size() == 0) finish_test();
   frames = reset_sync_frames(flops);
 
-  u_i2c.half = SCL_PHASE_CYCLES;
+  u_i2c.fast_bus();
   u_i2c.negedge_drive = 1;
   bring_up();
   fork
@@ -307,7 +307,7 @@ task automatic test_mem_response_upset();
   int flops[$];
   int commands = 0;
 
-  u_i2c.half = SCL_PHASE_CYCLES;
+  u_i2c.fast_bus();
   u_i2c.negedge_drive = 1;
   apply_reset(4);
   wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");

@@ -99,7 +99,7 @@ task automatic test_swap_upset_full();
            FLOP_CLASS_BITS[FLOP_CLASS_DATAPATH] > 0, "a flop class of the list is empty");
 
   // Both banks by backdoor
-  u_i2c.half = SCL_PHASE_CYCLES;
+  u_i2c.fast_bus();
   u_i2c.negedge_drive = 1;
   swap_active = 0;
   swaps_taken = 0;

@@ -143,7 +143,7 @@ task automatic test_swap_upset_full();
   reload_images(net_a, cfg_a, net_b, cfg_b);
   reload_ctrl[1] = 8'(1 << CTRL_LATENT_SIGNED);
   reload_load_banks();
-  u_i2c.half = SCL_PHASE_CYCLES;
+  u_i2c.fast_bus();
   u_i2c.negedge_drive = 1;
   reload_scorer(1, SWAP_PRESCALE_B, SWAP_PASS_B, 1);
   reload_scorer(0, SWAP_PRESCALE_A, SWAP_PASS_A, 0);

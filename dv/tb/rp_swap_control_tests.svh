@@ -9,7 +9,7 @@
       wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
       reload_images(reload_paths[0], reload_paths[1], reload_paths[2], reload_paths[3]);
       reload_load_banks();
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       u_i2c.negedge_drive = 1;
       one_byte_duration(duration);
       arm();

@@ -54,7 +54,7 @@
     task automatic meet_bring_up(bit golden);
       bit clean;
       swap_cases(0);
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       u_i2c.negedge_drive = 1;
       swap_active = 0;
       swaps_taken = 0;

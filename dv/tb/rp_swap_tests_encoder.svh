@@ -33,7 +33,7 @@ endfunction
 
 // Start case in bank 0 by backdoor, both networks in the model, RUN set, traffic without end
 task automatic swap_bring_up();
-  u_i2c.half = SCL_PHASE_CYCLES;
+  u_i2c.fast_bus();
   u_i2c.negedge_drive = 1;
   swap_active = 0;
   swaps_taken = 0;
@@ -189,7 +189,7 @@ task automatic test_swap_refused();
   byte unsigned count;
 
   swap_cases(1);
-  u_i2c.half = SCL_PHASE_CYCLES;
+  u_i2c.fast_bus();
   u_i2c.negedge_drive = 1;
   swap_active = 0;
   apply_reset(4);

@@ -184,7 +184,7 @@
       reload_load_banks();
 
       // Scorer copies over I2C, bank 0 last so that bank 1, the shadow, is clean first
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       u_i2c.negedge_drive = 1;
       // A pass takes 16,384 cycles while stopped, and the write of the other copy takes about as
       // long, so the clean state is read between the two.

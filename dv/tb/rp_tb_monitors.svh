@@ -19,11 +19,6 @@
     end
   end
 
-  // SCL phase of the tests that run the bus fast, in clock cycles. The target drives SDA eight
-  // cycles after it samples SCL low and filters its own change like any other, so below nine
-  // cycles it sees that change after SCL has risen, as a START or STOP.
-  localparam int SCL_PHASE_CYCLES = 10;
-
   // COMMAND TIMING AT THE I2C PINS
   // The command of a one-byte write acts in cycle S, ten cycles after the first edge that
   // samples SCL low at the end of the eighth data bit, which is the 35th SCL high phase of

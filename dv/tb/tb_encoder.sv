@@ -757,7 +757,7 @@ module tb_encoder;
       int first_count;
       int last_count;
 
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       apply_reset(4);
       wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
 
@@ -889,7 +889,7 @@ module tb_encoder;
       int offset;
       int cut;
 
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       u_i2c.negedge_drive = 1;
       bring_up();
       u_fe.run(10);
@@ -1026,7 +1026,7 @@ module tb_encoder;
     endtask
 
     task automatic test_soft_reset_slot();
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       u_i2c.negedge_drive = 1;
       bring_up();
       u_fe.run(4);
@@ -1049,7 +1049,7 @@ module tb_encoder;
       logic [15:0] signature;
       int value;
 
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       u_i2c.negedge_drive = 1;
       apply_reset(4);
       wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
@@ -1179,7 +1179,7 @@ module tb_encoder;
         vector_expect = $fopen({dir, "/expected.txt"}, "w");
         if (vector_stim == 0 || vector_expect == 0) $fatal(1, "FAIL: cannot write vectors to %s", dir);
       end
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       u_i2c.negedge_drive = 1'b1;
       apply_reset(4);
       wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
@@ -1233,7 +1233,7 @@ module tb_encoder;
     task automatic test_bank_select();
       localparam int HOST_TILE = 5;
 
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       apply_reset(4);
       wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
       sb.check(nonzero_words() == 0, $sformatf("%0d tile words not zero after INIT", nonzero_words()));
@@ -1279,7 +1279,7 @@ module tb_encoder;
 
       bit traffic_stop = 0;
 
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       bring_up();
       fork
         while (!traffic_stop) u_fe.run(1);
@@ -1345,7 +1345,7 @@ module tb_encoder;
       logic [255:0] data;
       byte unsigned status;
 
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       apply_reset(4);
       wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
       select_case(net_b_path, cfg_b_path);

@@ -598,7 +598,7 @@ module tb_trigger;
 
       u_ro.hold = 1;
       bring_up(2, 100);
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       u_i2c.negedge_drive = 1;
       u_fe.run(8);
 
@@ -741,7 +741,7 @@ module tb_trigger;
       arm();
 
       // Command timing is taken at the pins, which needs the slow bus driven at falling edges
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       u_i2c.negedge_drive = 1;
       run_selftest_pair(cells, signature);
       final_checks();
@@ -791,7 +791,7 @@ module tb_trigger;
     task automatic test_bank_select();
       localparam int HOST_TILE = 5;
 
-      u_i2c.half = SCL_PHASE_CYCLES;
+      u_i2c.fast_bus();
       apply_reset(4);
       wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
       sb.check(nonzero_words() == 0, $sformatf("%0d tile words not zero after INIT", nonzero_words()));
