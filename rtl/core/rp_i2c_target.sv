@@ -19,6 +19,9 @@ module rp_i2c_target
 
   localparam int FILTER_LEN = 6;
   localparam int BIT_CNT_W = 4;
+  localparam int SDA_HOLD = 30;  // 300 ns at 96 MHz and one edge for a filter upset
+  localparam int HOLD_LOAD = SDA_HOLD - 2 - FILTER_LEN;  // after the synchronizer and the filter
+  localparam int HOLD_CNT_W = $clog2(HOLD_LOAD + 1);
 
   typedef enum logic [2:0] {
     ST_IDLE = 3'd0,
@@ -45,13 +48,15 @@ module rp_i2c_target
 
   // CONTROL STATE
   typedef struct packed {
+    logic [HOLD_CNT_W-1:0] hold;     // cycles until sda_out takes sda_oe
+    logic                  sda_out;  // SDA drive on the pin
     logic                  scl;
     logic                  sda;
     i2c_state_e            state;
     logic [BIT_CNT_W-1:0]  bit_cnt;
     logic [1:0]            byte_idx;  // saturates at 2, the first data byte
     logic                  read_dir;
-    logic                  sda_oe;
+    logic                  sda_oe;    // drive that sda_out takes after the hold
     reg_data_t             tx_shift;
     logic [BUS_RD_LAT-1:0] load_tx;   // o_bus_rd on its way to the cycle of its answer
     logic                  bus_rd;
@@ -250,6 +255,35 @@ module rp_i2c_target
     if (ptr_en && state_r == ST_TX) bus_rd_nxt = 1'b1;
   end
 
+  // SDA HOLD
+  logic [HOLD_CNT_W-1:0] hold_r;
+  logic [HOLD_CNT_W-1:0] hold_nxt;
+  logic sda_out_r;
+  logic sda_out_nxt;
+  logic hold_end;
+
+  assign hold_r    = ctl.hold;
+  assign sda_out_r = ctl.sda_out;
+  assign hold_end  = (hold_r == HOLD_CNT_W'(1));
+
+  always_comb begin
+    hold_nxt    = hold_r;
+    sda_out_nxt = sda_out_r;
+    if (start_cond || stop_cond) begin
+      hold_nxt    = '0;
+      sda_out_nxt = 1'b0;
+    end else if (scl_fall) begin
+      hold_nxt = HOLD_CNT_W'(HOLD_LOAD);
+    end else if (scl_rise) begin
+      // An SCL rise before the hold has ended drops the pending change, because SDA must not
+      // move while SCL is high. The bit is then wrong instead of a false START or STOP.
+      hold_nxt = '0;
+    end else if (hold_r != '0) begin
+      hold_nxt = hold_r - 1'b1;
+      if (hold_end) sda_out_nxt = sda_oe_r;
+    end
+  end
+
   assign state_r    = ctl.state;
   assign bit_cnt_r  = ctl.bit_cnt;
   assign byte_idx_r = ctl.byte_idx;
@@ -262,6 +296,8 @@ module rp_i2c_target
 
   always_comb begin
     ctl_nxt          = ctl;
+    ctl_nxt.hold     = hold_nxt;
+    ctl_nxt.sda_out  = sda_out_nxt;
     ctl_nxt.scl      = scl_nxt;
     ctl_nxt.sda      = sda_nxt;
     ctl_nxt.state    = state_nxt;
@@ -314,7 +350,7 @@ module rp_i2c_target
 
   assign o_bus_addr     = ptr;
   assign o_bus_wdata    = rx_shift;
-  assign o_sda_oe       = sda_oe_r;
+  assign o_sda_oe       = sda_out_r;
   assign o_tmr_mismatch = rx_mismatch | ptr_mismatch | ctl_mismatch;
 
   // ASSERTIONS
@@ -333,6 +369,15 @@ module rp_i2c_target
 
   a_sda_changes_with_scl_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(o_sda_oe) |-> !scl_r);
+
+  // SDA moves at the end of the hold after an SCL fall, or at once on START and STOP
+  // verilator lint_off TICKCOUNT
+  // The $past below costs a delay line of HOLD_LOAD + 1 flops in simulation only.
+  a_sda_after_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $changed(o_sda_oe) |-> $past(start_cond || stop_cond) ||
+      $past(hold_end) && $past(scl_fall, HOLD_LOAD + 1));
+  // verilator lint_on TICKCOUNT
 `endif
 
 endmodule
