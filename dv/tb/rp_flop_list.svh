@@ -6,7 +6,7 @@ localparam int FLOP_MAX_W = 169;
 localparam int FLOP_CLASS_CONTROL = 0;
 localparam int FLOP_CLASS_CONFIG = 1;
 localparam int FLOP_CLASS_DATAPATH = 2;
-localparam int FLOP_CLASS_BITS[3] = '{11610, 1889, 16937};
+localparam int FLOP_CLASS_BITS[3] = '{11628, 1889, 16937};
 localparam int FLOP_SRAMS = 32;  // SRAM models, upset through the memory backdoor
 
 localparam int flop_class[FLOP_REGS] = '{
@@ -165,7 +165,7 @@ localparam int flop_width[FLOP_REGS] = '{
   6, 8, 8, 8, 1, 1, 1, 48, 48, 48, 3, 3, 3, 16, 16, 16, 8, 8, 8, 8, 1, 1, 2, 2, 2, 1, 1, 1, 7, 7, 7, 1,
   1, 1, 16, 16, 16, 16, 4, 16, 16, 16, 16, 4, 1, 1, 1, 1, 1, 16, 16, 16, 16, 16, 16, 16, 16, 8, 1, 1, 1, 160, 8, 8,
   8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 1, 160, 1, 1, 144, 8, 7, 7, 7, 2, 1, 1, 1, 2, 1, 8, 153, 153,
-  153, 153, 153, 1, 1, 1, 2, 2, 2, 8, 8, 8, 1, 1, 1, 160, 1, 2, 1, 6, 6, 26, 26, 26, 16, 16, 16, 8, 8, 8, 2, 2,
+  153, 153, 153, 1, 1, 1, 2, 2, 2, 8, 8, 8, 1, 1, 1, 160, 1, 2, 1, 6, 6, 32, 32, 32, 16, 16, 16, 8, 8, 8, 2, 2,
   8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8,
   8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 1, 8, 8, 1,
   15, 15, 15, 21, 21, 21, 8, 8, 8, 3, 3, 3, 24, 24, 24, 9, 9, 9, 6, 6, 6, 64, 1, 8, 8, 8, 8, 8, 8, 8, 8, 8,
@@ -5070,9 +5070,9 @@ function automatic void flop_force(int index, int bit_sel);
     2290: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_fe_port.word_valid_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_fe_port.word_valid_r = flop_word[0:0]; end
     2291: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.scl_hist_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.scl_hist_r = flop_word[5:0]; end
     2292: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.sda_hist_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.sda_hist_r = flop_word[5:0]; end
-    2293: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy0_r = flop_word[25:0]; end
-    2294: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy1_r = flop_word[25:0]; end
-    2295: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy2_r = flop_word[25:0]; end
+    2293: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy0_r = flop_word[31:0]; end
+    2294: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy1_r = flop_word[31:0]; end
+    2295: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.u_ctl.copy2_r = flop_word[31:0]; end
     2296: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.u_ptr.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.u_ptr.copy0_r = flop_word[15:0]; end
     2297: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.u_ptr.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.u_ptr.copy1_r = flop_word[15:0]; end
     2298: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_i2c_target.u_ptr.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_i2c_target.u_ptr.copy2_r = flop_word[15:0]; end
