@@ -564,6 +564,179 @@ module tb_i2c;
         (stuck_sticky << 6) | (selftest_refused_sticky << 7);
   endfunction
 
+  // SDA TIMING
+  // Every change of o_sda_oe in a fast-mode or standard-mode transfer is timed from the last
+  // fall of SCL at the pin. It must come after the 300 ns hold (UM10204, note on tHD;DAT) and
+  // within tVD;DAT and tVD;ACK (UM10204, Table 10). A START or STOP releases SDA at once with
+  // SCL high, so a release in a high phase after one is timed from it and allowed 11 periods:
+  // the ten edges of the synchronizer, the filter and one register that a register write
+  // takes, and the period before edge 0. Every other change in a high phase fails. The glitch
+  // cases are not timed, because a pulse on SCL moves its last fall at the pin.
+  localparam int SDA_HOLD = 300 * 96 * CLK_PERIOD / 1000;
+  localparam int FM_VALID = 900 * 96 * CLK_PERIOD / 1000;
+  localparam int SM_VALID = 3450 * 96 * CLK_PERIOD / 1000;
+  localparam int CONDITION_RELEASE = 11 * CLK_PERIOD;
+
+  // Standard-mode minimums (UM10204, Table 10): tLOW, tBUF and tSU;STA of 4.7 us, tHIGH,
+  // tHD;STA and tSU;STO of 4.0 us
+  localparam int SM_LOW = 452;
+  localparam int SM_HIGH = 384;
+
+  typedef enum int {
+    TIMING_OFF,
+    TIMING_FAST,
+    TIMING_STANDARD
+  } timing_mode_e;
+
+  timing_mode_e sda_timing;
+  string timed_transfer_name;
+  logic masters_sda;
+  time scl_fell;
+  time scl_rose;
+  time condition_time;
+  bit condition_seen;  // START or STOP in this SCL high phase
+  string condition_name;
+  int bus_byte;
+  int bus_bit;  // 0 to 7 for the data bits, 8 for the acknowledge
+  bit bus_read;
+  string bus_bit_name;
+  string bus_last_name;
+  int timed_changes;
+  int timed_total[3];
+  longint delay_min[3];  // of the changes in low phases
+  longint delay_max[3];
+  int timing_failed;
+  int fall_offsets[CLK_PERIOD];  // SCL falls by time units after a rising clock edge
+
+  assign masters_sda = master_sda & fm_sda;
+
+  function automatic string byte_name(input int index, input bit read);
+    if (index == 0) return read ? string'("read device address") : string'("device address");
+    if (read) return $sformatf("read byte %0d", index - 1);
+    if (index == 1) return "register address high byte";
+    if (index == 2) return "register address low byte";
+    return $sformatf("data byte %0d", index - 3);
+  endfunction
+
+  function automatic string bus_phase_name(input int index, input int position, input bit read);
+    if (position < 8) return $sformatf("%s bit %0d", byte_name(index, read), 7 - position);
+    if (read && index > 0) return {"master acknowledge of ", byte_name(index, read)};
+    return {"target ACK of ", byte_name(index, read)};
+  endfunction
+
+  function automatic string time_text(input longint units);
+    return $sformatf("%0d units (%0.1f periods, %0.1f ns)", units, real'(units) / CLK_PERIOD,
+                     real'(units) * 1000.0 / (96 * CLK_PERIOD));
+  endfunction
+
+  // Changes of o_sda_oe that a transfer gives: every acknowledge of the target taken and let
+  // go, and in a read every change of level between the bits, with SDA let go for each
+  // acknowledge of the master
+  function automatic int expected_sda_changes(input bit read, input byte unsigned bytes[$]);
+    int count;
+    bit held;
+    if (!read) return 2 * (3 + bytes.size());
+    count = 2 * 3 + 1;
+    held  = 1'b1;
+    foreach (bytes[i]) begin
+      for (int b = 7; b >= 0; b--) begin
+        if (held == bytes[i][b]) count++;
+        held = !bytes[i][b];
+      end
+      if (held) count++;
+      held = 1'b0;
+    end
+    return count;
+  endfunction
+
+  // verilator lint_off BLKSEQ
+  // The decoder and the checker note what they see at once for the test thread.
+
+  // BUS DECODER
+  // START and STOP are taken from the masters' lines, so that a change of the target's own
+  // SDA in a high phase is not mistaken for one.
+  always @(negedge scl) begin
+    scl_fell = $time;
+    condition_seen = 1'b0;
+    if (sda_timing != TIMING_OFF) fall_offsets[int'(($time + CLK_PERIOD / 2) % CLK_PERIOD)]++;
+    bus_last_name = bus_bit_name;
+    if (bus_bit == 8) begin
+      bus_bit = 0;
+      bus_byte++;
+    end else begin
+      bus_bit++;
+    end
+    bus_bit_name = bus_phase_name(bus_byte, bus_bit, bus_read);
+  end
+
+  always @(posedge scl) begin
+    scl_rose = $time;
+    condition_seen = 1'b0;
+    if (bus_byte == 0 && bus_bit == 7) bus_read = sda_line;
+  end
+
+  always @(masters_sda) begin
+    if (scl === 1'b1) begin
+      condition_seen = 1'b1;
+      condition_time = $time;
+      condition_name = masters_sda ? string'("STOP") : string'("START");
+      bus_bit_name = condition_name;
+      if (!masters_sda) begin
+        bus_byte = 0;
+        bus_bit  = -1;
+        bus_read = 1'b0;
+      end
+    end
+  end
+
+  // CHECKER
+  always @(sda_oe) begin
+    string action;
+    string seen;
+    string expected;
+    longint delay;
+    int valid;
+    bit ok;
+    if (sda_timing != TIMING_OFF) begin
+      valid = sda_timing == TIMING_FAST ? FM_VALID : SM_VALID;
+      timed_changes++;
+      timed_total[int'(sda_timing)]++;
+      if (scl === 1'b0) begin
+        action = sda_oe ? {"drives SDA for ", bus_bit_name} :
+            {"releases SDA after ", bus_last_name};
+        delay = $time - scl_fell;
+        ok = delay >= SDA_HOLD && delay <= valid;
+        if (delay_max[sda_timing] == 0 || delay < delay_min[sda_timing]) begin
+          delay_min[sda_timing] = delay;
+        end
+        if (delay > delay_max[sda_timing]) delay_max[sda_timing] = delay;
+        seen = {time_text(delay), " after SCL fell"};
+        expected = $sformatf("%0d to %0d units (300 ns to %s)", SDA_HOLD, valid,
+                             sda_timing == TIMING_FAST ? string'("0.9 us") : string'("3.45 us"));
+      end else if (!sda_oe && condition_seen) begin
+        action = {"releases SDA at the ", condition_name};
+        delay = $time - condition_time;
+        ok = delay <= CONDITION_RELEASE;
+        seen = {time_text(delay), " after the ", condition_name};
+        expected = $sformatf("at most %0d units", CONDITION_RELEASE);
+      end else begin
+        action = {sda_oe ? string'("drives") : string'("releases"),
+                  " SDA in the SCL high phase of ", bus_bit_name};
+        delay = $time - scl_rose;
+        ok = 1'b0;
+        seen = {time_text(delay), " after SCL rose"};
+        expected = "a change in an SCL low phase only";
+      end
+      if (!ok) begin
+        timing_failed++;
+        $display("FAIL %0t SDA timing, %s: target %s at cycle %0d, %s, expected %s", $time,
+                 timed_transfer_name, action, cycle, seen, expected);
+      end
+    end
+  end
+
+  // verilator lint_on BLKSEQ
+
   // TESTS
   task automatic test_not_ready();
     u_master.data_buf[0] = 8'd40;
@@ -809,10 +982,22 @@ module tb_i2c;
 
   task automatic test_standard_mode();
     u_master.half = 480;
+    u_master.low  = SM_LOW;
+    sda_timing = TIMING_STANDARD;
+    timed_transfer_name = "standard-mode read of the master model";
+    timed_changes = 0;
     host_read_check(16'h0000, '{8'h52, VARIANT}, "standard-mode read");
+    check_eq("o_sda_oe changes in the standard-mode read", timed_changes,
+             expected_sda_changes(1'b1, '{8'h52, VARIANT}));
+    timed_transfer_name = "standard-mode write of the master model";
+    timed_changes = 0;
     host_write(ADDR_EGRESS_PERIODS, '{8'd6}, "standard-mode write");
+    check_eq("o_sda_oe changes in the standard-mode write", timed_changes,
+             expected_sda_changes(1'b0, '{8'd6}));
+    sda_timing = TIMING_OFF;
     check_eq("EGRESS_PERIODS in standard mode", bank_cfg[0].egress_periods, 6);
     u_master.half = 20;
+    u_master.low  = u_master.FAST_LOW;
   endtask
 
   // COMMAND PULSES
@@ -947,9 +1132,14 @@ module tb_i2c;
   // FAST-MODE MASTER
   // Every phase is at its fast-mode minimum (UM10204, Table 10): tLOW and tBUF of 1.3 us,
   // tHIGH, tHD;STA, tSU;STA and tSU;STO of 0.6 us. SCL then runs at 525 kHz, above fSCL,
-  // which only leaves the target less time. SDA changes in the middle of the low phase.
+  // which only leaves the target less time. SDA changes in the middle of the low phase. The
+  // SDA timing test runs the same plan at the standard-mode minimums.
   localparam int FM_LOW = 125;
   localparam int FM_HIGH = 58;
+
+  int plan_low = FM_LOW;  // tLOW and tBUF
+  int plan_high = FM_HIGH;  // tHIGH, tHD;STA and tSU;STO
+  int plan_setup = FM_HIGH;  // tSU;STA
 
   typedef enum int {
     PH_BUS_FREE,
@@ -973,6 +1163,7 @@ module tb_i2c;
     bit           sda;        // master's SDA from the middle on
     bit           target;     // the bit belongs to the target
     bit           level;      // the bit's level on the bus
+    int           extra;      // time units added at the end of the phase
   } phase_t;
 
   phase_t plan[$];
@@ -995,6 +1186,7 @@ module tb_i2c;
     ph.sda = sda;
     ph.target = target;
     ph.level = level;
+    ph.extra = 0;
     plan.push_back(ph);
   endfunction
 
@@ -1006,18 +1198,19 @@ module tb_i2c;
     for (int i = 7; i >= 0; i--) begin
       string bit_name;
       bit_name = $sformatf("%s bit %0d", name, i);
-      plan_phase(cls, {bit_name, ", SCL low"}, 1'b0, FM_LOW, read | value[i], read, value[i]);
-      plan_phase(cls, {bit_name, ", SCL high"}, 1'b1, FM_HIGH, read | value[i], read, value[i]);
+      plan_phase(cls, {bit_name, ", SCL low"}, 1'b0, plan_low, read | value[i], read, value[i]);
+      plan_phase(cls, {bit_name, ", SCL high"}, 1'b1, plan_high, read | value[i], read, value[i]);
     end
     if (read) begin
       ack_name = {ack_level ? string'("master NACK of ") : string'("master ACK of "), name};
-      plan_phase(PH_MASTER_ACK, {ack_name, ", SCL low"}, 1'b0, FM_LOW, ack_level, 1'b0, ack_level);
-      plan_phase(PH_MASTER_ACK, {ack_name, ", SCL high"}, 1'b1, FM_HIGH, ack_level, 1'b0,
+      plan_phase(PH_MASTER_ACK, {ack_name, ", SCL low"}, 1'b0, plan_low, ack_level, 1'b0,
+                 ack_level);
+      plan_phase(PH_MASTER_ACK, {ack_name, ", SCL high"}, 1'b1, plan_high, ack_level, 1'b0,
                  ack_level);
     end else begin
       ack_name = {"target ACK of ", name};
-      plan_phase(PH_TARGET_ACK, {ack_name, ", SCL low"}, 1'b0, FM_LOW, 1'b1, 1'b1, 1'b0);
-      plan_phase(PH_TARGET_ACK, {ack_name, ", SCL high"}, 1'b1, FM_HIGH, 1'b1, 1'b1, 1'b0);
+      plan_phase(PH_TARGET_ACK, {ack_name, ", SCL low"}, 1'b0, plan_low, 1'b1, 1'b1, 1'b0);
+      plan_phase(PH_TARGET_ACK, {ack_name, ", SCL high"}, 1'b1, plan_high, 1'b1, 1'b1, 1'b0);
     end
   endfunction
 
@@ -1038,24 +1231,24 @@ module tb_i2c;
                                         input byte unsigned bytes[$]);
     string name;
     plan.delete();
-    plan_phase(PH_BUS_FREE, "bus free before START", 1'b1, FM_LOW, 1'b1);
-    plan_phase(PH_START, "START hold", 1'b1, FM_HIGH, 1'b0);
+    plan_phase(PH_BUS_FREE, "bus free before START", 1'b1, plan_low, 1'b1);
+    plan_phase(PH_START, "START hold", 1'b1, plan_high, 1'b0);
     plan_address(PH_START, 1'b0);
     plan_byte(PH_WRITE_BIT, "register address high byte", addr[15:8]);
     plan_byte(PH_WRITE_BIT, "register address low byte", addr[7:0]);
     if (read) begin
-      plan_phase(PH_RESTART, "SCL low before repeated START", 1'b0, FM_LOW, 1'b1);
-      plan_phase(PH_RESTART, "repeated START setup", 1'b1, FM_HIGH, 1'b1);
-      plan_phase(PH_RESTART, "repeated START hold", 1'b1, FM_HIGH, 1'b0);
+      plan_phase(PH_RESTART, "SCL low before repeated START", 1'b0, plan_low, 1'b1);
+      plan_phase(PH_RESTART, "repeated START setup", 1'b1, plan_setup, 1'b1);
+      plan_phase(PH_RESTART, "repeated START hold", 1'b1, plan_high, 1'b0);
       plan_address(PH_RESTART, 1'b1);
     end
     foreach (bytes[i]) begin
       name = $sformatf("%s byte %0d", read ? string'("read") : string'("data"), i);
       plan_byte(read ? PH_READ_BIT : PH_WRITE_BIT, name, bytes[i], read, i == bytes.size() - 1);
     end
-    plan_phase(PH_STOP, "SCL low before STOP", 1'b0, FM_LOW, 1'b0);
-    plan_phase(PH_STOP, "STOP setup", 1'b1, FM_HIGH, 1'b0);
-    plan_phase(PH_BUS_FREE, "bus free after STOP", 1'b1, FM_LOW, 1'b1);
+    plan_phase(PH_STOP, "SCL low before STOP", 1'b0, plan_low, 1'b0);
+    plan_phase(PH_STOP, "STOP setup", 1'b1, plan_high, 1'b0);
+    plan_phase(PH_BUS_FREE, "bus free after STOP", 1'b1, plan_low, 1'b1);
   endfunction
 
   // verilator lint_off ZERODLY
@@ -1081,7 +1274,7 @@ module tb_i2c;
         bits++;
         if (bits % 8 == 0) fm_read.push_back(value);
       end
-      #((plan[i].cycles - plan[i].cycles / 2) * CLK_PERIOD);
+      #((plan[i].cycles - plan[i].cycles / 2) * CLK_PERIOD + plan[i].extra);
     end
     fm_index = -1;
   endtask
@@ -1129,6 +1322,7 @@ module tb_i2c;
   // PULSE INJECTION
   localparam int WIDTHS = 6;  // seen by 1 to 5 rising edges, then 50 ns at any phase
   localparam int MARGIN = 2;  // cycles between a pulse and the ends of its phase
+  localparam int TARGET_SDA_EDGE = 30;  // edge after the one that samples SCL low
 
   typedef struct {
     bit sda;
@@ -1172,14 +1366,16 @@ module tb_i2c;
   endfunction
 
   // Where the target holds SDA low no pulse shows. Elsewhere the pulse goes against the
-  // master's level from the middle of the phase on.
+  // master's level. In a low phase both have changed SDA for this phase's bit before the pulse
+  // starts (see draw_pulse).
   function automatic bit sda_pulse_shows(input phase_t ph);
     return !(ph.target && !ph.level);
   endfunction
 
   // Picks a phase of the class and SCL level in which the pulse shows, and a place and
   // sub-cycle phase in it. An SDA pulse in a low phase goes after the master's change in the
-  // middle.
+  // middle and after the target's change at edge 30, which comes 30.5 periods into a phase
+  // that starts at a falling clock edge. At FM_LOW the middle is the later of the two.
   function automatic bit draw_pulse(input bit on_sda, input int width, input phase_class_e cls,
                                     input bit scl_level);
     int eligible[$];
@@ -1203,7 +1399,10 @@ module tb_i2c;
       seen   = edges_seen(offset, pulse.length);
     end while (seen < 0 || (width < WIDTHS - 1 && seen != width + 1));
     first = MARGIN;
-    if (on_sda && !plan[pulse.phase].scl) first += plan[pulse.phase].cycles / 2;
+    if (on_sda && !plan[pulse.phase].scl) begin
+      first += plan[pulse.phase].cycles / 2 > TARGET_SDA_EDGE + 1 ?
+          plan[pulse.phase].cycles / 2 : TARGET_SDA_EDGE + 1;
+    end
     last = plan[pulse.phase].cycles - MARGIN - (offset + pulse.length + CLK_PERIOD - 1) /
         CLK_PERIOD;
     pulse.start = $urandom_range(last, first) * CLK_PERIOD + offset;
@@ -1405,6 +1604,73 @@ module tb_i2c;
         GLITCH_CASES + 1, failed, tally_text(0), tally_text(1));
   endtask
 
+  // SDA TIMING TESTS
+  // Writes of SIGNATURE and reads of it with SELFTEST_STATUS in fast and standard mode, run
+  // after the glitch cases so that their draws stay as they were. Every phase is lengthened
+  // by 1 to CLK_PERIOD - 1 time units, drawn per phase, so SCL falls anywhere in the clock
+  // period.
+  localparam int FM_TIMED_PAIRS = 4;
+  localparam int SM_TIMED_PAIRS = 2;
+
+  function automatic string timing_text();
+    string text;
+    text = "";
+    for (int m = TIMING_FAST; m <= TIMING_STANDARD; m++) begin
+      text = {text, $sformatf("; %s mode %0d changes, %0d to %0d units (%0.1f to %0.1f ns)",
+                              m == TIMING_FAST ? string'("fast") : string'("standard"),
+                              timed_total[m], delay_min[m], delay_max[m],
+                              real'(delay_min[m]) * 1000.0 / (96 * CLK_PERIOD),
+                              real'(delay_max[m]) * 1000.0 / (96 * CLK_PERIOD))};
+    end
+    text = {text, " after SCL fell; SCL falls at 0 to 9 units after a rising clock edge:"};
+    foreach (fall_offsets[i]) text = {text, $sformatf(" %0d", fall_offsets[i])};
+    return text;
+  endfunction
+
+  task automatic timed_transfer(input timing_mode_e mode, input bit read, input int index,
+                                input byte unsigned bytes[$]);
+    plan_low   = mode == TIMING_FAST ? FM_LOW : SM_LOW;
+    plan_high  = mode == TIMING_FAST ? FM_HIGH : SM_HIGH;
+    plan_setup = mode == TIMING_FAST ? FM_HIGH : SM_LOW;
+    plan_transfer(read, ADDR_SIGNATURE_LO, bytes);
+    foreach (plan[i]) plan[i].extra = $urandom_range(CLK_PERIOD - 1, 1);
+    timed_transfer_name = $sformatf("%s %s %0d",
+                                    mode == TIMING_FAST ? string'("fast-mode") :
+                                    string'("standard-mode"),
+                                    read ? string'("read") : string'("write"), index);
+    pulse.phase = -1;
+    timed_changes = 0;
+    sda_timing = mode;
+    glitch_transfer(read, ADDR_SIGNATURE_LO, bytes);
+    sda_timing = TIMING_OFF;
+    checks++;
+    foreach (problems[i]) fail({timed_transfer_name, ": ", problems[i]});
+    check_eq({timed_transfer_name, ": o_sda_oe changes"}, timed_changes,
+             expected_sda_changes(read, bytes));
+    plan_low   = FM_LOW;
+    plan_high  = FM_HIGH;
+    plan_setup = FM_HIGH;
+  endtask
+
+  // Bit 0 of the low byte is 0, so that SDA is let go for the master's acknowledge of read
+  // byte 0. SELFTEST_STATUS reads 0x0C, so it is let go for the final NACK as well.
+  task automatic test_sda_timing();
+    byte unsigned bytes[$];
+    timing_mode_e mode;
+    for (int m = 0; m < 2; m++) begin
+      mode = m == 0 ? TIMING_FAST : TIMING_STANDARD;
+      for (int i = 0; i < (m == 0 ? FM_TIMED_PAIRS : SM_TIMED_PAIRS); i++) begin
+        bytes = '{byte'($urandom()) & 8'hFE, byte'($urandom())};
+        timed_transfer(mode, 1'b0, i, bytes);
+        timed_transfer(mode, 1'b1, i, '{bytes[0], bytes[1], 8'h0C});
+      end
+    end
+    foreach (fall_offsets[i]) begin
+      check_eq($sformatf("SCL falls %0d units after a rising clock edge", i), fall_offsets[i] > 0,
+               1);
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     stuck_set = 1'b0;
@@ -1442,6 +1708,12 @@ module tb_i2c;
     test_i2c_upsets();
     test_mem_status_upset();
     test_glitches();
+    test_sda_timing();
+    checks += timed_total[TIMING_FAST] + timed_total[TIMING_STANDARD];
+    errors += timing_failed;
+    $display("SDA timing: %0d changes of o_sda_oe, %0d failures%s",
+             timed_total[TIMING_FAST] + timed_total[TIMING_STANDARD], timing_failed,
+             timing_text());
     check_eq("no monitor upset", mon_mismatch, 0);
     check_eq("every table read timed", table_reads_timed, table_reads);
 
