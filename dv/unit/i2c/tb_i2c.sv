@@ -1085,11 +1085,11 @@ module tb_i2c;
   endtask
 
   // TMR OF THE BUS STATE MACHINE
-  // Filtered SCL (the top bit of the control state), SDA enable and transmit byte (the nine
-  // bits above the read delay line and the two strobes)
-  localparam int I2C_CTL_W = 23 + BUS_RD_LAT;
-  localparam logic [I2C_CTL_W-1:0] TX_UPSET_MASK = (I2C_CTL_W'(1) << (I2C_CTL_W - 1)) |
-      (I2C_CTL_W'(9'h1FF) << (BUS_RD_LAT + 2));
+  // Filtered SCL, SDA enable and transmit byte, counted from the low end of the control state
+  // (the transmit byte and SDA enable sit above the two strobes and the read delay line)
+  localparam int I2C_SCL_BIT = 22 + BUS_RD_LAT;
+  localparam logic [I2C_SCL_BIT:0] TX_UPSET_MASK = ((I2C_SCL_BIT + 1)'(1) << I2C_SCL_BIT) |
+      ((I2C_SCL_BIT + 1)'(9'h1FF) << (BUS_RD_LAT + 2));
   task automatic test_i2c_upsets();
     int upsets_before;
     upsets_before = u_mon.count[CNT_CONTROL_UPSETS];
