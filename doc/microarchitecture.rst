@@ -1933,6 +1933,14 @@ The I2C target turns transfers into byte requests on the host bus, and the regis
 serves them on the register bus towards the owners of the registers. Every output of both
 comes from a register, and no input reaches an output through logic.
 
+The bus state machine decides each change of SDA in the cycle in which the filtered SCL
+falls, and the drive on the pin (``sda_out`` in the control state) takes it only
+when a hold counter loaded with 22 at that fall runs out, at edge 30. A START or STOP clears
+both at once. A filtered SCL rise before the count ends drops the pending change, so SDA
+never moves in a high phase, and a bus whose low phase is shorter than the interface
+specification allows then sees a wrong bit instead of a false START or STOP. The counter and
+the drive are part of the triplicated control state.
+
 .. list-table::
    :header-rows: 1
 

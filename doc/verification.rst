@@ -125,7 +125,8 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        across a carry, gain and golden table read-back with done within four cycles of the
        command on the register bus, upsets of one copy of the I2C state
        in mid-transfer, pulses of up to 50 ns on SCL and SDA in every phase of fast-mode
-       transfers (see `Pulses on the I2C lines`_)
+       transfers (see `Pulses on the I2C lines`_), the SDA hold and data valid time of every
+       change of ``o_sda_oe`` in fast-mode and standard-mode transfers (see `SDA timing`_)
    * - ``uplink``
      - egress and uplink formatter
      - packet format, empty and invalid slots, packets cut by soft resets, frames dropped by a
@@ -534,7 +535,7 @@ and the start of a pulse is drawn in tenths of a period.
      - 4 or 5
 
 Pulses keep two cycles away from the ends of their SCL phase, and an SDA pulse in a low phase
-comes after the master's change of SDA. The phases fall into these classes:
+comes after the master's change of SDA and after the target's at edge 30. The phases fall into these classes:
 
 * bus free, before the START and after the STOP;
 * START, its hold time and the low phase before the first bit;
@@ -563,6 +564,31 @@ A failed case is listed with the phase and what was seen. The bus is then cleare
 nine SCL clocks and a STOP, and ``HOST_BANK`` and ``SIGNATURE`` are written again, so every
 case starts from a known state. The run ends with one line giving the cases and failures per
 line and width.
+
+SDA timing
+^^^^^^^^^^
+
+A device must hold SDA for at least 300 ns after SCL falls (UM10204, Table 10, the note on
+tHD;DAT), and it must have SDA valid within tVD;DAT and tVD;ACK (0.9 us in fast mode, 3.45 us
+in standard mode). The ``i2c`` test times every change of ``o_sda_oe`` in its standard-mode
+case and in twelve transfers of the fast-mode master run after the glitch cases:
+
+* four writes and four reads in fast mode, at the phase minimums above;
+* two writes and two reads in standard mode, SCL low for 452 cycles (tLOW, tBUF and
+  tSU;STA) and high for 384 (tHIGH, tHD;STA and tSU;STO).
+
+Each write carries both bytes of ``SIGNATURE``, and each read returns them and
+``SELFTEST_STATUS`` after a repeated START, so the reads have address acknowledges, read bits
+of both levels, master acknowledges and the final NACK. Every phase of these transfers is
+lengthened by 1 to 9 of the 10 time units of a clock period, drawn per phase, so SCL falls at
+every point of the clock period, and the test checks that each of the ten offsets occurs.
+
+A change in an SCL low phase passes when it comes 300 ns (288 units) to the data valid time
+after the last fall of SCL on the pin. A release in a high phase passes only within 11
+periods of a START or STOP, which the bench decodes from the masters' lines. Any other
+change in a high phase fails. Each transfer must also give exactly the number of changes
+that its bytes and acknowledges call for. A failure names the phase, the cycle, the bounds
+and the delay seen.
 
 Coverage
 --------
@@ -871,9 +897,11 @@ transfer rests on the reasoning in the table, and no test upsets these flops dur
      - full campaigns, between transfers
    * - ``u_i2c_target.scl_hist_r``, ``u_i2c_target.sda_hist_r``
      - The filter history. One flipped sample alone makes no level. Next to an edge it moves
-       the edge one cycle earlier or up to six cycles (63 ns) later, which is inside the
-       fast-mode data setup time (100 ns) and the 300 ns SDA hold that the I2C-bus
-       specification asks of a transmitting device.
+       the edge one cycle earlier or up to six cycles (63 ns) later. One cycle earlier still
+       leaves the target's SDA hold at 302 ns or more. Six cycles later move the target's
+       change of SDA to edge 36 (at most 385 ns after SCL fell), inside the data valid time
+       of fast mode (0.9 us). The SCL low phase must then last 38 cycles rather than the
+       32 of the interface specification, far below the 125 of fast mode.
      - full campaigns, between transfers
    * - ``u_regfile.wdata_r``
      - The codeword of a tile memory write, with its check bits. An upset is a single-bit
@@ -1102,3 +1130,6 @@ Not covered
 * The trigger latency limit at an egress time above 68 cycles, which no schedule can meet.
 * I2C pulses in standard mode, two pulses in one transfer, pulses on both lines at once, and
   pulses within two cycles of an SCL edge, where a pulse merges with the edge.
+* The SDA timing of the glitch cases and of the transfers of the master model with its
+  32-cycle low phase, and a release of SDA at a START or STOP, which needs the target to
+  hold SDA low across one and which no legal transfer gives.
