@@ -199,7 +199,9 @@ task automatic test_swap_refused();
   bd_load_bank_case(CASE_SHADOW);
   host_write_bank_settings(CASE_SHADOW, 0);
 
-  // Not in RUN, and just written
+  // Not in RUN, and just written. The read-back of the settings can outlast a scrub pass, so
+  // the shadow is written once more.
+  touch_shadow("KERNEL_ID written again in CONFIG");
   request_swap(0, "request in CONFIG", acted);
 
   arm();
