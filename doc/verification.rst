@@ -221,8 +221,8 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
    * - ``top_selftest_golden_double``, ``trig_selftest_golden_double``
      - ``rp_encoder_top``, ``rp_trigger_top``
      - with ``SIGNATURE`` at the clean signature, a double error in the check bits of golden word
-       0 planted before the command and one in a masked cell of a later word planted before
-       ``S``: the self-test fails, ``ECC_UNCORRECTED`` counts the golden read, the word keeps its
+       0 planted before or during the command transfer, after the last scrub of word 0 that
+       the transfer meets, and one in a masked cell of a later word planted before ``S``: the self-test fails, ``ECC_UNCORRECTED`` counts the golden read, the word keeps its
        contents, the golden frame carries the self-test flag alone, every other frame is
        bit-exact and ``o_alarm`` stays low; the later word is counted again by each scrub of it
        and by a host read in ``CONFIG``, and reads back clean once written again

@@ -12,7 +12,7 @@ case "$variant" in
   encoder)
     top=rp_encoder_top
     bench=dv/gate/tb_gate.sv
-    # A few frames only, because the I2C configuration alone takes about 19,000 cycles.
+    # A few frames only, because the I2C configuration alone takes about 47,000 cycles.
     frames=${GATE_FRAMES:-4}
     default_netlist=build/synth/orfs_rp_encoder/results/ihp-sg13g2/rp_encoder/base/1_2_yosys.v
     tools="verilator iverilog vvp python3 timeout"

@@ -128,6 +128,7 @@ endtask
 // TIMED REGISTER WRITE
 // One-byte write whose cycle S is returned as soon as the bus shows it, as for CMD
 task automatic timed_write(reg_addr_t addr, byte unsigned value, output longint acted);
+  wait (!i2c_request);
   command_cycle = -1;
   fork
     host_write_byte(addr, value, $sformatf("register %h", addr));
@@ -143,7 +144,7 @@ endtask
 // expected reads, corrections and counts come from the table bookkeeping of the C model, and
 // the background scrub of both tables follows the schedule of the model from the first cycle
 // in which the block runs.
-localparam int PLANT_EARLY = 0;  // golden error before the command transfer, gain error before S
+localparam int PLANT_EARLY = 0;  // golden error before or during the command transfer, gain error before S
 localparam int PLANT_BEFORE_S = 1;
 localparam int PLANT_AFTER_S = 2;
 localparam int GOLDEN_S_LEAD = 2;  // S of the command, cycles before the golden slot
@@ -162,6 +163,7 @@ logic [GOLDEN_CODE_W-1:0] golden_clean[FE_WORDS];
 longint golden_run_start;  // first cycle in which the block runs after reset
 longint golden_modelled;  // scrubs due up to this cycle are read in the model
 int golden_write_cycles;  // one-byte write from its start to its S
+int golden_write_tail;  // S of a one-byte write to the end of its transfer
 int golden_merged;  // pairs of corrections in one cycle, each pair counted once
 int golden_passes;
 int golden_fails;
@@ -289,6 +291,7 @@ task automatic golden_bring_up();
   timed_write(ADDR_SIGNATURE_LO, golden_signature[7:0], acted);
   golden_write_cycles = int'(acted - started);
   wait (!i2c_request);
+  golden_write_tail = int'(cycle - acted);
 
   golden_bench_setup();
   arm();
@@ -343,19 +346,30 @@ task automatic golden_case(string label, int k, logic [GOLDEN_CODE_W-1:0] flips,
     gain_plant = when == PLANT_AFTER_S ? target + GOLDEN_PLANT_GAP : target - GOLDEN_PLANT_GAP;
     golden_plant = when == PLANT_EARLY ? start : gain_plant;
     window_end = golden_slot + sb.leave_offset + TRIGGER_LAT + GOLDEN_DONE_SLACK;
-    if (start > cycle + 2 && !scrub_near(k, golden_plant, window_end)) break;
+    // The case waits for the end of the command's transfer before it repairs a double error
+    if (window_end < target + golden_write_tail) window_end = target + golden_write_tail;
+    // A one-byte write outlasts the 1,024 cycles between two scrubs of a word, so an early plant
+    // goes in after the last scrub of word K that the write meets, while the write runs
+    if (when == PLANT_EARLY)
+      while (scrub_near(k, golden_plant, window_end)) golden_plant = next_scrub(k, golden_plant - SCRUB_MARGIN) + SCRUB_MARGIN + 1;
+    if (start > cycle + 2 && (when != PLANT_EARLY || golden_plant < gain_plant - 1) &&
+        !scrub_near(k, golden_plant, window_end)) break;
     period++;
   end
   $display("cycle %0d: %s: golden slot at cycle %0d, S aimed at %0d, golden plant at %0d, gain plant at %0d", cycle, label,
            golden_slot, target, golden_plant, gain_plant);
 
   // PLANTS AND COMMAND
+  if (when == PLANT_EARLY && golden_bits > 0)
+    fork
+      begin
+        wait_until(golden_plant);
+        model_scrubs_until(cycle);
+        bd_write_golden(k, golden_clean[k] ^ flips);
+        rp_model_table_plant(TABLE_GOLDEN, k, golden_bits);
+      end
+    join_none
   wait_until(start);
-  if (when == PLANT_EARLY && golden_bits > 0) begin
-    model_scrubs_until(cycle);
-    bd_write_golden(k, golden_clean[k] ^ flips);
-    rp_model_table_plant(TABLE_GOLDEN, k, golden_bits);
-  end
   command(CMD_SELFTEST, acted);
   sb.check(acted == target, $sformatf("%s: S at cycle %0d, aimed at %0d", label, acted, target));
   sb.golden_free = golden_bits >= 2;

@@ -337,6 +337,7 @@ endtask
 
 // Writes SWAP and returns S, at least three cycles before it comes
 task automatic swap_write(logic [7:0] value, output longint acted);
+  wait (!i2c_request);
   command_cycle = -1;
   fork
     host_write_byte(ADDR_SWAP, value, "SWAP");

@@ -189,6 +189,8 @@
       // A pass takes 16,384 cycles while stopped, and the write of the other copy takes about as
       // long, so the clean state is read between the two.
       reload_scorer(1, SWAP_PRESCALE_B, SWAP_PASS_B, 1);
+      // The read-back can outlast a pass, so the last setting is written again before the status
+      host_write_byte(ADDR_PRESCALE, 8'(SWAP_PRESCALE_B), "PRESCALE of bank 1 again");
       check_swap_status(8'h00, 8'(1 << SWAP_STATUS_CLEAN | 1 << SWAP_STATUS_BANK | 1 << SWAP_STATUS_PENDING),
                         "scorer of bank 1 just written");
       reload_scorer(0, SWAP_PRESCALE_A, SWAP_PASS_A, 0);

@@ -1,4 +1,5 @@
   task automatic host_transfer(bit read, reg_addr_t addr, int count);
+    wait (!i2c_request);
     i2c_read = read;
     i2c_addr = addr;
     i2c_count = count;
@@ -93,6 +94,7 @@
 
   // Writes a CMD bit and returns S at least three cycles before it comes
   task automatic command(int cmd_bit, output longint acted);
+    wait (!i2c_request);
     command_cycle = -1;
     fork
       host_write_byte(ADDR_CMD, 8'(1 << cmd_bit), "CMD");

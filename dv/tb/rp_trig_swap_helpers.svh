@@ -188,6 +188,7 @@
     // SWAP bit 0 written over I2C, with S found at the pins as for CMD. Returns at least three
     // cycles before S, with the transfer still running.
     task automatic reload_request(output longint acted);
+      wait (!i2c_request);
       command_cycle = -1;
       fork
         host_write_byte(ADDR_SWAP, 8'(1 << SWAP_REQUEST), "SWAP");

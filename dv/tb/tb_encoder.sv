@@ -935,7 +935,7 @@ module tb_encoder;
       resume_traffic();
       offset = (sb.header_offset + 2) % cfg_ii;
       fork
-        u_fe.run(60);
+        u_fe.run(duration / cfg_ii + 40);
         begin
           wait_until(slot(int'((cycle - armed_strobe) / cfg_ii) + 20) + ((offset - duration) % cfg_ii + cfg_ii) % cfg_ii);
           u_up.expect_cut = 1;
@@ -977,11 +977,15 @@ module tb_encoder;
       int frames;
 
       pulses = soft_resets;
+      wait (!i2c_request);
+      @(negedge clk);
       started = cycle;
       command(CMD_SOFT_RESET, acted);
       duration = int'(acted - started);
       check_pulse(acted, pulses);
       sb.flush();
+      // The second write is aimed from here, so the first one must have left the bus
+      wait (!i2c_request);
       arm_at(cycle + 3);
       frames = duration / cfg_ii + 2;
       target = slot(frames) + distance;
