@@ -636,3 +636,14 @@ layout unit.
      - Wire classes of the current tile, an output load and an input slew, a reset class with
        the synchronizer laid out as a unit, and current reasons for both exceptions.
      - ``make pnr`` (``syn/pnr_report.py``, every unit against its limits)
+   * - X14
+     - The I2C target changed SDA in the cycle in which its filtered SCL fell, 83 to 94 ns
+       after SCL fell on the pin, against the 300 ns hold that the I2C-bus specification asks
+       a device to provide internally. On a slow SCL edge the host can still see SCL high when
+       the target pulls SDA for an acknowledge or lets it go, which is a START or STOP.
+     - high
+     - Every change of SDA waits in a triplicated hold counter until edge 30 after the edge
+       that samples SCL low (312.5 to 323 ns after the fall). The SCL low phase must be at
+       least 32 cycles, so the benches run the bus with 32-cycle low phases.
+     - ``i2c`` (every change of ``o_sda_oe`` in fast-mode and standard-mode transfers timed
+       against the hold and the data valid time, SCL falling anywhere in the clock period)

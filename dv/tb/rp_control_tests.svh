@@ -496,7 +496,9 @@ task automatic golden_mem_command(logic [1:0] kind, int k, int cmd_bit, output l
 
   bytes = '{{kind, 4'd0}, 8'(k)};
   host_write(ADDR_MEM_TARGET, bytes, "memory target");
-  while (scrub_near(k, cycle, cycle + golden_write_cycles)) @(negedge clk);
+  // S keeps clear of a scrub of word K. A one-byte write outlasts the time between two such
+  // scrubs, and the model takes those before S.
+  while (scrub_near(k, cycle + golden_write_cycles, cycle + golden_write_cycles)) @(negedge clk);
   @(negedge clk);
   timed_write(ADDR_MEM_CMD, 8'(1 << cmd_bit), acted);
   wait (!i2c_request);
