@@ -71,10 +71,10 @@ table. Software sees the register map through `sw/rp_regs.h`.
 ## Release state
 
 Release 1.0 is commit 5bd4e56. This tree adds the hitless reload through a shadow bank, the
-first item of the requirements' later work, with its top-level tests on both variants, and
-an I2C spike filter that loses every pulse of up to 50 ns. Synthesis, the gate-level runs
-and the layout of every unit were run on its RTL under unit constraints for the current
-tile. Four layout units still fail and the swap has no cover points or mutant rows yet
+first item of the requirements' later work, with its top-level tests on both variants, an
+I2C spike filter that loses every pulse of up to 50 ns, and a hold of SDA for at least 300 ns
+after SCL falls. Synthesis, the gate-level runs and the layout of every unit were run on its
+RTL under unit constraints for the current tile. Four layout units still fail and the swap has no cover points or mutant rows yet
 (known issues), so this tree is not a release.
 
 Rows marked *this tree* were measured on the RTL of this tree by `make test`, `make formal`,
@@ -86,17 +86,17 @@ release 1.0, from commit 3cabe64.
 | Encoder latency, reference network at II 32 | at most 80 cycles after the last input word, the same on every frame | *this tree*: 56 cycles on every one of 300 random frames, bit-exact against the C model | `make test` (`top_refnet_ii32`) |
 | MAC-slot utilization, reference network at II 32 | at least 75% | *this tree*: 78.1% (3,200 network MACs in 4,096 slots); the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
 | Trigger latency | at most 96 cycles after the last input word | 73 cycles on the reference network at II 32, 51 cycles on dense 64 -> 16 | `make test` (`trig_refnet_ii32`, `trig_random`) |
-| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks and the new flops drawn by class, no swap running: encoder, dense 64 -> 16: 395 upsets (88 control, 85 configuration, 74 datapath, 70 single and 78 double SRAM), 6,250 frames, 2 corrupted, each by a datapath upset, 59 double errors in executed words flagged, 19 found by scrub, none missed; reference network at II 32: 394 upsets, 9 frames corrupted, each by a datapath upset, 66 double errors flagged, 19 found by scrub, none missed; trigger variant, reference network at II 32: 396 upsets, 17 frames corrupted, each by a datapath upset, 52 double errors in executed tile words flagged, 18 found by scrub, none missed, and 1 packet read with a planted double store error, flagged | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: *this tree* 3.84 mm2, with 32 SRAM macros of 2.98 mm2 (known issues) | `make synth` |
+| Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks and the new flops drawn by class, no swap running: encoder, dense 64 -> 16: 395 upsets (88 control, 85 configuration, 74 datapath, 70 single and 78 double SRAM), 6,250 frames, 2 corrupted, each by a datapath upset, 59 double errors in executed words flagged, 19 found by scrub, none missed; reference network at II 32: 394 upsets, 9 frames corrupted, each by a datapath upset, 66 double errors flagged, 19 found by scrub, none missed; trigger variant, reference network at II 32: 396 upsets, 10 frames corrupted, each by a datapath upset, 50 double errors in executed tile words flagged, 14 found by scrub, none missed, and 1 packet read with a planted double store error, flagged | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: *this tree* 3.85 mm2, with 32 SRAM macros of 2.98 mm2 (known issues) | `make synth` |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass; the array task lets every running period sync carry a new base, as the prologue of a swap does, and the sequencer task does not swap (known issues) | `make formal` |
-| Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,139 of 1,164), 93.5% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,358 of 1,386), 93.4% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
+| Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,154 of 1,179), 93.5% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,373 of 1,401), 93.4% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
 | Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 45 rows (25 in control logic), all run in CI: 44 killed, 1 proved equivalent by eqy, none waived; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
 | Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: 10 of 14 units pass; the tile, the front end, the sequencer and the raw-frame pipeline fail on paths that the swap added or moved (layout table below, known issues). 13 of 13 units passed on release 1.0 | `make pnr-unit`, `syn/pnr_report.py` |
-| Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.287 ns, trigger variant +2.784 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
-| Gate level from X in Icarus | one top-level test passes; every control output known after reset | *this tree*: encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (26,139 cycles, 351 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (35,232 cycles, 530 s); every control output known in every cycle after reset on both | `make gate`, `make gate-trigger` |
+| Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.270 ns, trigger variant +2.784 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
+| Gate level from X in Icarus | one top-level test passes; every control output known after reset | *this tree*: encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (54,167 cycles, 1,797 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (72,714 cycles, 3,041 s); every control output known in every cycle after reset on both; both run beside layouts and other simulations on a loaded machine | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
-| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 165 passed, 0 failed in 46 min 30 s (2,790 s) from a clean clone with an empty HOME, held to 2 cores with `taskset` while layouts ran on the other six (lint 23 s, elab 20 s, test 2,083 s, coverage 6 s, formal 33 s, mutants 639 s); over the half hour aimed at (known issues) | `bash .ci/run` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 165 passed, 0 failed in 94 min 35 s (5,675 s) from a clean clone with an empty HOME, held to 2 cores with `taskset` while layouts ran on the other six (lint 80 s, elab 70 s, test 4,533 s, coverage 12 s, formal 69 s, mutants 976 s); over the half hour aimed at (known issues) | `bash .ci/run` |
 
 A release needs every feature, no known data corruption or hang, and `make pnr` clean.
 
@@ -187,28 +187,29 @@ first.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| Hitless reload, reference network at II 32 (*this tree*) | W1 running, W2 loaded into bank 1 while frames flow, swap and rollback: 5,724 frames, every packet bit-exact by the bank of its frame, none invalid or missing, 56 cycles on every frame of both kernels, 78.1% of the slots for both; the rollback without a new prologue refused with `SWAP_REFUSED` bits 2 and 3 | `make test` (`top_swap_refnet`) |
+| Hitless reload, reference network at II 32 (*this tree*) | W1 running, W2 loaded into bank 1 while frames flow, swap and rollback: 14,216 frames, every packet bit-exact by the bank of its frame, none invalid or missing, 56 cycles on every frame of both kernels, 78.1% of the slots for both; the rollback without a new prologue refused with `SWAP_REFUSED` bits 2 and 3 | `make test` (`top_swap_refnet`) |
 | Hitless reload, other swaps (*this tree*) | between networks that differ in link pairs, egress time and sign mode; at II 16 from `EGRESS_PERIODS` 6 with a six-period prologue; at II 64 with a bank of 128 words; trigger variant with a scorer per bank and one prescale count: every packet, or score, decision and readout header, bit-exact by bank | `make test` (`top_swap_signed`, `top_swap_held_ii16`, `top_swap_ii64_limit`, `trig_swap_scorer`) |
-| Upset campaigns on a swapping run (*this tree*) | encoder, reference network W1 and W2 at II 32: 392 upsets (74 control, 70 configuration, 71 datapath, 68 single and 59 double SRAM), 6,250 frames, 10 corrupted, each tied to a datapath upset, 42 double errors in executed words flagged, 17 found by scrub, none missed, 3 of 37 swap requests taken; trigger variant: 331 upsets, 6,250 decisions, 1 frame corrupted by a datapath upset of the raw store, 37 double errors flagged, 16 found by scrub, 5 of 49 swaps taken (known issues) | `make test` (`top_swap_upset_full`, `trig_swap_upset_full`) |
+| Upset campaigns on a swapping run (*this tree*) | encoder, reference network W1 and W2 at II 32: 235 upsets (55 control, 36 configuration, 51 datapath, 50 single and 43 double SRAM), 6,250 frames, 8 corrupted, each tied to a datapath upset, 30 double errors in executed words flagged, 13 found by scrub, none missed, 6 of 22 swap requests taken; trigger variant: 247 upsets, 6,250 decisions, none corrupted, 20 double errors flagged, 16 found by scrub, 5 of 17 swaps taken (known issues) | `make test` (`top_swap_upset_full`, `trig_swap_upset_full`) |
 | Swap refusals and the shadow bank (*this tree*) | refusal bits 0 and 2 to 6 each shown with no frame changed; the clean state reached between 496 and 1,040 periods after a host write; a planted double error recorded with its tile, memory and word and the swap taken after the rewrite and a pass; shadow writes in `RUN` landing within `II + 12` cycles; cancels by a configure request and an off-phase strobe | `make test` (`top_swap_refused`, `top_swap_fault`, `top_swap_shadow_access`, `top_swap_cancel_config`, `top_swap_cancel_offphase`) |
 | Program banks selected in `CONFIG` (*this tree*) | dense 64 -> 16 in bank 0 and local64_late in bank 1, run A, B and A again with `BANK` and each bank's settings written through `HOST_BANK`: 3 x 40 frames bit-exact on the encoder, and the same on the trigger variant with its scorer settings; `BANK` refused outside `CONFIG` and above 1 with the frames unchanged; planted single and double errors in bank 1 found by scrub within the 1,024-period pass bound, no frame flagged | `make test` (`top_bank_select`, `trig_bank_select`, `top_bank_refused`, `top_bank_scrub`) |
-| Top-level testbench build (*this tree*), with coverage | in the two-core CI run, encoder 312 s of CPU time (192 s wall) and trigger 322 s (212 s), each with two build jobs; the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on an eight-core machine | `make test` (`build/test/time/build_top_*`) |
-| `make test` on two cores (*this tree*) | 116 passed, 0 failed in 2,083 s wall, `.ci/run` held to two cores | `bash .ci/run` |
+| Top-level testbench build (*this tree*), with coverage | in the two-core CI run, encoder 717 s of CPU time (476 s wall) and trigger 553 s (406 s), each with two build jobs, while the remains of an aborted run still shared the cores (known issues); the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on an eight-core machine | `make test` (`build/test/time/build_top_*`) |
+| `make test` on two cores (*this tree*) | 116 passed, 0 failed in 4,533 s wall, `.ci/run` held to two cores | `bash .ci/run` |
 | Reference network at II 48 | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
 | Reference network at II 64 | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Latency, dense 64 -> 16 at II 32 | 34 cycles on every frame | `make test` (`top_dense_random`) |
 | Scheduler solve time | II 32 ring template: 0.5 s to build the stages, 1.6 s for CP-SAT to place the inputs (1 worker, optimal); II 48: 264 s, II 64: about 420 s (3 workers) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
 | Derandomizer full at II 16, largest egress offset (held case) | 248 decisions, 192 overflows and 56 packets as the model; trigger latency 137 cycles, as the specification gives for that offset | `make test` (`trig_ii16_late_derand_full`) |
-| Encoder area by unit (typical library, *this tree*) | tiles 16 x 0.192 = 3.08 mm2 (compute 0.093, memory 0.078, switch 0.010, control 0.012), front end 0.256, self-test 0.139, register file and I2C 0.098, sequencer 0.061, configuration store 0.056, upset monitor 0.055, swap control 0.030, egress and uplink 0.029, corner registers 0.007, reset synchronizer 0.0004, other 0.032 | `make synth` |
-| TMR registers kept through synthesis, encoder (*this tree*) | 323 registers, 3,398 flops in each copy, none left without a flop | `make synth` |
-| Trigger variant (*this tree*) | 4.19 mm2 of standard cells, 35 SRAM macros of 3.24 mm2; scorer 0.200, raw-frame pipeline 0.177; 436 TMR registers, 4,322 flops in each copy | `make synth-trigger` |
+| Encoder area by unit (typical library, *this tree*) | tiles 16 x 0.193 = 3.09 mm2 (compute 0.093, memory 0.078, switch 0.010, control 0.012), front end 0.257, self-test 0.135, register file and I2C 0.100, sequencer 0.061, configuration store 0.056, upset monitor 0.055, swap control 0.030, egress and uplink 0.029, corner registers 0.007, reset synchronizer 0.0004, other 0.032 | `make synth` |
+| TMR registers kept through synthesis, encoder (*this tree*) | 323 registers, 3,404 flops in each copy, none left without a flop | `make synth` |
+| Trigger variant (*this tree*) | 4.20 mm2 of standard cells, 35 SRAM macros of 3.24 mm2; scorer 0.200, raw-frame pipeline 0.177; 436 TMR registers, 4,328 flops in each copy | `make synth-trigger` |
 | One tile (*this tree*) | 0.192 mm2 of standard cells, 2 SRAM macros of 0.186 mm2; worst register-to-register path +3.308 ns before placement | `make synth-tile` |
 | I2C spikes (*this tree*) | 145 fast-mode transfers with one pulse each, 1 to 5 cycles or 50 ns, on SCL or SDA, in every phase class of a write and of a read with a repeated START: every transfer completes unchanged (47 of them failed with the former three-sample filter) | `make test` (`i2c`) |
+| I2C SDA hold (*this tree*) | 208 changes of `o_sda_oe` in fast-mode and standard-mode writes and reads, SCL falling at every tenth of the clock period: every one 312.5 to 322.9 ns after SCL fell, against at least 300 ns and at most the data valid time | `make test` (`i2c`) |
 | Reset synchronizer upsets in traffic | each of the six chain flops upset once in traffic on either variant: 28 of 28 frames exact, configuration unchanged, and `i_rst_n` still resets the block | `make test` (`top_reset_sync_upset`, `trig_reset_sync_upset`, `tmr`) |
 | Memory-command response upsets | every copy bit of the response registers of two tiles and the array upset around a `MEM_CMD` write and with no command in flight (180 commands): `MEM_STATUS` reads done only, data exact | `make test` (`top_mem_response_upset`) |
 | Upset campaign, trigger variant, TMR copies and tile SRAM bits (reference network at II 48) | 399 upsets in 200,000 cycles; 4,166 decisions and 2,046 packets exact | `make test` (`trig_upsets`) |
 | Upset campaign, reference network at II 32, by class | *this tree*: 394 upsets (78 control, 78 configuration, 80 datapath, 73 single and 85 double SRAM, the SRAM upsets over all 256 words of both banks); 6,250 frames, 9 corrupted, each tied to a datapath upset; 66 double errors in executed words flagged, 19 found by scrub, none missed | `make test` (`top_refnet32_upset_full`) |
-| Upset campaign, trigger variant, by class (reference network at II 32) | *this tree*: 396 upsets (80 control, 88 configuration, 70 datapath, 82 single SRAM with 9 in the raw store, 76 double SRAM with 6 in the raw store); 6,250 decisions and 2,880 packets, 17 frames corrupted, each tied to a datapath upset; 52 double errors in executed tile words flagged, 18 found by scrub, none missed; 1 packet read with a planted double store error | `make test` (`trig_upset_full`) |
+| Upset campaign, trigger variant, by class (reference network at II 32) | *this tree*: 396 upsets (70 control, 92 configuration, 75 datapath, 91 single SRAM with 11 in the raw store, 68 double SRAM with 4 in the raw store); 6,250 decisions and 2,881 packets, 10 frames corrupted, each tied to a datapath upset; 50 double errors in executed tile words flagged, 14 found by scrub, none missed; 1 packet read with a planted double store error | `make test` (`trig_upset_full`) |
 
 ### Layout by unit
 
@@ -221,7 +222,7 @@ first.
 | `rp_sequencer` | no result |  | global route stopped on congestion; -2.225 on the global-route estimate |  |  |  |  |
 | `rp_upset_mon` | 72,064 | 60% | 0.338 / 2.784 | 0.766 / 0.292 | 0 | 0 | 3.280 / 4.100 (`o_tmr_mismatch`) |
 | `rp_regfile` | 115,746 | 64% | 0.366 / 1.156 | 0.722 / 0.266 | 0 | 0 | 1.232 / 1.680 (`o_mem_cmd`) |
-| `rp_i2c_target` | 20,363 | 61% | 1.913 / 3.194 | 0.785 / 0.332 | 0 | 0 | 2.187 / 4.100 (`o_tmr_mismatch`) |
+| `rp_i2c_target` | 22,433 | 60% | 1.903 / 3.190 | 0.755 / 0.264 | 0 | 0 | 2.197 / 4.100 (`o_tmr_mismatch`) |
 | `rp_cfg_store` | 73,930 | 61% | 0.303 / 1.570 | 0.685 / 0.288 | 0 | 0 | 2.177 / 2.480 (`o_cfg`) |
 | `rp_egress` | 24,249 | 90% | 0.306 / 3.161 | 0.841 / 0.408 | 0 | 0 | 1.430 / 4.100 (`o_frame`) |
 | `rp_uplink_fmt` | 31,064 | 88% | 0.075 / 3.039 | 0.847 / 0.388 | 0 | 0 | 1.176 / 4.100 (`o_up_data`) |
@@ -229,8 +230,9 @@ first.
 | `rp_scorer` | 262,420 | 60% | 0.458 / 2.665 | 0.773 / 0.254 | 0 | 0 | 3.608 / 4.100 (`o_tmr_mismatch`) |
 | `rp_raw_pipe` | 492,294 | 57% | -0.110 / 2.612 | 0.302 / 0.118 | 0 | 0 | 3.671 / 4.100 (`o_tmr_mismatch`) |
 
-Every row comes from `make pnr-unit` on 67c0851, whose RTL and flow configuration are those
-of this tree, with one or two cores per unit and three to seven units at a time, and
+Every row comes from `make pnr-unit` on 83e2fca, and the `rp_i2c_target` row on d7686e1, whose
+RTL and flow configuration are those of this tree for every unit, with two cores per unit and
+three or four units at a time, and
 `syn/pnr_report.py` finds their sources equal to this tree's. The tile, with its two 256x64
 macros, is laid out on a die of 900 x 770 um. Setup and hold are the worst slack at each
 corner after detailed route, and the latest output is the worst arrival of any output at the
@@ -263,9 +265,16 @@ their timing is a figure before placement only.
   those in words no step executes, and a bank with such a finding stays not clean until the
   host writes it and a pass of 512 periods (about 16,400 cycles at II 32) ends without a new
   one. The bench rewrites the shadow's `KERNEL_ID` and clears the fault record as a host would,
-  and still only 3 of 37 requests (encoder) and 5 of 49 (trigger) were taken. Swapping every 64 frames under this upset rate is therefore not shown. No upset landed
-  on a new flop while a swap was in progress. The scorer's banked copies are drawn in the
-  control class, because `scripts/flop_list.py` classes a flop by its unit.
+  and only 6 of 22 requests (encoder) and 5 of 17 (trigger) were taken. Swapping every 64
+  frames under this upset rate is therefore not shown. A double error waits while the bench
+  reads the swap state, rewrites the shadow or writes `SWAP` over I2C, so with the bus's
+  32-cycle low phase these campaigns placed 235 (encoder) and 247 (trigger) upsets in 200,000
+  cycles rather than 400. The requirement's campaigns (`top_upset_full`,
+  `top_refnet32_upset_full`, `trig_upset_full`) keep one upset every 500 cycles. In the
+  encoder campaign's log no upset lands on a new flop between the S of a taken request and
+  four periods after its boundary. The trigger campaign does not print the cycles of its
+  swaps, so this was not checked there. The scorer's banked copies are drawn in the control
+  class, because `scripts/flop_list.py` classes a flop by its unit.
 - Hitless reload, not built: the formal proof of the swap in the sequencer harness (it ties
   bank 0 and base 0; the array task covers a base carried by any period sync), cover points
   for the swap, and upsets of the new banked registers (bank 1, `PROLOGUE`, the IDs,
@@ -303,8 +312,8 @@ their timing is a figure before placement only.
   slot decision, for example to a sequencer that takes the request a cycle later and steps
   the scrub pointer back, which changes the swap control's clean-pass input as well. The
   earlier attempt (0c2171a, under the former constraints) failed on the same path.
-- Front end layout fails on the bank select (`make pnr-unit UNIT=rp_fe_port`, 67c0851, first
-  attempt on this RTL): every net routed, no DRC, hold +0.665 / +0.161 ns, but `i_bank`, the
+- Front end layout fails on the bank select (`make pnr-unit UNIT=rp_fe_port` on 83e2fca, the
+  RTL of the first attempt): every net routed, no DRC, hold +0.665 / +0.161 ns, but `i_bank`, the
   bank of the frame on the links, reaches `o_edge_data` through the link-pair multiplexers in
   the same cycle (2.083 ns inside the unit, slack -4.803 ns slow and -3.620 ns fast) and
   `o_far_data` too (slack -1.089 ns). The `LINK_CFG` values themselves have their two cycles
@@ -312,7 +321,8 @@ their timing is a figure before placement only.
   (`make pnr-flops`). The bank select must come from a register in the front end, taken a
   cycle before the frame's first word reaches the link multiplexers; it was not built.
 - Raw-frame pipeline layout misses setup by 0.110 ns at the slow corner, missed after two
-  attempts (`make pnr-unit UNIT=rp_raw_pipe`, best run on 67c0851): every net routed, no DRC,
+  attempts (`make pnr-unit UNIT=rp_raw_pipe` on 83e2fca, the RTL of the second attempt):
+  every net routed, no DRC,
   hold +0.302 / +0.118 ns, fast-corner setup +2.612 ns. The failing path runs from
   `i_raw_word` (arriving at 5.2 ns) through two hold delay cells, 1.53 ns at the slow corner,
   and the store's SECDED encoder into the data pins of the 256x48 SRAM. Hold repair put the
@@ -321,8 +331,8 @@ their timing is a figure before placement only.
   fast corner on the soft reset to the SRAM address and left 4 router shorts of an input net
   to a Metal4 power stripe. A register between the raw word input and the encoder would
   remove the path at one cycle of readout latency; it was not built.
-- Sequencer layout fails (`make pnr-unit UNIT=rp_sequencer`, 67c0851, first attempt on this
-  RTL): global route stops on congestion after timing repair, with setup at -2.225 ns on the
+- Sequencer layout fails (`make pnr-unit UNIT=rp_sequencer` on 83e2fca, the RTL of the first
+  attempt): global route stops on congestion after timing repair, with setup at -2.225 ns on the
   global-route estimate, all of it on the outputs to the swap control unit (`o_period_start`,
   `o_start`). The sequencer forms the period sync as `sync_period_nxt` and hands it to
   `rp_swap_ctrl`, whose base comes back into the sync output register in the same cycle, so
@@ -337,18 +347,28 @@ their timing is a figure before placement only.
   write of the last tile word reaches the tiles in the first cycle of `CONFIG`, one cycle
   after the sequencer leaves `INIT`. No host command can arrive that early over I2C, but a
   backdoor write of that word in that cycle is lost, which the same wait avoids.
-- CI time: `.ci/run` took 46.5 minutes on two cores, within the 120-minute limit but over the
-  half hour aimed at. The test stage takes 35 minutes of it, most of it the upset campaigns
-  of 200,000 cycles, and the mutants 11 minutes.
-- I2C target: behind the six-sample filter the target changes SDA about 83 ns after SCL falls,
-  which covers the data hold that fast-mode hosts need but not the 300 ns that the I2C-bus
-  specification asks a transmitting device to hold internally. When receiving, it has no
-  hold of its own and relies on the host holding SDA for more than one clock cycle after SCL
-  falls. Every SCL phase must last at least nine clock cycles. The top-level benches and the
-  gate-level trigger bench drive the bus with 10-cycle phases to keep tests short, far faster
-  than fast mode. The spike cases of `i2c` place one pulse per transfer, at least two cycles
-  from an SCL edge, in fast mode only; two pulses in one transfer, pulses on both lines at
-  once and standard mode are not run.
+- CI time: `.ci/run` took 94.6 minutes on two cores, within the 120-minute limit but far over
+  the half hour aimed at, and 26 minutes short of the limit. The test stage takes 75.5 minutes
+  of it and the mutants 16. The benches run the I2C bus with 32-cycle low phases, the shortest
+  that the target takes, so the tests that work over I2C are long (`top_mem_response_upset`
+  alone takes 994 s of CPU time, and the top-level builds 717 s and 553 s).
+  In its first quarter hour this run shared its two cores with the remains of an aborted
+  earlier run, so the figure is somewhat high. The test costs in `dv/tests/costs.tsv`, which
+  only order the work, are those of the faster bus.
+- I2C target: SDA changes 30 cycles after the edge that samples SCL low, 312.5 to 323 ns
+  after SCL falls (`make test`, `i2c`). When receiving, the target has no hold of its own and
+  relies on the host holding SDA for more than one clock cycle after SCL falls. The SCL low
+  phase must last at least 32 clock cycles and the high phase nine. An upset of the SCL
+  synchronizer or filter next to a fall moves the change of SDA up to six cycles later, past
+  the rise of a 32-cycle low phase (38 cycles cover it), and a low phase shorter than the
+  interface specification allows gives wrong bits or a false START or STOP. Both were seen
+  on a scratch bench only. At fast-mode timing (125 cycles low) neither can occur. The
+  top-level benches and the gate-level trigger bench drive the bus with 32-cycle low and
+  10-cycle high phases (`fast_bus` of the master model) to keep tests short, far faster than
+  fast mode. The SDA timing is checked in `i2c` only, not on its glitch cases or its transfers
+  of the master model. The spike cases of `i2c` place one pulse per transfer, at least two
+  cycles from an SCL edge, in fast mode only; two pulses in one transfer, pulses on both lines
+  at once and standard mode are not run.
 - The swap control unit (`rp_swap_ctrl`) is not a layout unit. It sits beside the sequencer in
   `rp_core`, and its base output answers the sequencer's period start in the same cycle, a
   port-to-port path in one cycle, so it can only be laid out together with the sequencer.
@@ -371,7 +391,7 @@ their timing is a figure before placement only.
 - The scrub pass bound is now 1,024 periods. In the full campaigns a double error that only
   scrub can find is waited for up to that bound after the traffic, and the campaign
   reports it.
-- Area: 3.84 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
+- Area: 3.85 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
   after three attempts and not worked on since. One tile is 0.192 mm2 (`make synth-tile`)
   against a share of about 0.105 mm2. A floor from the library's cells
   puts a lean tile near 0.12 mm2, so 16 tiles and the control periphery alone come to about
