@@ -74,8 +74,8 @@ Release 1.0 is commit 5bd4e56. This tree adds the hitless reload through a shado
 first item of the requirements' later work, with its top-level tests on both variants, an
 I2C spike filter that loses every pulse of up to 50 ns, and a hold of SDA for at least 300 ns
 after SCL falls. Synthesis, the gate-level runs and the layout of every unit were run on its
-RTL under unit constraints for the current tile. Four layout units still fail and the swap has no cover points or mutant rows yet
-(known issues), so this tree is not a release.
+RTL under unit constraints for the current tile. Four layout units still fail and the swap has
+no cover points or mutant rows yet (known issues), so this tree is not a release.
 
 Rows marked *this tree* were measured on the RTL of this tree by `make test`, `make formal`,
 the synthesis, gate-level and layout targets and the CI run. The other figures are those of
@@ -322,8 +322,7 @@ their timing is a figure before placement only.
   cycle before the frame's first word reaches the link multiplexers; it was not built.
 - Raw-frame pipeline layout misses setup by 0.110 ns at the slow corner, missed after two
   attempts (`make pnr-unit UNIT=rp_raw_pipe` on 83e2fca, the RTL of the second attempt):
-  every net routed, no DRC,
-  hold +0.302 / +0.118 ns, fast-corner setup +2.612 ns. The failing path runs from
+  every net routed, no DRC, hold +0.302 / +0.118 ns, fast-corner setup +2.612 ns. The failing path runs from
   `i_raw_word` (arriving at 5.2 ns) through two hold delay cells, 1.53 ns at the slow corner,
   and the store's SECDED encoder into the data pins of the 256x48 SRAM. Hold repair put the
   delay cells there for the SRAM's hold time at the fast corner. The first attempt, under the
@@ -347,9 +346,9 @@ their timing is a figure before placement only.
   write of the last tile word reaches the tiles in the first cycle of `CONFIG`, one cycle
   after the sequencer leaves `INIT`. No host command can arrive that early over I2C, but a
   backdoor write of that word in that cycle is lost, which the same wait avoids.
-- CI time: `.ci/run` took 94.6 minutes on two cores, within the 120-minute limit but far over
-  the half hour aimed at, and 26 minutes short of the limit. The test stage takes 75.5 minutes
-  of it and the mutants 16. The benches run the I2C bus with 32-cycle low phases, the shortest
+- CI time: `.ci/run` took 94.6 minutes on two cores, 26 minutes inside the 120-minute limit
+  and far over the half hour aimed at. The test stage takes 75.5 minutes of it and the
+  mutants 16. The benches run the I2C bus with 32-cycle low phases, the shortest
   that the target takes, so the tests that work over I2C are long (`top_mem_response_upset`
   alone takes 994 s of CPU time, and the top-level builds 717 s and 553 s).
   In its first quarter hour this run shared its two cores with the remains of an aborted
