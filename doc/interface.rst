@@ -756,6 +756,13 @@ zero-extended to all 20 bytes, and reports a corrected or uncorrectable error in
 ``MEM_STATUS``. A table word read with a single error is also written back corrected. The
 tile bits 3:0 of ``MEM_TARGET`` are ignored for the two tables.
 
+The staging bytes change only when the host writes them and when a read command completes
+(done in ``MEM_STATUS``, with or without an error). A write command, a refused command and a
+command that times out leave all 20 bytes as they were, while the command is busy and after
+it. The host can therefore read back the bytes it loaded after a write, and write one loaded
+word to several words by changing ``MEM_TARGET`` or ``MEM_ADDR`` and writing ``MEM_CMD``
+again.
+
 A command is refused, and ``MEM_STATUS`` shows refused and not done, when:
 
 * the state is neither ``CONFIG`` nor ``RUN``;
