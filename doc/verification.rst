@@ -123,7 +123,12 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        included), register access over I2C with variant and self-test models that answer only
        in the cycle after ``o_reg_rd``, atomic counter reads
        across a carry, gain and golden table read-back with done within four cycles of the
-       command on the register bus, upsets of one copy of the I2C state
+       command on the register bus, the 20 staging bytes kept by a write command (one loaded
+       word written to three words by changing ``MEM_ADDR`` and ``MEM_TARGET``), by commands
+       refused by the tile or at decode, by a read that times out at a silent tile and by
+       gain and golden table writes, compared with a model in every cycle and read back over
+       I2C, with tile read data that carries noise in every cycle but the done cycle of a
+       read, upsets of one copy of the I2C state
        in mid-transfer, pulses of up to 50 ns on SCL and SDA in every phase of fast-mode
        transfers (see `Pulses on the I2C lines`_), the SDA hold and data valid time of every
        change of ``o_sda_oe`` in fast-mode and standard-mode transfers (see `SDA timing`_)
@@ -1097,8 +1102,8 @@ their sources by relative paths. Each row prints its CPU seconds beside its resu
 Several benches are written with their build in mind. Verilator inlines a module task at
 every call, and keeps a task out of line only when it touches no module variable. ``tb_i2c``
 therefore hands every I2C transfer to one process that calls the master model, runs every
-transfer of its fast-mode master from one call in the glitch test, and compares golden words
-at full width in a task of their own. Its generated C++ is 4 MB, against 49 MB
+transfer of its fast-mode master from one call in the glitch test, runs the steps of its
+staging test in one loop, and compares golden words at full width in a task of their own. Its generated C++ is 4 MB, against 49 MB
 with every call inlined, and its build with coverage takes under a minute of CPU time.
 ``tile_mem`` is converted with ``--unroll-count 1`` (in its file list), because unrolling its
 loops takes Verilator over two minutes.

@@ -361,13 +361,24 @@ module tb_i2c;
   endfunction
 
   // TILE MEMORY MODEL
+  // A command is answered TILE_LAT cycles after it, by done or refused, or never by a silent
+  // tile. The read data is valid in the done cycle of a read only. Every other cycle, the
+  // answer cycles of writes and of refused commands included, carries noise, so a register
+  // file that takes the read data at any other time fails. The noise moves on in every cycle
+  // for NOISE_CYCLES after each command, beyond the time-out of a silent tile, and holds its
+  // last value in between, because noise in every cycle made the run about 10% slower.
+  localparam int NOISE_CYCLES = 256;
   logic [MEM_W-1:0] tile_mem[TILES][2][MEM_DEPTH];
   bit tile_refuse = 1'b0;
+  bit tile_silent = 1'b0;
   bit inject_ce = 1'b0;
   int commands_seen;
   logic [TILE_LAT-1:0] resp_valid;
   logic [TILE_LAT-1:0] resp_refused;
+  logic [TILE_LAT-1:0] resp_read;
   logic [TILE_LAT-1:0][MEM_W-1:0] resp_data;
+  logic [MEM_W-1:0] mem_noise;  // xorshift, apart from the tests' random stream and table_noise
+  int noise_left;
 
   // QUIET AFTER RESET
   // No strobe may leave the target or the register file in reset or in the cycles after it,
@@ -386,17 +397,30 @@ module tb_i2c;
   // The models update their event counts at once for the test thread.
   always @(posedge clk) begin
     logic [MEM_W-1:0] word;
+    logic [MEM_W-1:0] noise;
     if (!rst_n) commands_seen = 0;
     resp_valid <= {resp_valid[TILE_LAT-2:0], 1'b0};
     resp_refused <= {resp_refused[TILE_LAT-2:0], 1'b0};
+    resp_read <= {resp_read[TILE_LAT-2:0], 1'b0};
     resp_data <= {resp_data[TILE_LAT-2:0], MEM_W'(0)};
+    if (!rst_n) begin
+      mem_noise  <= 64'h9e37_79b9_7f4a_7c15;
+      noise_left <= 0;
+    end else if (noise_left > 0) begin
+      noise = mem_noise ^ (mem_noise << 13);
+      noise ^= noise >> 7;
+      mem_noise  <= noise ^ (noise << 17);
+      noise_left <= noise_left - 1;
+    end
     if (rst_n && (mem_cmd[0].req || mem_cmd[1].req || mem_cmd[2].req)) begin
+      noise_left <= NOISE_CYCLES;
       commands_seen++;
       if (mem_cmd[0] != mem_cmd[1] || mem_cmd[1] != mem_cmd[2])
         fail("memory command copies differ");
-      resp_valid[0]   <= 1'b1;
+      resp_valid[0]   <= !tile_silent;
       resp_refused[0] <= tile_refuse;
-      if (!tile_refuse) begin
+      resp_read[0]    <= !mem_cmd[0].we;
+      if (!tile_refuse && !tile_silent) begin
         if (mem_cmd[0].we) begin
           tile_mem[mem_cmd[0].tile][mem_cmd[0].mem][mem_cmd[0].addr] <= mem_wdata;
         end else begin
@@ -409,7 +433,7 @@ module tb_i2c;
 
   assign mem_done    = resp_valid[TILE_LAT-1] & ~resp_refused[TILE_LAT-1];
   assign mem_refused = resp_valid[TILE_LAT-1] & resp_refused[TILE_LAT-1];
-  assign mem_rdata   = resp_data[TILE_LAT-1];
+  assign mem_rdata   = mem_done & resp_read[TILE_LAT-1] ? resp_data[TILE_LAT-1] : mem_noise;
   assign mem_ce      = mem_done & inject_ce;
   assign mem_ue      = 1'b0;
 
@@ -1129,6 +1153,140 @@ module tb_i2c;
     host_read_check(ADDR_MEM_STATUS, '{8'h02}, "command done under a status upset");
   endtask
 
+  // STAGING BYTES KEPT
+  // The staging bytes change only by a host write to them and by a read command that
+  // completes. staging_model holds what they must hold, and while staging_watch is set the
+  // voted bytes are compared with it in every cycle, so a change while a command is busy is
+  // seen even when it is undone before the host reads the bytes back.
+  byte unsigned staging_model[MEM_DATA_BYTES];
+  bit staging_watch = 1'b0;
+  bit staging_flagged;
+  int staging_watched;
+
+  // The check runs at falling edges, and only while watched, which keeps it out of the
+  // bench's every cycle.
+  initial begin
+    forever begin
+      wait (staging_watch);
+      staging_flagged = 1'b0;
+      while (staging_watch) begin
+        @(negedge clk);
+        staging_watched++;
+        for (int k = 0; k < MEM_DATA_BYTES && !staging_flagged; k++) begin
+          if (u_regfile.staging[k] !== staging_model[k]) begin
+            staging_flagged = 1'b1;
+            fail($sformatf("staging byte %0d changed at cycle %0d (MEM_STATUS busy %0d): %s",
+                           k, cycle, u_regfile.ctl.busy,
+                           $sformatf("got 0x%02h, expected 0x%02h", u_regfile.staging[k],
+                                     staging_model[k])));
+          end
+        end
+      end
+    end
+  end
+
+  localparam int KEPT_STEPS = 11;
+
+  // One word loaded once and written to three words: a schedule word, the same address in the
+  // other bank, and a weight word of another tile. Then commands that must leave the staging
+  // bytes as they are: a read and a write that the tile refuses, both command bits, a read
+  // that times out at a silent tile, a gain table write, a gain read of index 4 and a golden
+  // table write. Last a read that completes and loads the schedule word zero-extended. Every
+  // step reads back all 20 bytes. The steps run in one loop, so that each transfer has one
+  // call site.
+  task automatic test_staging_kept();
+    byte unsigned target[KEPT_STEPS];
+    byte unsigned word_addr[KEPT_STEPS];
+    byte unsigned cmd[KEPT_STEPS];
+    byte unsigned status[KEPT_STEPS];
+    byte unsigned expected[$];
+    logic [MEM_DATA_W-1:0] loaded;
+    logic [MEM_W-1:0] expected_code;
+    int tile_a;
+    int tile_b;
+    int addr_a;
+    int addr_b;
+    int table_idx;
+    int commands_before;
+    int gain_before;
+    int golden_before;
+    int data_w;
+    byte unsigned ta;
+    byte unsigned tb;
+    byte unsigned aa;
+    byte unsigned ab;
+    byte unsigned ti;
+    bit tile_cmd;
+    string what;
+    tile_a = $urandom_range(TILES - 1);
+    tile_b = (tile_a + 1 + $urandom_range(TILES - 2)) % TILES;
+    addr_a = $urandom_range(MEM_DEPTH - 1);
+    addr_b = $urandom_range(MEM_DEPTH - 1);
+    table_idx = $urandom_range(FE_WORDS - 1);
+    ta = byte'(tile_a);
+    tb = byte'(tile_b | 8'h10);
+    aa = byte'(addr_a);
+    ab = byte'(addr_b);
+    ti = byte'(table_idx);
+    target = '{ta, ta, tb, tb, tb, tb, ta, ta | 8'h20, 8'h20, tb | 8'h20, ta};
+    word_addr = '{aa, aa ^ byte'(BANK_DEPTH), ab, ab, ab, ab, aa, ti, 8'd4, ti ^ 8'd1,
+                  aa ^ byte'(BANK_DEPTH)};
+    cmd = '{8'h01, 8'h01, 8'h01, 8'h02, 8'h01, 8'h03, 8'h02, 8'h01, 8'h02, 8'h01, 8'h02};
+    status = '{8'h02, 8'h02, 8'h02, 8'h04, 8'h04, 8'h04, 8'h04, 8'h02, 8'h04, 8'h02, 8'h02};
+    for (int k = 0; k < MEM_DATA_BYTES; k++) begin
+      staging_model[k] = byte'($urandom());
+      loaded[8*k+:8] = staging_model[k];
+      expected.push_back(staging_model[k]);
+    end
+    host_write(ADDR_MEM_DATA_FIRST, expected, "kept: load staging");
+
+    for (int s = 0; s < KEPT_STEPS; s++) begin
+      tile_cmd = target[s][5] == 1'b0;
+      data_w = target[s][4] ? 53 : 57;
+      what = $sformatf("kept step %0d, MEM_TARGET 0x%02h MEM_ADDR %0d MEM_CMD 0x%02h", s,
+                       target[s], word_addr[s], cmd[s]);
+      if (s == 0 || target[s] != target[s-1]) begin
+        host_write(ADDR_MEM_TARGET, '{target[s], word_addr[s]}, {what, ": select"});
+      end else if (word_addr[s] != word_addr[s-1]) begin
+        host_write(ADDR_MEM_ADDR, '{word_addr[s]}, {what, ": MEM_ADDR alone"});
+      end
+      tile_refuse = s == 3 || s == 4;
+      tile_silent = s == 6;
+      commands_before = commands_seen;
+      gain_before = gain_writes;
+      golden_before = golden_writes;
+
+      // Only the last step completes a read
+      staging_watch = s < KEPT_STEPS - 1;
+      mem_command(cmd[s], status[s], what);
+      tile_refuse = 1'b0;
+      tile_silent = 1'b0;
+      check_eq({what, ": commands at the tile"}, commands_seen,
+               commands_before + (tile_cmd && cmd[s] != 8'h03));
+      if (s < 3) begin
+        expected_code = ref_codeword(loaded[56:0] & ((57'(1) << data_w) - 1), data_w);
+        check_eq({what, ": codeword of the loaded data"},
+                 tile_mem[target[s][3:0]][target[s][4]][word_addr[s]], expected_code);
+      end
+      check_eq({what, ": gain writes"}, gain_writes, gain_before + (s == 7));
+      check_eq({what, ": golden writes"}, golden_writes, golden_before + (s == 9));
+      if (s == 7) check_word({what, ": gain word"}, FE_W'(gain_table[table_idx]),
+                             FE_W'(loaded[GAIN_WORD_W-1:0]));
+      if (s == 9) check_word({what, ": golden word"}, golden_table[table_idx ^ 1],
+                             loaded[FE_W-1:0]);
+      if (s == KEPT_STEPS - 1) begin
+        for (int k = 0; k < MEM_DATA_BYTES; k++) begin
+          staging_model[k] = k < 7 ? loaded[8*k+:8] : k == 7 ? loaded[56] : 8'h00;
+        end
+      end
+      expected.delete();
+      foreach (staging_model[k]) expected.push_back(staging_model[k]);
+      host_read_check(ADDR_MEM_DATA_FIRST, expected, {what, ": staging bytes"});
+      staging_watch = 1'b0;
+    end
+    check_eq("kept: cycles watched", staging_watched > 0, 1);
+  endtask
+
   // FAST-MODE MASTER
   // Every phase is at its fast-mode minimum (UM10204, Table 10): tLOW and tBUF of 1.3 us,
   // tHIGH, tHD;STA, tSU;STA and tSU;STO of 0.6 us. SCL then runs at 525 kHz, above fSCL,
@@ -1709,6 +1867,9 @@ module tb_i2c;
     test_mem_status_upset();
     test_glitches();
     test_sda_timing();
+
+    // Last, so that the draws of the tests above stay as they were
+    test_staging_kept();
     checks += timed_total[TIMING_FAST] + timed_total[TIMING_STANDARD];
     errors += timing_failed;
     $display("SDA timing: %0d changes of o_sda_oe, %0d failures%s",
