@@ -1043,7 +1043,12 @@ partitions but do not weaken the proof. M65 is proved this way in 55 CPU seconds
 (``MUTANTS=M65 make mutants``). As a control we ran the same proof with the test register
 reset to a test in flight, and it fails on ``finish``.
 
-The table has 47 rows and CI runs every one. M01, a fault in the scrub pointer that was
+The table has 46 rows and CI runs every one. M03 and M68 left the table because the lines
+they were drawn on are gone. M71 was not drawn. It is a fault found outside the table that
+passed every test: the staging bytes took the tile read data in every cycle in which a
+command was busy. The ``i2c`` bench kills it by comparing the staging bytes with its model
+after a write, refused and timed-out commands and table writes. ``top_i2c_config`` reads them
+back too. M01, a fault in the scrub pointer that was
 waived, left the table when the table logic moved into ``rp_cfg_table``, and it is back as its
 own row on the line that now keeps that pointer. It is the same fault as M57, and the
 ``cfg_table`` bench kills both by checking the scrub order and period. No row is waived.
@@ -1103,8 +1108,9 @@ Several benches are written with their build in mind. Verilator inlines a module
 every call, and keeps a task out of line only when it touches no module variable. ``tb_i2c``
 therefore hands every I2C transfer to one process that calls the master model, runs every
 transfer of its fast-mode master from one call in the glitch test, runs the steps of its
-staging test in one loop, and compares golden words at full width in a task of their own. Its generated C++ is 4 MB, against 49 MB
-with every call inlined, and its build with coverage takes under a minute of CPU time.
+staging test in one loop, and compares golden words at full width in a task of their own.
+Its generated C++ is 5 MB without coverage, against 49 MB with every call inlined, and its
+build with coverage takes under a minute of CPU time.
 ``tile_mem`` is converted with ``--unroll-count 1`` (in its file list), because unrolling its
 loops takes Verilator over two minutes.
 

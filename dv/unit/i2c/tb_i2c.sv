@@ -362,11 +362,10 @@ module tb_i2c;
 
   // TILE MEMORY MODEL
   // A command is answered TILE_LAT cycles after it, by done or refused, or never by a silent
-  // tile. The read data is valid in the done cycle of a read only. Every other cycle, the
-  // answer cycles of writes and of refused commands included, carries noise, so a register
-  // file that takes the read data at any other time fails. The noise moves on in every cycle
-  // for NOISE_CYCLES after each command, beyond the time-out of a silent tile, and holds its
-  // last value in between, because noise in every cycle made the run about 10% slower.
+  // tile. The read data is valid in the done cycle of a read only, and every other cycle
+  // carries noise, so a register file that takes the read data at any other time fails. The
+  // noise changes in every cycle for NOISE_CYCLES after a command, which outlasts the time-out,
+  // and holds between commands, because a new value in every cycle slows the run by a tenth.
   localparam int NOISE_CYCLES = 256;
   logic [MEM_W-1:0] tile_mem[TILES][2][MEM_DEPTH];
   bit tile_refuse = 1'b0;
@@ -1154,17 +1153,14 @@ module tb_i2c;
   endtask
 
   // STAGING BYTES KEPT
-  // The staging bytes change only by a host write to them and by a read command that
-  // completes. staging_model holds what they must hold, and while staging_watch is set the
-  // voted bytes are compared with it in every cycle, so a change while a command is busy is
-  // seen even when it is undone before the host reads the bytes back.
+  // While staging_watch is set, the voted staging bytes are compared with the model at every
+  // falling edge, so a change while a command is busy is seen even when a later load undoes
+  // it before the host reads the bytes back.
   byte unsigned staging_model[MEM_DATA_BYTES];
   bit staging_watch = 1'b0;
   bit staging_flagged;
   int staging_watched;
 
-  // The check runs at falling edges, and only while watched, which keeps it out of the
-  // bench's every cycle.
   initial begin
     forever begin
       wait (staging_watch);
@@ -1175,10 +1171,8 @@ module tb_i2c;
         for (int k = 0; k < MEM_DATA_BYTES && !staging_flagged; k++) begin
           if (u_regfile.staging[k] !== staging_model[k]) begin
             staging_flagged = 1'b1;
-            fail($sformatf("staging byte %0d changed at cycle %0d (MEM_STATUS busy %0d): %s",
-                           k, cycle, u_regfile.ctl.busy,
-                           $sformatf("got 0x%02h, expected 0x%02h", u_regfile.staging[k],
-                                     staging_model[k])));
+            fail($sformatf("staging byte %0d changed at cycle %0d (busy %0d): got 0x%02h, expected 0x%02h",
+                           k, cycle, u_regfile.ctl.busy, u_regfile.staging[k], staging_model[k]));
           end
         end
       end
@@ -1187,13 +1181,11 @@ module tb_i2c;
 
   localparam int KEPT_STEPS = 11;
 
-  // One word loaded once and written to three words: a schedule word, the same address in the
-  // other bank, and a weight word of another tile. Then commands that must leave the staging
-  // bytes as they are: a read and a write that the tile refuses, both command bits, a read
-  // that times out at a silent tile, a gain table write, a gain read of index 4 and a golden
-  // table write. Last a read that completes and loads the schedule word zero-extended. Every
-  // step reads back all 20 bytes. The steps run in one loop, so that each transfer has one
-  // call site.
+  // One load written to three words (a schedule word, the same address in the other bank and
+  // a weight word of another tile), then commands that complete no read: a read and a write
+  // refused by the tile, both command bits, a read that times out at a silent tile, a gain
+  // table write, a gain read of index 4 and a golden table write. Last a read that completes.
+  // The steps run in one loop, so each transfer has one call site and is inlined once.
   task automatic test_staging_kept();
     byte unsigned target[KEPT_STEPS];
     byte unsigned word_addr[KEPT_STEPS];
@@ -1211,26 +1203,28 @@ module tb_i2c;
     int gain_before;
     int golden_before;
     int data_w;
-    byte unsigned ta;
-    byte unsigned tb;
-    byte unsigned aa;
-    byte unsigned ab;
-    byte unsigned ti;
+    byte unsigned sched_a;
+    byte unsigned weight_b;
+    byte unsigned word_a;
+    byte unsigned word_b;
+    byte unsigned word_table;
     bit tile_cmd;
     string what;
+
     tile_a = $urandom_range(TILES - 1);
     tile_b = (tile_a + 1 + $urandom_range(TILES - 2)) % TILES;
     addr_a = $urandom_range(MEM_DEPTH - 1);
     addr_b = $urandom_range(MEM_DEPTH - 1);
     table_idx = $urandom_range(FE_WORDS - 1);
-    ta = byte'(tile_a);
-    tb = byte'(tile_b | 8'h10);
-    aa = byte'(addr_a);
-    ab = byte'(addr_b);
-    ti = byte'(table_idx);
-    target = '{ta, ta, tb, tb, tb, tb, ta, ta | 8'h20, 8'h20, tb | 8'h20, ta};
-    word_addr = '{aa, aa ^ byte'(BANK_DEPTH), ab, ab, ab, ab, aa, ti, 8'd4, ti ^ 8'd1,
-                  aa ^ byte'(BANK_DEPTH)};
+    sched_a = byte'(tile_a);
+    weight_b = byte'(tile_b | 8'h10);
+    word_a = byte'(addr_a);
+    word_b = byte'(addr_b);
+    word_table = byte'(table_idx);
+    target = '{sched_a, sched_a, weight_b, weight_b, weight_b, weight_b, sched_a, sched_a | 8'h20,
+               8'h20, weight_b | 8'h20, sched_a};
+    word_addr = '{word_a, word_a ^ byte'(BANK_DEPTH), word_b, word_b, word_b, word_b, word_a,
+                  word_table, 8'd4, word_table ^ 8'd1, word_a ^ byte'(BANK_DEPTH)};
     cmd = '{8'h01, 8'h01, 8'h01, 8'h02, 8'h01, 8'h03, 8'h02, 8'h01, 8'h02, 8'h01, 8'h02};
     status = '{8'h02, 8'h02, 8'h02, 8'h04, 8'h04, 8'h04, 8'h04, 8'h02, 8'h04, 8'h02, 8'h02};
     for (int k = 0; k < MEM_DATA_BYTES; k++) begin
@@ -1242,7 +1236,7 @@ module tb_i2c;
 
     for (int s = 0; s < KEPT_STEPS; s++) begin
       tile_cmd = target[s][5] == 1'b0;
-      data_w = target[s][4] ? 53 : 57;
+      data_w = target[s][4] ? rp_sched_pkg::WGT_DATA_W : rp_sched_pkg::SCHED_DATA_W;
       what = $sformatf("kept step %0d, MEM_TARGET 0x%02h MEM_ADDR %0d MEM_CMD 0x%02h", s,
                        target[s], word_addr[s], cmd[s]);
       if (s == 0 || target[s] != target[s-1]) begin
@@ -1264,7 +1258,8 @@ module tb_i2c;
       check_eq({what, ": commands at the tile"}, commands_seen,
                commands_before + (tile_cmd && cmd[s] != 8'h03));
       if (s < 3) begin
-        expected_code = ref_codeword(loaded[56:0] & ((57'(1) << data_w) - 1), data_w);
+        expected_code = ref_codeword(loaded[rp_sched_pkg::SCHED_DATA_W-1:0] &
+                                     ((rp_sched_pkg::SCHED_DATA_W'(1) << data_w) - 1), data_w);
         check_eq({what, ": codeword of the loaded data"},
                  tile_mem[target[s][3:0]][target[s][4]][word_addr[s]], expected_code);
       end
@@ -1276,7 +1271,7 @@ module tb_i2c;
                              loaded[FE_W-1:0]);
       if (s == KEPT_STEPS - 1) begin
         for (int k = 0; k < MEM_DATA_BYTES; k++) begin
-          staging_model[k] = k < 7 ? loaded[8*k+:8] : k == 7 ? loaded[56] : 8'h00;
+          staging_model[k] = 8'(rp_sched_pkg::SCHED_DATA_W'(loaded) >> (8 * k));
         end
       end
       expected.delete();
