@@ -7,10 +7,18 @@
     wait (!i2c_request);
   endtask
 
+  // Model of MEM_DATA, kept by host_write and host_read_mem. Resets and read commands of other
+  // tasks are not followed, so a test that compares it clears it after reset and reads words
+  // through host_read_mem only.
+  byte unsigned staging[MEM_DATA_BYTES];
+
   task automatic host_write(reg_addr_t addr, byte unsigned data[$], string what);
     foreach (data[i]) u_i2c.data_buf[i] = data[i];
     host_transfer(0, addr, data.size());
     sb.check(u_i2c.last_ack && u_i2c.data_ok, $sformatf("I2C write of %s at %h not acknowledged", what, addr));
+    foreach (data[i])
+      if (int'(addr) + i >= ADDR_MEM_DATA_FIRST && int'(addr) + i <= ADDR_MEM_DATA_LAST)
+        staging[int'(addr) + i - int'(ADDR_MEM_DATA_FIRST)] = data[i];
   endtask
 
   task automatic host_read(reg_addr_t addr, int count, output byte unsigned data[$]);
@@ -90,6 +98,24 @@
     host_read(ADDR_MEM_DATA_FIRST, MEM_DATA_BYTES, bytes);
     data = '0;
     foreach (bytes[k]) data[8*k+:8] = bytes[k];
+
+    // Completed read, zero-extended; the caller checks the word itself
+    if (status[MEM_STATUS_DONE]) begin
+      logic [255:0] loaded = data & ((256'(1) << width) - 1);
+      foreach (staging[k]) staging[k] = loaded[8*k+:8];
+    end
+  endtask
+
+  // MEM_DATA over I2C against the model
+  task automatic check_staging(string when);
+    byte unsigned bytes[$];
+    logic [MEM_DATA_W-1:0] seen;
+    logic [MEM_DATA_W-1:0] expected;
+
+    host_read(ADDR_MEM_DATA_FIRST, MEM_DATA_BYTES, bytes);
+    foreach (bytes[k]) seen[8*k+:8] = bytes[k];
+    foreach (staging[k]) expected[8*k+:8] = staging[k];
+    sb.check(seen == expected, $sformatf("cycle %0d: MEM_DATA %s reads %h, expected %h", cycle, when, seen, expected));
   endtask
 
   // Writes a CMD bit and returns S at least three cycles before it comes

@@ -756,10 +756,14 @@ module tb_encoder;
       int value;
       int first_count;
       int last_count;
+      bit last_weight;
+      int last_step;
+      logic [MEM_W-1:0] code;
 
       u_i2c.fast_bus();
       apply_reset(4);
       wait_state(SEQ_CONFIG, INIT_LIMIT, "end of INIT");
+      staging = '{default: 8'h00};
 
       // REGISTERS
       bytes = '{8'(cfg_ii), 8'(cfg_egress_periods), 8'(cfg_egress_step)};
@@ -785,19 +789,47 @@ module tb_encoder;
       for (int s = 0; s < STEPS; s++) begin
         if (sched_image[HOST_TILE][s] != '0) begin
           host_write_mem(MEM_KIND_SCHED, HOST_TILE, s, 256'(sched_image[HOST_TILE][s][SCHED_DATA_W-1:0]), SCHED_DATA_W);
+          last_weight = 0;
+          last_step = s;
           words++;
         end
         if (wgt_image[HOST_TILE][s] != '0) begin
           host_write_mem(MEM_KIND_WGT, HOST_TILE, s, 256'(wgt_image[HOST_TILE][s][WGT_DATA_W-1:0]), WGT_DATA_W);
+          last_weight = 1;
+          last_step = s;
           words++;
         end
       end
+      sb.check(words > 0, $sformatf("tile %0d has no word to write", HOST_TILE));
+      if (words == 0) finish_test();
       for (int s = 0; s < STEPS; s++) begin
         sb.check(bd_read_mem(HOST_TILE, 0, s) == sched_image[HOST_TILE][s],
                  $sformatf("schedule word %0d of tile %0d after the host write", s, HOST_TILE));
         sb.check(bd_read_mem(HOST_TILE, 1, s) == wgt_image[HOST_TILE][s],
                  $sformatf("weight word %0d of tile %0d after the host write", s, HOST_TILE));
       end
+
+      // STAGING BYTES KEPT BY WRITE COMMANDS
+      // The last loaded word goes once more to the same step of bank 1, with only MEM_ADDR
+      // changed. Bank 1 is never run here and scrubs find a clean codeword there.
+      check_staging("after the tile writes");
+      code = MEM_W'(secded_encode(256'(last_weight ? wgt_image[HOST_TILE][last_step][WGT_DATA_W-1:0] :
+                                                     sched_image[HOST_TILE][last_step][SCHED_DATA_W-1:0]),
+                                  last_weight ? WGT_DATA_W : SCHED_DATA_W));
+      bytes = '{8'(bd_word(1, last_step)), 8'(1 << MEM_CMD_WRITE)};
+      host_write(ADDR_MEM_ADDR, bytes, "MEM_ADDR and MEM_CMD");
+      host_read_byte(ADDR_MEM_STATUS, status);
+      sb.check(status[MEM_STATUS_DONE] && !status[MEM_STATUS_REFUSED] && !status[MEM_STATUS_BUSY],
+               $sformatf("cycle %0d: second write from one load: MEM_STATUS %b", cycle, status));
+      sb.check(bd_read_mem(HOST_TILE, last_weight, last_step, 1) == code,
+               $sformatf("cycle %0d: tile %0d %s word %0d of bank 1 holds %h, codeword of the loaded data %h", cycle,
+                         HOST_TILE, last_weight ? "weight" : "schedule", last_step,
+                         bd_read_mem(HOST_TILE, last_weight, last_step, 1), code));
+      sb.check(bd_read_mem(HOST_TILE, last_weight, last_step, 0) == code,
+               $sformatf("cycle %0d: tile %0d word %0d of bank 0 changed by the write to bank 1", cycle, HOST_TILE,
+                         last_step));
+      check_staging("after the second write from one load");
+
       for (int s = 0; s < STEPS; s++)
         if (sched_image[HOST_TILE][s] != '0) begin
           host_read_mem(MEM_KIND_SCHED, HOST_TILE, s, SCHED_DATA_W, data);
