@@ -207,7 +207,11 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - soft reset alone, in traffic and with a strobe in its first cycle; a hard reset that
        cuts an uplink packet; self-test at full rate with signature pass and fail and a
        refused command; configuration over I2C (registers, gain table, golden frame, one
-       tile's memories; the other tiles by backdoor) with read-back and atomic counters
+       tile's memories; the other tiles by backdoor) with read-back and atomic counters. After
+       the tile writes, all 20 staging bytes are read back against the bench's model of them.
+       The last loaded word is then written a second time, to bank 1 with only ``MEM_ADDR``
+       changed, and checked by backdoor against its codeword, and the staging bytes are read
+       back once more
    * - ``top_selftest_golden_ecc``, ``trig_selftest_golden_ecc``
      - ``rp_encoder_top``, ``rp_trigger_top``
      - golden slots with a single error in golden word 0 and in gain word 0, then in one later
