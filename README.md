@@ -91,12 +91,12 @@ release 1.0, from commit 3cabe64.
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass; the array task lets every running period sync carry a new base, as the prologue of a swap does, and the sequencer task does not swap (known issues) | `make formal` |
 | Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,154 of 1,179), 93.5% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,373 of 1,401), 93.4% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
-| Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 45 rows (25 in control logic), all run in CI: 44 killed, 1 proved equivalent by eqy, none waived; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
+| Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 46 rows (26 in control logic), all run in CI: 45 killed, 1 proved equivalent by eqy, none waived; M71, a fault in the staging-byte load found outside the table rather than drawn, is killed by `i2c`; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
 | Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: 10 of 14 units pass; the tile, the front end, the sequencer and the raw-frame pipeline fail on paths that the swap added or moved (layout table below, known issues). 13 of 13 units passed on release 1.0 | `make pnr-unit`, `syn/pnr_report.py` |
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.270 ns, trigger variant +2.784 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | *this tree*: encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (54,167 cycles, 1,797 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (72,714 cycles, 3,041 s); every control output known in every cycle after reset on both; both run beside layouts and other simulations on a loaded machine | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
-| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 165 passed, 0 failed in 94 min 35 s (5,675 s) from a clean clone with an empty HOME, held to 2 cores with `taskset` while layouts ran on the other six (lint 80 s, elab 70 s, test 4,533 s, coverage 12 s, formal 69 s, mutants 976 s); over the half hour aimed at (known issues) | `bash .ci/run` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 166 passed, 0 failed in 62 min 51 s (3,771 s) from a clean clone with an empty HOME, held to 2 cores with `taskset` (lint 27 s, elab 26 s, test 2,943 s, coverage 9 s, formal 51 s, mutants 730 s); over the half hour aimed at (known issues) | `bash .ci/run` |
 
 A release needs every feature, no known data corruption or hang, and `make pnr` clean.
 
@@ -192,8 +192,8 @@ first.
 | Upset campaigns on a swapping run (*this tree*) | encoder, reference network W1 and W2 at II 32: 235 upsets (55 control, 36 configuration, 51 datapath, 50 single and 43 double SRAM), 6,250 frames, 8 corrupted, each tied to a datapath upset, 30 double errors in executed words flagged, 13 found by scrub, none missed, 6 of 22 swap requests taken; trigger variant: 247 upsets, 6,250 decisions, none corrupted, 20 double errors flagged, 16 found by scrub, 5 of 17 swaps taken (known issues) | `make test` (`top_swap_upset_full`, `trig_swap_upset_full`) |
 | Swap refusals and the shadow bank (*this tree*) | refusal bits 0 and 2 to 6 each shown with no frame changed; the clean state reached between 496 and 1,040 periods after a host write; a planted double error recorded with its tile, memory and word and the swap taken after the rewrite and a pass; shadow writes in `RUN` landing within `II + 12` cycles; cancels by a configure request and an off-phase strobe | `make test` (`top_swap_refused`, `top_swap_fault`, `top_swap_shadow_access`, `top_swap_cancel_config`, `top_swap_cancel_offphase`) |
 | Program banks selected in `CONFIG` (*this tree*) | dense 64 -> 16 in bank 0 and local64_late in bank 1, run A, B and A again with `BANK` and each bank's settings written through `HOST_BANK`: 3 x 40 frames bit-exact on the encoder, and the same on the trigger variant with its scorer settings; `BANK` refused outside `CONFIG` and above 1 with the frames unchanged; planted single and double errors in bank 1 found by scrub within the 1,024-period pass bound, no frame flagged | `make test` (`top_bank_select`, `trig_bank_select`, `top_bank_refused`, `top_bank_scrub`) |
-| Top-level testbench build (*this tree*), with coverage | in the two-core CI run, encoder 717 s of CPU time (476 s wall) and trigger 553 s (406 s), each with two build jobs, while the remains of an aborted run still shared the cores (known issues); the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on an eight-core machine | `make test` (`build/test/time/build_top_*`) |
-| `make test` on two cores (*this tree*) | 116 passed, 0 failed in 4,533 s wall, `.ci/run` held to two cores | `bash .ci/run` |
+| Top-level testbench build (*this tree*), with coverage | in the two-core CI run, encoder 353 s of CPU time (221 s wall) and trigger 422 s (288 s), each with two build jobs; the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on an eight-core machine | `make test` (`build/test/time/build_top_*`) |
+| `make test` on two cores (*this tree*) | 116 passed, 0 failed in 2,943 s wall, `.ci/run` held to two cores | `bash .ci/run` |
 | Reference network at II 48 | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
 | Reference network at II 64 | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Latency, dense 64 -> 16 at II 32 | 34 cycles on every frame | `make test` (`top_dense_random`) |
@@ -346,14 +346,12 @@ their timing is a figure before placement only.
   write of the last tile word reaches the tiles in the first cycle of `CONFIG`, one cycle
   after the sequencer leaves `INIT`. No host command can arrive that early over I2C, but a
   backdoor write of that word in that cycle is lost, which the same wait avoids.
-- CI time: `.ci/run` took 94.6 minutes on two cores, 26 minutes inside the 120-minute limit
-  and far over the half hour aimed at. The test stage takes 75.5 minutes of it and the
-  mutants 16. The benches run the I2C bus with 32-cycle low phases, the shortest
-  that the target takes, so the tests that work over I2C are long (`top_mem_response_upset`
-  alone takes 994 s of CPU time, and the top-level builds 717 s and 553 s).
-  In its first quarter hour this run shared its two cores with the remains of an aborted
-  earlier run, so the figure is somewhat high. The test costs in `dv/tests/costs.tsv`, which
-  only order the work, are those of the faster bus.
+- CI time: `.ci/run` took 62.9 minutes on two cores, 57 minutes inside the 120-minute limit
+  and over the half hour aimed at. The test stage takes 49 minutes of it and the mutants 12.
+  The benches run the I2C bus with 32-cycle low phases, the shortest that the target takes,
+  so the tests that work over I2C are long (`top_mem_response_upset` alone takes 699 s of
+  CPU time, and the top-level builds 353 s and 422 s). The test costs in
+  `dv/tests/costs.tsv`, which only order the work, are those of the faster bus.
 - I2C target: SDA changes 30 cycles after the edge that samples SCL low, 312.5 to 323 ns
   after SCL falls (`make test`, `i2c`). When receiving, the target has no hold of its own and
   relies on the host holding SDA for more than one clock cycle after SCL falls. The SCL low
