@@ -813,9 +813,7 @@ module tb_encoder;
       // The last loaded word goes once more to the same step of bank 1, with only MEM_ADDR
       // changed. Bank 1 is never run here and scrubs find a clean codeword there.
       check_staging("after the tile writes");
-      code = MEM_W'(secded_encode(256'(last_weight ? wgt_image[HOST_TILE][last_step][WGT_DATA_W-1:0] :
-                                                     sched_image[HOST_TILE][last_step][SCHED_DATA_W-1:0]),
-                                  last_weight ? WGT_DATA_W : SCHED_DATA_W));
+      code = last_weight ? wgt_image[HOST_TILE][last_step] : sched_image[HOST_TILE][last_step];
       bytes = '{8'(bd_word(1, last_step)), 8'(1 << MEM_CMD_WRITE)};
       host_write(ADDR_MEM_ADDR, bytes, "MEM_ADDR and MEM_CMD");
       host_read_byte(ADDR_MEM_STATUS, status);
