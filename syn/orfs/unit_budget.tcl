@@ -87,7 +87,7 @@ proc unit_port_classes { design } {
         broadcast_in {i_sync_* i_mem_cmd*} \
         array_out  {o_mem_* o_exec_* o_scrub_* o_stuck o_maint_armed* o_lockstep_err o_tmr_mismatch o_running o_step*}]
     }
-    rp_sequencer {
+    rp_seq_swap {
       return [dict create broadcast_out {o_sync_*}]
     }
     rp_regfile {
