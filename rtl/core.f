@@ -21,6 +21,7 @@ rtl/core/rp_edge_reg.sv
 rtl/core/rp_selftest.sv
 rtl/core/rp_swap_ctrl.sv
 rtl/core/rp_sequencer.sv
+rtl/core/rp_seq_swap.sv
 rtl/core/rp_cfg_store.sv
 rtl/core/rp_upset_mon.sv
 rtl/core/rp_i2c_target.sv
