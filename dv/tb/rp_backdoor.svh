@@ -200,12 +200,12 @@ endtask
 
 `define RP_UP_CORE_REG_PATH(which_sel) \
   case (which_sel) \
-    0: `RP_UP_ACTION(`RP_BD_CORE.u_sequencer.u_state) \
-    1: `RP_UP_ACTION(`RP_BD_CORE.u_sequencer.u_phase) \
-    2: `RP_UP_ACTION(`RP_BD_CORE.u_sequencer.u_period) \
-    3: `RP_UP_ACTION(`RP_BD_CORE.u_sequencer.u_elapsed) \
-    4: `RP_UP_ACTION(`RP_BD_CORE.u_sequencer.u_run) \
-    5: `RP_UP_ACTION(`RP_BD_CORE.u_sequencer.u_tokens) \
+    0: `RP_UP_ACTION(`RP_BD_CORE.u_seq_swap.u_sequencer.u_state) \
+    1: `RP_UP_ACTION(`RP_BD_CORE.u_seq_swap.u_sequencer.u_phase) \
+    2: `RP_UP_ACTION(`RP_BD_CORE.u_seq_swap.u_sequencer.u_period) \
+    3: `RP_UP_ACTION(`RP_BD_CORE.u_seq_swap.u_sequencer.u_elapsed) \
+    4: `RP_UP_ACTION(`RP_BD_CORE.u_seq_swap.u_sequencer.u_run) \
+    5: `RP_UP_ACTION(`RP_BD_CORE.u_seq_swap.u_sequencer.u_tokens) \
     6: `RP_UP_ACTION(`RP_BD_CORE.u_fe_port.u_strobe) \
     7: `RP_UP_ACTION(`RP_BD_CORE.u_fe_port.u_prev_tag) \
     8: `RP_UP_ACTION(`RP_BD_CORE.u_fe_port.u_inframe) \
@@ -213,8 +213,8 @@ endtask
     10: `RP_UP_ACTION(`RP_BD_CFG.u_ii) \
     11: `RP_UP_ACTION(`RP_BD_CFG.g_bank[0].u_egress_periods) \
     12: `RP_UP_ACTION(`RP_BD_CFG.g_bank[0].u_egress_step) \
-    13: `RP_UP_ACTION(`RP_BD_CORE.u_sequencer.u_scrub) \
-    14: `RP_UP_ACTION(`RP_BD_CORE.u_sequencer.u_slot) \
+    13: `RP_UP_ACTION(`RP_BD_CORE.u_seq_swap.u_sequencer.u_scrub) \
+    14: `RP_UP_ACTION(`RP_BD_CORE.u_seq_swap.u_sequencer.u_slot) \
     15: `RP_UP_ACTION(`RP_BD_BANK) \
     default: `RP_UP_ACTION(`RP_BD_CORE.u_array.u_alarm) \
   endcase

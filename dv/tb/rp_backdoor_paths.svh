@@ -1,12 +1,12 @@
 `define RP_BD_CORE dut.u_core
 `define RP_BD_CFG `RP_BD_CORE.u_cfg_store
 // BANK, the active bank, is a register of the swap control
-`define RP_BD_BANK `RP_BD_CORE.u_swap_ctrl.u_bank
+`define RP_BD_BANK `RP_BD_CORE.u_seq_swap.u_swap_ctrl.u_bank
 // Command strobes of the register file, one cycle wide
 `define RP_BD_STROBE `RP_BD_CORE.u_regfile.u_strobe
 `define RP_BD_GAIN(k) `RP_BD_CORE.u_fe_port.u_gain_table.u_ram.g_word[k].u_word.word_r
 `define RP_BD_GOLDEN(k) `RP_BD_CORE.u_selftest.u_golden_table.u_ram.g_word[k].u_word.word_r
-`define RP_BD_STATE `RP_BD_CORE.u_sequencer.o_state
+`define RP_BD_STATE `RP_BD_CORE.u_seq_swap.u_sequencer.o_state
 `define RP_BD_SOFT_RESET `RP_BD_CORE.o_soft_reset
 `define RP_BD_MEM(row, col) `RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile.u_mem
 `define RP_BD_TILE(row, col) `RP_BD_CORE.u_array.g_row[row].g_col[col].u_tile

@@ -88,7 +88,7 @@ localparam int flop_class[FLOP_REGS] = '{
   2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 1, 1, 1, 1, 2, 0, 0, 0, 0, 0, 0, 0, 0,
   0, 2, 2, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
   0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-  0, 0, 0, 2, 2, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+  2, 2, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
   0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
   0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 2, 2, 2, 2, 2, 0, 0, 0
 };
@@ -172,7 +172,7 @@ localparam int flop_width[FLOP_REGS] = '{
   8, 8, 8, 8, 8, 8, 8, 1, 160, 1, 8, 1, 2, 1, 1, 1, 2, 1, 8, 169, 169, 169, 169, 169, 3, 3, 3, 16, 16, 16, 6, 6,
   6, 2, 160, 1, 8, 9, 1, 1, 1, 1, 1, 1, 8, 9, 1, 1, 1, 1, 1, 1, 8, 9, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2,
   2, 2, 3, 3, 3, 1, 1, 1, 3, 3, 3, 7, 7, 7, 18, 18, 18, 3, 3, 3, 9, 9, 9, 5, 5, 5, 3, 3, 3, 112, 112, 112,
-  3, 3, 3, 8, 1, 1, 1, 1, 1, 8, 8, 8, 5, 5, 5, 22, 22, 22, 8, 8, 8, 14, 14, 14, 7, 7, 7, 8, 8, 8, 16, 16,
+  8, 1, 1, 1, 1, 1, 8, 8, 8, 5, 5, 5, 22, 22, 22, 8, 8, 8, 14, 14, 14, 7, 7, 7, 8, 8, 8, 3, 3, 3, 16, 16,
   16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 8,
   1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 13, 13, 13, 1, 1, 1, 1, 1, 1, 1, 1, 1, 32, 32, 32, 32, 32, 5, 5, 5
 };
@@ -2614,96 +2614,96 @@ localparam string flop_name[FLOP_REGS] = '{
   "u_core.u_selftest.word_idx_r",
   "u_core.u_selftest.word_r",
   "u_core.u_selftest.word_rd_r",
-  "u_core.u_sequencer.g_sync[0].base_r",
-  "u_core.u_sequencer.g_sync[0].maint_r.addr",
-  "u_core.u_sequencer.g_sync[0].maint_r.arm",
-  "u_core.u_sequencer.g_sync[0].maint_r.slot",
-  "u_core.u_sequencer.g_sync[0].maint_r.zero",
-  "u_core.u_sequencer.g_sync[0].period_r",
-  "u_core.u_sequencer.g_sync[0].start_r",
-  "u_core.u_sequencer.g_sync[0].stop_r",
-  "u_core.u_sequencer.g_sync[1].base_r",
-  "u_core.u_sequencer.g_sync[1].maint_r.addr",
-  "u_core.u_sequencer.g_sync[1].maint_r.arm",
-  "u_core.u_sequencer.g_sync[1].maint_r.slot",
-  "u_core.u_sequencer.g_sync[1].maint_r.zero",
-  "u_core.u_sequencer.g_sync[1].period_r",
-  "u_core.u_sequencer.g_sync[1].start_r",
-  "u_core.u_sequencer.g_sync[1].stop_r",
-  "u_core.u_sequencer.g_sync[2].base_r",
-  "u_core.u_sequencer.g_sync[2].maint_r.addr",
-  "u_core.u_sequencer.g_sync[2].maint_r.arm",
-  "u_core.u_sequencer.g_sync[2].maint_r.slot",
-  "u_core.u_sequencer.g_sync[2].maint_r.zero",
-  "u_core.u_sequencer.g_sync[2].period_r",
-  "u_core.u_sequencer.g_sync[2].start_r",
-  "u_core.u_sequencer.g_sync[2].stop_r",
-  "u_core.u_sequencer.u_alarm.copy0_r",
-  "u_core.u_sequencer.u_alarm.copy1_r",
-  "u_core.u_sequencer.u_alarm.copy2_r",
-  "u_core.u_sequencer.u_eg_cap.copy0_r",
-  "u_core.u_sequencer.u_eg_cap.copy1_r",
-  "u_core.u_sequencer.u_eg_cap.copy2_r",
-  "u_core.u_sequencer.u_elapsed.copy0_r",
-  "u_core.u_sequencer.u_elapsed.copy1_r",
-  "u_core.u_sequencer.u_elapsed.copy2_r",
-  "u_core.u_sequencer.u_expect.copy0_r",
-  "u_core.u_sequencer.u_expect.copy1_r",
-  "u_core.u_sequencer.u_expect.copy2_r",
-  "u_core.u_sequencer.u_period.copy0_r",
-  "u_core.u_sequencer.u_period.copy1_r",
-  "u_core.u_sequencer.u_period.copy2_r",
-  "u_core.u_sequencer.u_phase.copy0_r",
-  "u_core.u_sequencer.u_phase.copy1_r",
-  "u_core.u_sequencer.u_phase.copy2_r",
-  "u_core.u_sequencer.u_read.copy0_r",
-  "u_core.u_sequencer.u_read.copy1_r",
-  "u_core.u_sequencer.u_read.copy2_r",
-  "u_core.u_sequencer.u_run.copy0_r",
-  "u_core.u_sequencer.u_run.copy1_r",
-  "u_core.u_sequencer.u_run.copy2_r",
-  "u_core.u_sequencer.u_scrub.copy0_r",
-  "u_core.u_sequencer.u_scrub.copy1_r",
-  "u_core.u_sequencer.u_scrub.copy2_r",
-  "u_core.u_sequencer.u_slot.copy0_r",
-  "u_core.u_sequencer.u_slot.copy1_r",
-  "u_core.u_sequencer.u_slot.copy2_r",
-  "u_core.u_sequencer.u_state.copy0_r",
-  "u_core.u_sequencer.u_state.copy1_r",
-  "u_core.u_sequencer.u_state.copy2_r",
-  "u_core.u_sequencer.u_tokens.copy0_r",
-  "u_core.u_sequencer.u_tokens.copy1_r",
-  "u_core.u_sequencer.u_tokens.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[0].base_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.addr",
+  "u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.arm",
+  "u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.slot",
+  "u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.zero",
+  "u_core.u_seq_swap.u_sequencer.g_sync[0].period_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[0].start_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[0].stop_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[1].base_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.addr",
+  "u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.arm",
+  "u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.slot",
+  "u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.zero",
+  "u_core.u_seq_swap.u_sequencer.g_sync[1].period_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[1].start_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[1].stop_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[2].base_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.addr",
+  "u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.arm",
+  "u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.slot",
+  "u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.zero",
+  "u_core.u_seq_swap.u_sequencer.g_sync[2].period_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[2].start_r",
+  "u_core.u_seq_swap.u_sequencer.g_sync[2].stop_r",
+  "u_core.u_seq_swap.u_sequencer.u_alarm.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_alarm.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_alarm.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_eg_cap.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_eg_cap.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_eg_cap.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_elapsed.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_elapsed.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_elapsed.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_expect.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_expect.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_expect.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_period.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_period.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_period.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_phase.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_phase.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_phase.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_read.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_read.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_read.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_run.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_run.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_run.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_scrub.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_scrub.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_scrub.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_slot.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_slot.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_slot.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_state.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_state.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_state.copy2_r",
+  "u_core.u_seq_swap.u_sequencer.u_tokens.copy0_r",
+  "u_core.u_seq_swap.u_sequencer.u_tokens.copy1_r",
+  "u_core.u_seq_swap.u_sequencer.u_tokens.copy2_r",
+  "u_core.u_seq_swap.u_swap_ctrl.rdata_r",
+  "u_core.u_seq_swap.u_swap_ctrl.refused_r",
+  "u_core.u_seq_swap.u_swap_ctrl.rhit_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_bank.copy0_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_bank.copy1_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_bank.copy2_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_base.copy0_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_base.copy1_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_base.copy2_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_checks.copy0_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_checks.copy1_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_checks.copy2_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_clean.copy0_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_clean.copy1_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_clean.copy2_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_count.copy0_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_count.copy1_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_count.copy2_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_fault.copy0_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_fault.copy1_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_fault.copy2_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_refused.copy0_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_refused.copy1_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_refused.copy2_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_swap.copy0_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_swap.copy1_r",
+  "u_core.u_seq_swap.u_swap_ctrl.u_swap.copy2_r",
   "u_core.u_stop_seen.copy0_r",
   "u_core.u_stop_seen.copy1_r",
   "u_core.u_stop_seen.copy2_r",
-  "u_core.u_swap_ctrl.rdata_r",
-  "u_core.u_swap_ctrl.refused_r",
-  "u_core.u_swap_ctrl.rhit_r",
-  "u_core.u_swap_ctrl.u_bank.copy0_r",
-  "u_core.u_swap_ctrl.u_bank.copy1_r",
-  "u_core.u_swap_ctrl.u_bank.copy2_r",
-  "u_core.u_swap_ctrl.u_base.copy0_r",
-  "u_core.u_swap_ctrl.u_base.copy1_r",
-  "u_core.u_swap_ctrl.u_base.copy2_r",
-  "u_core.u_swap_ctrl.u_checks.copy0_r",
-  "u_core.u_swap_ctrl.u_checks.copy1_r",
-  "u_core.u_swap_ctrl.u_checks.copy2_r",
-  "u_core.u_swap_ctrl.u_clean.copy0_r",
-  "u_core.u_swap_ctrl.u_clean.copy1_r",
-  "u_core.u_swap_ctrl.u_clean.copy2_r",
-  "u_core.u_swap_ctrl.u_count.copy0_r",
-  "u_core.u_swap_ctrl.u_count.copy1_r",
-  "u_core.u_swap_ctrl.u_count.copy2_r",
-  "u_core.u_swap_ctrl.u_fault.copy0_r",
-  "u_core.u_swap_ctrl.u_fault.copy1_r",
-  "u_core.u_swap_ctrl.u_fault.copy2_r",
-  "u_core.u_swap_ctrl.u_refused.copy0_r",
-  "u_core.u_swap_ctrl.u_refused.copy1_r",
-  "u_core.u_swap_ctrl.u_refused.copy2_r",
-  "u_core.u_swap_ctrl.u_swap.copy0_r",
-  "u_core.u_swap_ctrl.u_swap.copy1_r",
-  "u_core.u_swap_ctrl.u_swap.copy2_r",
   "u_core.u_upset_mon.g_cnt[0].u_count.copy0_r",
   "u_core.u_upset_mon.g_cnt[0].u_count.copy1_r",
   "u_core.u_upset_mon.g_cnt[0].u_count.copy2_r",
@@ -5213,96 +5213,96 @@ function automatic void flop_force(int index, int bit_sel);
     2433: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_selftest.word_idx_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_selftest.word_idx_r = flop_word[1:0]; end
     2434: begin flop_value = FLOP_MAX_W'(`RP_FLOP_TOP.u_core.u_selftest.word_r) ^ (FLOP_MAX_W'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_selftest.word_r = flop_value[159:0]; end
     2435: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_selftest.word_rd_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_selftest.word_rd_r = flop_word[0:0]; end
-    2436: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].base_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].base_r = flop_word[7:0]; end
-    2437: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.addr) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.addr = flop_word[8:0]; end
-    2438: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.arm) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.arm = flop_word[0:0]; end
-    2439: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.slot) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.slot = flop_word[0:0]; end
-    2440: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.zero) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.zero = flop_word[0:0]; end
-    2441: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].period_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].period_r = flop_word[0:0]; end
-    2442: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].start_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].start_r = flop_word[0:0]; end
-    2443: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].stop_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].stop_r = flop_word[0:0]; end
-    2444: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].base_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].base_r = flop_word[7:0]; end
-    2445: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.addr) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.addr = flop_word[8:0]; end
-    2446: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.arm) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.arm = flop_word[0:0]; end
-    2447: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.slot) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.slot = flop_word[0:0]; end
-    2448: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.zero) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.zero = flop_word[0:0]; end
-    2449: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].period_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].period_r = flop_word[0:0]; end
-    2450: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].start_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].start_r = flop_word[0:0]; end
-    2451: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].stop_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].stop_r = flop_word[0:0]; end
-    2452: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].base_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].base_r = flop_word[7:0]; end
-    2453: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.addr) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.addr = flop_word[8:0]; end
-    2454: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.arm) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.arm = flop_word[0:0]; end
-    2455: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.slot) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.slot = flop_word[0:0]; end
-    2456: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.zero) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.zero = flop_word[0:0]; end
-    2457: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].period_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].period_r = flop_word[0:0]; end
-    2458: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].start_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].start_r = flop_word[0:0]; end
-    2459: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].stop_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].stop_r = flop_word[0:0]; end
-    2460: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_alarm.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_alarm.copy0_r = flop_word[0:0]; end
-    2461: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_alarm.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_alarm.copy1_r = flop_word[0:0]; end
-    2462: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_alarm.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_alarm.copy2_r = flop_word[0:0]; end
-    2463: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_eg_cap.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_eg_cap.copy0_r = flop_word[1:0]; end
-    2464: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_eg_cap.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_eg_cap.copy1_r = flop_word[1:0]; end
-    2465: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_eg_cap.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_eg_cap.copy2_r = flop_word[1:0]; end
-    2466: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_elapsed.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_elapsed.copy0_r = flop_word[2:0]; end
-    2467: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_elapsed.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_elapsed.copy1_r = flop_word[2:0]; end
-    2468: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_elapsed.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_elapsed.copy2_r = flop_word[2:0]; end
-    2469: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_expect.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_expect.copy0_r = flop_word[0:0]; end
-    2470: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_expect.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_expect.copy1_r = flop_word[0:0]; end
-    2471: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_expect.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_expect.copy2_r = flop_word[0:0]; end
-    2472: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_period.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_period.copy0_r = flop_word[2:0]; end
-    2473: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_period.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_period.copy1_r = flop_word[2:0]; end
-    2474: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_period.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_period.copy2_r = flop_word[2:0]; end
-    2475: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_phase.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_phase.copy0_r = flop_word[6:0]; end
-    2476: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_phase.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_phase.copy1_r = flop_word[6:0]; end
-    2477: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_phase.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_phase.copy2_r = flop_word[6:0]; end
-    2478: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_read.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_read.copy0_r = flop_word[17:0]; end
-    2479: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_read.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_read.copy1_r = flop_word[17:0]; end
-    2480: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_read.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_read.copy2_r = flop_word[17:0]; end
-    2481: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_run.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_run.copy0_r = flop_word[2:0]; end
-    2482: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_run.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_run.copy1_r = flop_word[2:0]; end
-    2483: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_run.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_run.copy2_r = flop_word[2:0]; end
-    2484: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_scrub.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_scrub.copy0_r = flop_word[8:0]; end
-    2485: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_scrub.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_scrub.copy1_r = flop_word[8:0]; end
-    2486: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_scrub.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_scrub.copy2_r = flop_word[8:0]; end
-    2487: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_slot.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_slot.copy0_r = flop_word[4:0]; end
-    2488: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_slot.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_slot.copy1_r = flop_word[4:0]; end
-    2489: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_slot.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_slot.copy2_r = flop_word[4:0]; end
-    2490: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_state.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_state.copy0_r = flop_word[2:0]; end
-    2491: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_state.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_state.copy1_r = flop_word[2:0]; end
-    2492: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_sequencer.u_state.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_state.copy2_r = flop_word[2:0]; end
-    2493: begin flop_value = FLOP_MAX_W'(`RP_FLOP_TOP.u_core.u_sequencer.u_tokens.copy0_r) ^ (FLOP_MAX_W'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_tokens.copy0_r = flop_value[111:0]; end
-    2494: begin flop_value = FLOP_MAX_W'(`RP_FLOP_TOP.u_core.u_sequencer.u_tokens.copy1_r) ^ (FLOP_MAX_W'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_tokens.copy1_r = flop_value[111:0]; end
-    2495: begin flop_value = FLOP_MAX_W'(`RP_FLOP_TOP.u_core.u_sequencer.u_tokens.copy2_r) ^ (FLOP_MAX_W'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_sequencer.u_tokens.copy2_r = flop_value[111:0]; end
-    2496: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_stop_seen.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_stop_seen.copy0_r = flop_word[2:0]; end
-    2497: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_stop_seen.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_stop_seen.copy1_r = flop_word[2:0]; end
-    2498: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_stop_seen.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_stop_seen.copy2_r = flop_word[2:0]; end
-    2499: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.rdata_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.rdata_r = flop_word[7:0]; end
-    2500: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.refused_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.refused_r = flop_word[0:0]; end
-    2501: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.rhit_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.rhit_r = flop_word[0:0]; end
-    2502: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_bank.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_bank.copy0_r = flop_word[0:0]; end
-    2503: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_bank.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_bank.copy1_r = flop_word[0:0]; end
-    2504: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_bank.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_bank.copy2_r = flop_word[0:0]; end
-    2505: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_base.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_base.copy0_r = flop_word[7:0]; end
-    2506: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_base.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_base.copy1_r = flop_word[7:0]; end
-    2507: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_base.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_base.copy2_r = flop_word[7:0]; end
-    2508: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_checks.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_checks.copy0_r = flop_word[4:0]; end
-    2509: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_checks.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_checks.copy1_r = flop_word[4:0]; end
-    2510: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_checks.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_checks.copy2_r = flop_word[4:0]; end
-    2511: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_clean.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_clean.copy0_r = flop_word[21:0]; end
-    2512: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_clean.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_clean.copy1_r = flop_word[21:0]; end
-    2513: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_clean.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_clean.copy2_r = flop_word[21:0]; end
-    2514: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_count.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_count.copy0_r = flop_word[7:0]; end
-    2515: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_count.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_count.copy1_r = flop_word[7:0]; end
-    2516: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_count.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_count.copy2_r = flop_word[7:0]; end
-    2517: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_fault.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_fault.copy0_r = flop_word[13:0]; end
-    2518: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_fault.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_fault.copy1_r = flop_word[13:0]; end
-    2519: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_fault.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_fault.copy2_r = flop_word[13:0]; end
-    2520: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_refused.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_refused.copy0_r = flop_word[6:0]; end
-    2521: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_refused.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_refused.copy1_r = flop_word[6:0]; end
-    2522: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_refused.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_refused.copy2_r = flop_word[6:0]; end
-    2523: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_swap.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_swap.copy0_r = flop_word[7:0]; end
-    2524: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_swap.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_swap.copy1_r = flop_word[7:0]; end
-    2525: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_swap_ctrl.u_swap.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_swap_ctrl.u_swap.copy2_r = flop_word[7:0]; end
+    2436: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].base_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].base_r = flop_word[7:0]; end
+    2437: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.addr) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.addr = flop_word[8:0]; end
+    2438: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.arm) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.arm = flop_word[0:0]; end
+    2439: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.slot) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.slot = flop_word[0:0]; end
+    2440: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.zero) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.zero = flop_word[0:0]; end
+    2441: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].period_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].period_r = flop_word[0:0]; end
+    2442: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].start_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].start_r = flop_word[0:0]; end
+    2443: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].stop_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].stop_r = flop_word[0:0]; end
+    2444: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].base_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].base_r = flop_word[7:0]; end
+    2445: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.addr) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.addr = flop_word[8:0]; end
+    2446: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.arm) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.arm = flop_word[0:0]; end
+    2447: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.slot) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.slot = flop_word[0:0]; end
+    2448: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.zero) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.zero = flop_word[0:0]; end
+    2449: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].period_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].period_r = flop_word[0:0]; end
+    2450: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].start_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].start_r = flop_word[0:0]; end
+    2451: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].stop_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].stop_r = flop_word[0:0]; end
+    2452: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].base_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].base_r = flop_word[7:0]; end
+    2453: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.addr) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.addr = flop_word[8:0]; end
+    2454: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.arm) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.arm = flop_word[0:0]; end
+    2455: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.slot) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.slot = flop_word[0:0]; end
+    2456: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.zero) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.zero = flop_word[0:0]; end
+    2457: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].period_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].period_r = flop_word[0:0]; end
+    2458: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].start_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].start_r = flop_word[0:0]; end
+    2459: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].stop_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].stop_r = flop_word[0:0]; end
+    2460: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_alarm.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_alarm.copy0_r = flop_word[0:0]; end
+    2461: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_alarm.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_alarm.copy1_r = flop_word[0:0]; end
+    2462: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_alarm.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_alarm.copy2_r = flop_word[0:0]; end
+    2463: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_eg_cap.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_eg_cap.copy0_r = flop_word[1:0]; end
+    2464: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_eg_cap.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_eg_cap.copy1_r = flop_word[1:0]; end
+    2465: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_eg_cap.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_eg_cap.copy2_r = flop_word[1:0]; end
+    2466: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_elapsed.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_elapsed.copy0_r = flop_word[2:0]; end
+    2467: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_elapsed.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_elapsed.copy1_r = flop_word[2:0]; end
+    2468: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_elapsed.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_elapsed.copy2_r = flop_word[2:0]; end
+    2469: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_expect.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_expect.copy0_r = flop_word[0:0]; end
+    2470: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_expect.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_expect.copy1_r = flop_word[0:0]; end
+    2471: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_expect.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_expect.copy2_r = flop_word[0:0]; end
+    2472: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_period.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_period.copy0_r = flop_word[2:0]; end
+    2473: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_period.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_period.copy1_r = flop_word[2:0]; end
+    2474: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_period.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_period.copy2_r = flop_word[2:0]; end
+    2475: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_phase.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_phase.copy0_r = flop_word[6:0]; end
+    2476: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_phase.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_phase.copy1_r = flop_word[6:0]; end
+    2477: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_phase.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_phase.copy2_r = flop_word[6:0]; end
+    2478: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_read.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_read.copy0_r = flop_word[17:0]; end
+    2479: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_read.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_read.copy1_r = flop_word[17:0]; end
+    2480: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_read.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_read.copy2_r = flop_word[17:0]; end
+    2481: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_run.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_run.copy0_r = flop_word[2:0]; end
+    2482: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_run.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_run.copy1_r = flop_word[2:0]; end
+    2483: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_run.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_run.copy2_r = flop_word[2:0]; end
+    2484: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_scrub.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_scrub.copy0_r = flop_word[8:0]; end
+    2485: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_scrub.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_scrub.copy1_r = flop_word[8:0]; end
+    2486: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_scrub.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_scrub.copy2_r = flop_word[8:0]; end
+    2487: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy0_r = flop_word[4:0]; end
+    2488: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy1_r = flop_word[4:0]; end
+    2489: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy2_r = flop_word[4:0]; end
+    2490: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy0_r = flop_word[2:0]; end
+    2491: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy1_r = flop_word[2:0]; end
+    2492: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy2_r = flop_word[2:0]; end
+    2493: begin flop_value = FLOP_MAX_W'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_tokens.copy0_r) ^ (FLOP_MAX_W'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_tokens.copy0_r = flop_value[111:0]; end
+    2494: begin flop_value = FLOP_MAX_W'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_tokens.copy1_r) ^ (FLOP_MAX_W'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_tokens.copy1_r = flop_value[111:0]; end
+    2495: begin flop_value = FLOP_MAX_W'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_tokens.copy2_r) ^ (FLOP_MAX_W'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_tokens.copy2_r = flop_value[111:0]; end
+    2496: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.rdata_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.rdata_r = flop_word[7:0]; end
+    2497: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.refused_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.refused_r = flop_word[0:0]; end
+    2498: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.rhit_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.rhit_r = flop_word[0:0]; end
+    2499: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_bank.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_bank.copy0_r = flop_word[0:0]; end
+    2500: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_bank.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_bank.copy1_r = flop_word[0:0]; end
+    2501: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_bank.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_bank.copy2_r = flop_word[0:0]; end
+    2502: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_base.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_base.copy0_r = flop_word[7:0]; end
+    2503: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_base.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_base.copy1_r = flop_word[7:0]; end
+    2504: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_base.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_base.copy2_r = flop_word[7:0]; end
+    2505: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_checks.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_checks.copy0_r = flop_word[4:0]; end
+    2506: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_checks.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_checks.copy1_r = flop_word[4:0]; end
+    2507: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_checks.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_checks.copy2_r = flop_word[4:0]; end
+    2508: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_clean.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_clean.copy0_r = flop_word[21:0]; end
+    2509: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_clean.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_clean.copy1_r = flop_word[21:0]; end
+    2510: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_clean.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_clean.copy2_r = flop_word[21:0]; end
+    2511: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_count.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_count.copy0_r = flop_word[7:0]; end
+    2512: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_count.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_count.copy1_r = flop_word[7:0]; end
+    2513: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_count.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_count.copy2_r = flop_word[7:0]; end
+    2514: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_fault.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_fault.copy0_r = flop_word[13:0]; end
+    2515: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_fault.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_fault.copy1_r = flop_word[13:0]; end
+    2516: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_fault.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_fault.copy2_r = flop_word[13:0]; end
+    2517: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_refused.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_refused.copy0_r = flop_word[6:0]; end
+    2518: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_refused.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_refused.copy1_r = flop_word[6:0]; end
+    2519: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_refused.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_refused.copy2_r = flop_word[6:0]; end
+    2520: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_swap.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_swap.copy0_r = flop_word[7:0]; end
+    2521: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_swap.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_swap.copy1_r = flop_word[7:0]; end
+    2522: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_swap.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_swap.copy2_r = flop_word[7:0]; end
+    2523: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_stop_seen.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_stop_seen.copy0_r = flop_word[2:0]; end
+    2524: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_stop_seen.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_stop_seen.copy1_r = flop_word[2:0]; end
+    2525: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_stop_seen.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_stop_seen.copy2_r = flop_word[2:0]; end
     2526: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_upset_mon.g_cnt[0].u_count.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_upset_mon.g_cnt[0].u_count.copy0_r = flop_word[15:0]; end
     2527: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_upset_mon.g_cnt[0].u_count.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_upset_mon.g_cnt[0].u_count.copy1_r = flop_word[15:0]; end
     2528: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_upset_mon.g_cnt[0].u_count.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_upset_mon.g_cnt[0].u_count.copy2_r = flop_word[15:0]; end
@@ -7811,96 +7811,96 @@ function automatic void flop_release(int index);
     2433: release `RP_FLOP_TOP.u_core.u_selftest.word_idx_r;
     2434: release `RP_FLOP_TOP.u_core.u_selftest.word_r;
     2435: release `RP_FLOP_TOP.u_core.u_selftest.word_rd_r;
-    2436: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].base_r;
-    2437: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.addr;
-    2438: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.arm;
-    2439: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.slot;
-    2440: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].maint_r.zero;
-    2441: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].period_r;
-    2442: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].start_r;
-    2443: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[0].stop_r;
-    2444: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].base_r;
-    2445: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.addr;
-    2446: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.arm;
-    2447: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.slot;
-    2448: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].maint_r.zero;
-    2449: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].period_r;
-    2450: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].start_r;
-    2451: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[1].stop_r;
-    2452: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].base_r;
-    2453: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.addr;
-    2454: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.arm;
-    2455: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.slot;
-    2456: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].maint_r.zero;
-    2457: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].period_r;
-    2458: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].start_r;
-    2459: release `RP_FLOP_TOP.u_core.u_sequencer.g_sync[2].stop_r;
-    2460: release `RP_FLOP_TOP.u_core.u_sequencer.u_alarm.copy0_r;
-    2461: release `RP_FLOP_TOP.u_core.u_sequencer.u_alarm.copy1_r;
-    2462: release `RP_FLOP_TOP.u_core.u_sequencer.u_alarm.copy2_r;
-    2463: release `RP_FLOP_TOP.u_core.u_sequencer.u_eg_cap.copy0_r;
-    2464: release `RP_FLOP_TOP.u_core.u_sequencer.u_eg_cap.copy1_r;
-    2465: release `RP_FLOP_TOP.u_core.u_sequencer.u_eg_cap.copy2_r;
-    2466: release `RP_FLOP_TOP.u_core.u_sequencer.u_elapsed.copy0_r;
-    2467: release `RP_FLOP_TOP.u_core.u_sequencer.u_elapsed.copy1_r;
-    2468: release `RP_FLOP_TOP.u_core.u_sequencer.u_elapsed.copy2_r;
-    2469: release `RP_FLOP_TOP.u_core.u_sequencer.u_expect.copy0_r;
-    2470: release `RP_FLOP_TOP.u_core.u_sequencer.u_expect.copy1_r;
-    2471: release `RP_FLOP_TOP.u_core.u_sequencer.u_expect.copy2_r;
-    2472: release `RP_FLOP_TOP.u_core.u_sequencer.u_period.copy0_r;
-    2473: release `RP_FLOP_TOP.u_core.u_sequencer.u_period.copy1_r;
-    2474: release `RP_FLOP_TOP.u_core.u_sequencer.u_period.copy2_r;
-    2475: release `RP_FLOP_TOP.u_core.u_sequencer.u_phase.copy0_r;
-    2476: release `RP_FLOP_TOP.u_core.u_sequencer.u_phase.copy1_r;
-    2477: release `RP_FLOP_TOP.u_core.u_sequencer.u_phase.copy2_r;
-    2478: release `RP_FLOP_TOP.u_core.u_sequencer.u_read.copy0_r;
-    2479: release `RP_FLOP_TOP.u_core.u_sequencer.u_read.copy1_r;
-    2480: release `RP_FLOP_TOP.u_core.u_sequencer.u_read.copy2_r;
-    2481: release `RP_FLOP_TOP.u_core.u_sequencer.u_run.copy0_r;
-    2482: release `RP_FLOP_TOP.u_core.u_sequencer.u_run.copy1_r;
-    2483: release `RP_FLOP_TOP.u_core.u_sequencer.u_run.copy2_r;
-    2484: release `RP_FLOP_TOP.u_core.u_sequencer.u_scrub.copy0_r;
-    2485: release `RP_FLOP_TOP.u_core.u_sequencer.u_scrub.copy1_r;
-    2486: release `RP_FLOP_TOP.u_core.u_sequencer.u_scrub.copy2_r;
-    2487: release `RP_FLOP_TOP.u_core.u_sequencer.u_slot.copy0_r;
-    2488: release `RP_FLOP_TOP.u_core.u_sequencer.u_slot.copy1_r;
-    2489: release `RP_FLOP_TOP.u_core.u_sequencer.u_slot.copy2_r;
-    2490: release `RP_FLOP_TOP.u_core.u_sequencer.u_state.copy0_r;
-    2491: release `RP_FLOP_TOP.u_core.u_sequencer.u_state.copy1_r;
-    2492: release `RP_FLOP_TOP.u_core.u_sequencer.u_state.copy2_r;
-    2493: release `RP_FLOP_TOP.u_core.u_sequencer.u_tokens.copy0_r;
-    2494: release `RP_FLOP_TOP.u_core.u_sequencer.u_tokens.copy1_r;
-    2495: release `RP_FLOP_TOP.u_core.u_sequencer.u_tokens.copy2_r;
-    2496: release `RP_FLOP_TOP.u_core.u_stop_seen.copy0_r;
-    2497: release `RP_FLOP_TOP.u_core.u_stop_seen.copy1_r;
-    2498: release `RP_FLOP_TOP.u_core.u_stop_seen.copy2_r;
-    2499: release `RP_FLOP_TOP.u_core.u_swap_ctrl.rdata_r;
-    2500: release `RP_FLOP_TOP.u_core.u_swap_ctrl.refused_r;
-    2501: release `RP_FLOP_TOP.u_core.u_swap_ctrl.rhit_r;
-    2502: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_bank.copy0_r;
-    2503: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_bank.copy1_r;
-    2504: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_bank.copy2_r;
-    2505: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_base.copy0_r;
-    2506: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_base.copy1_r;
-    2507: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_base.copy2_r;
-    2508: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_checks.copy0_r;
-    2509: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_checks.copy1_r;
-    2510: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_checks.copy2_r;
-    2511: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_clean.copy0_r;
-    2512: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_clean.copy1_r;
-    2513: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_clean.copy2_r;
-    2514: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_count.copy0_r;
-    2515: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_count.copy1_r;
-    2516: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_count.copy2_r;
-    2517: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_fault.copy0_r;
-    2518: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_fault.copy1_r;
-    2519: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_fault.copy2_r;
-    2520: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_refused.copy0_r;
-    2521: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_refused.copy1_r;
-    2522: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_refused.copy2_r;
-    2523: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_swap.copy0_r;
-    2524: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_swap.copy1_r;
-    2525: release `RP_FLOP_TOP.u_core.u_swap_ctrl.u_swap.copy2_r;
+    2436: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].base_r;
+    2437: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.addr;
+    2438: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.arm;
+    2439: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.slot;
+    2440: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].maint_r.zero;
+    2441: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].period_r;
+    2442: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].start_r;
+    2443: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[0].stop_r;
+    2444: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].base_r;
+    2445: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.addr;
+    2446: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.arm;
+    2447: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.slot;
+    2448: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].maint_r.zero;
+    2449: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].period_r;
+    2450: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].start_r;
+    2451: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[1].stop_r;
+    2452: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].base_r;
+    2453: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.addr;
+    2454: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.arm;
+    2455: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.slot;
+    2456: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].maint_r.zero;
+    2457: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].period_r;
+    2458: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].start_r;
+    2459: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.g_sync[2].stop_r;
+    2460: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_alarm.copy0_r;
+    2461: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_alarm.copy1_r;
+    2462: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_alarm.copy2_r;
+    2463: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_eg_cap.copy0_r;
+    2464: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_eg_cap.copy1_r;
+    2465: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_eg_cap.copy2_r;
+    2466: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_elapsed.copy0_r;
+    2467: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_elapsed.copy1_r;
+    2468: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_elapsed.copy2_r;
+    2469: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_expect.copy0_r;
+    2470: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_expect.copy1_r;
+    2471: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_expect.copy2_r;
+    2472: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_period.copy0_r;
+    2473: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_period.copy1_r;
+    2474: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_period.copy2_r;
+    2475: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_phase.copy0_r;
+    2476: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_phase.copy1_r;
+    2477: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_phase.copy2_r;
+    2478: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_read.copy0_r;
+    2479: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_read.copy1_r;
+    2480: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_read.copy2_r;
+    2481: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_run.copy0_r;
+    2482: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_run.copy1_r;
+    2483: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_run.copy2_r;
+    2484: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_scrub.copy0_r;
+    2485: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_scrub.copy1_r;
+    2486: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_scrub.copy2_r;
+    2487: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy0_r;
+    2488: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy1_r;
+    2489: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy2_r;
+    2490: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy0_r;
+    2491: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy1_r;
+    2492: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy2_r;
+    2493: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_tokens.copy0_r;
+    2494: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_tokens.copy1_r;
+    2495: release `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_tokens.copy2_r;
+    2496: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.rdata_r;
+    2497: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.refused_r;
+    2498: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.rhit_r;
+    2499: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_bank.copy0_r;
+    2500: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_bank.copy1_r;
+    2501: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_bank.copy2_r;
+    2502: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_base.copy0_r;
+    2503: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_base.copy1_r;
+    2504: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_base.copy2_r;
+    2505: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_checks.copy0_r;
+    2506: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_checks.copy1_r;
+    2507: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_checks.copy2_r;
+    2508: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_clean.copy0_r;
+    2509: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_clean.copy1_r;
+    2510: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_clean.copy2_r;
+    2511: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_count.copy0_r;
+    2512: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_count.copy1_r;
+    2513: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_count.copy2_r;
+    2514: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_fault.copy0_r;
+    2515: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_fault.copy1_r;
+    2516: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_fault.copy2_r;
+    2517: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_refused.copy0_r;
+    2518: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_refused.copy1_r;
+    2519: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_refused.copy2_r;
+    2520: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_swap.copy0_r;
+    2521: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_swap.copy1_r;
+    2522: release `RP_FLOP_TOP.u_core.u_seq_swap.u_swap_ctrl.u_swap.copy2_r;
+    2523: release `RP_FLOP_TOP.u_core.u_stop_seen.copy0_r;
+    2524: release `RP_FLOP_TOP.u_core.u_stop_seen.copy1_r;
+    2525: release `RP_FLOP_TOP.u_core.u_stop_seen.copy2_r;
     2526: release `RP_FLOP_TOP.u_core.u_upset_mon.g_cnt[0].u_count.copy0_r;
     2527: release `RP_FLOP_TOP.u_core.u_upset_mon.g_cnt[0].u_count.copy1_r;
     2528: release `RP_FLOP_TOP.u_core.u_upset_mon.g_cnt[0].u_count.copy2_r;

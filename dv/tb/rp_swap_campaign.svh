@@ -68,15 +68,15 @@ endfunction
 
 // NEW FLOPS
 function automatic string new_flop_group(string name);
-  if (sb.has_prefix(name, "u_core.u_swap_ctrl.u_clean")) return "shadow-clean state";
-  if (sb.has_prefix(name, "u_core.u_swap_ctrl.u_bank")) return "bank bit";
-  if (sb.has_prefix(name, "u_core.u_swap_ctrl.u_base")) return "swap base";
-  if (sb.has_prefix(name, "u_core.u_swap_ctrl.u_")) return "swap control";
-  if (sb.has_prefix(name, "u_core.u_swap_ctrl.")) return "swap read path";
+  if (sb.has_prefix(name, "u_core.u_seq_swap.u_swap_ctrl.u_clean")) return "shadow-clean state";
+  if (sb.has_prefix(name, "u_core.u_seq_swap.u_swap_ctrl.u_bank")) return "bank bit";
+  if (sb.has_prefix(name, "u_core.u_seq_swap.u_swap_ctrl.u_base")) return "swap base";
+  if (sb.has_prefix(name, "u_core.u_seq_swap.u_swap_ctrl.u_")) return "swap control";
+  if (sb.has_prefix(name, "u_core.u_seq_swap.u_swap_ctrl.")) return "swap read path";
   if (sb.has_prefix(name, "u_core.u_cfg_store.g_bank") || sb.has_prefix(name, "u_scorer.g_bank")) return "banked copies";
   if (sb.has_prefix(name, "u_core.u_cfg_store.u_host_bank") || sb.has_prefix(name, "u_core.u_cfg_store.u_bank_wr"))
     return "host bank select";
-  if (sb.has_prefix(name, "u_core.u_sequencer.g_sync") && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "base_r")
+  if (sb.has_prefix(name, "u_core.u_seq_swap.u_sequencer.g_sync") && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "base_r")
     return "sequencer base";
   if (sb.has_prefix(name, "u_core.u_array.") && name.len() > 14 && name.substr(name.len() - 14, name.len() - 4) == "base_copy_r")
     return "tile base";

@@ -112,9 +112,9 @@ module tb_encoder;
     int copy = request.which;
     int bit_sel = request.bit_sel;
     case (request.index)
-      0: `RP_FORCE_COPY(`RP_BD_CORE.u_sequencer.u_phase, copy, bit_sel)
-      1: `RP_FORCE_COPY(`RP_BD_CORE.u_sequencer.u_period, copy, bit_sel)
-      2: `RP_FORCE_COPY(`RP_BD_CORE.u_sequencer.u_elapsed, copy, bit_sel)
+      0: `RP_FORCE_COPY(`RP_BD_CORE.u_seq_swap.u_sequencer.u_phase, copy, bit_sel)
+      1: `RP_FORCE_COPY(`RP_BD_CORE.u_seq_swap.u_sequencer.u_period, copy, bit_sel)
+      2: `RP_FORCE_COPY(`RP_BD_CORE.u_seq_swap.u_sequencer.u_elapsed, copy, bit_sel)
       FORCE_PENDING: `RP_FORCE_COPY(`RP_BD_MEM(0, 0).u_maint.u_pend, copy, bit_sel)
       default: $fatal(1, "FAIL: no bench write %0d", request.index);
     endcase
@@ -651,7 +651,7 @@ module tb_encoder;
       int total = 0;
 
       foreach (names[n]) begin
-        int index = flop_index($sformatf("u_core.u_sequencer.%s.copy0_r", names[n]));
+        int index = flop_index($sformatf("u_core.u_seq_swap.u_sequencer.%s.copy0_r", names[n]));
         sb.check(index >= 0, $sformatf("sequencer register %s is not in the flop list", names[n]));
         width[n] = index >= 0 ? flop_width[index] : 0;
         total += 3 * width[n];

@@ -50,8 +50,6 @@ module rp_core
 
   // SWAP
   logic                                          active_bank;
-  mem_addr_t                                     swap_base;
-  logic                                          bank_fits;
   logic                                          swap_busy;
   logic                                          swap_refused;
   reg_data_t                                     swap_rdata;
@@ -60,10 +58,6 @@ module rp_core
   logic                                          swap_fault_clr;
   logic       [            1:0]                  mem_bank_wr;
   logic                                          mem_busy;
-  logic                                          period_start;
-  logic                                          seq_start;
-  logic                                          tiles_stop;
-  logic                                          scrub_advance;
   logic                                          swap_tmr_mismatch;
 
   // FRONT END TO SEQUENCER
@@ -312,39 +306,6 @@ module rp_core
       .o_tmr_mismatch(cfg_tmr_mismatch)
   );
 
-  // SWAP CONTROL
-  rp_swap_ctrl u_swap_ctrl (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_soft_reset   (soft_reset),
-      .i_cfg          (cfg),
-      .i_bank_cfg     (bank_cfg),
-      .i_state        (state),
-      .i_period_start (period_start),
-      .i_start        (seq_start),
-      .i_tiles_stop   (tiles_stop),
-      .i_scrub_advance(scrub_advance),
-      .i_scrub_ue     (array_scrub_ue),
-      .i_scrub_ue_addr(array_scrub_ue_addr),
-      .i_scrub_ue_mem (array_scrub_ue_mem),
-      .i_scrub_ue_tile(array_scrub_ue_tile),
-      .i_wr           (reg_wr),
-      .i_addr         (reg_addr),
-      .i_wdata        (reg_wdata),
-      .i_swap_req     (swap_req),
-      .i_fault_clr    (swap_fault_clr),
-      .i_bank_wr      (cfg_bank_wr | mem_bank_wr | i_var_bank_wr),
-      .i_mem_busy     (mem_busy),
-      .o_bank         (active_bank),
-      .o_base         (swap_base),
-      .o_bank_fits    (bank_fits),
-      .o_busy         (swap_busy),
-      .o_refused      (swap_refused),
-      .o_rdata        (swap_rdata),
-      .o_rhit         (swap_rhit),
-      .o_tmr_mismatch (swap_tmr_mismatch)
-  );
-
   // LOCKSTEP MASK
   // The soft-reset stop reaches the tiles in the middle of a period, which the tiles report as
   // a lockstep error three cycles later. That one report is masked.
@@ -518,47 +479,56 @@ module rp_core
       .o_tmr_mismatch  (selftest_tmr_mismatch)
   );
 
-  // SEQUENCER
+  // SEQUENCER AND SWAP CONTROL
   // Memory zeroing is done when the sequencer leaves INIT.
   assign init_done = (state != SEQ_INIT);
 
-
-  rp_sequencer #(
+  rp_seq_swap #(
       .II_MIN(II_MIN)
-  ) u_sequencer (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_soft_reset   (soft_reset),
-      .i_cfg          (cfg),
-      .i_bank_cfg     (bank_cfg),
-      .i_bank         (active_bank),
-      .i_base         (swap_base),
-      .i_bank_fits    (bank_fits),
-      .i_strobe       (strobe),
-      .i_accept       (accept),
-      .i_tag          (accept_tag),
-      .i_tag_gap      (tag_gap),
-      .i_selftest     (golden_slot),
-      .i_inframe      (inframe),
-      .i_alarm        (array_alarm),
-      .i_mem_req      (mem_req),
-      .i_maint_armed  (maint_armed),
-      .o_state        (state),
-      .o_expect       (expect_strobe),
-      .o_period_start (period_start),
-      .o_start        (seq_start),
-      .o_tiles_stop   (tiles_stop),
-      .o_scrub_advance(scrub_advance),
-      .o_sync_start   (sync_start),
-      .o_sync_stop    (sync_stop),
-      .o_sync_period  (sync_period),
-      .o_sync_maint   (sync_maint),
-      .o_sync_base    (sync_base),
-      .o_eg_cap       (eg_cap),
-      .o_tok_rd       (tok_rd),
-      .o_token        (token),
-      .o_mem_allow    (mem_allow),
-      .o_tmr_mismatch (seq_tmr_mismatch)
+  ) u_seq_swap (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_soft_reset       (soft_reset),
+      .i_cfg              (cfg),
+      .i_bank_cfg         (bank_cfg),
+      .i_strobe           (strobe),
+      .i_accept           (accept),
+      .i_tag              (accept_tag),
+      .i_tag_gap          (tag_gap),
+      .i_selftest         (golden_slot),
+      .i_inframe          (inframe),
+      .i_alarm            (array_alarm),
+      .i_mem_req          (mem_req),
+      .i_maint_armed      (maint_armed),
+      .i_scrub_ue         (array_scrub_ue),
+      .i_scrub_ue_addr    (array_scrub_ue_addr),
+      .i_scrub_ue_mem     (array_scrub_ue_mem),
+      .i_scrub_ue_tile    (array_scrub_ue_tile),
+      .i_wr               (reg_wr),
+      .i_addr             (reg_addr),
+      .i_wdata            (reg_wdata),
+      .i_swap_req         (swap_req),
+      .i_fault_clr        (swap_fault_clr),
+      .i_bank_wr          (cfg_bank_wr | mem_bank_wr | i_var_bank_wr),
+      .i_mem_busy         (mem_busy),
+      .o_state            (state),
+      .o_expect           (expect_strobe),
+      .o_sync_start       (sync_start),
+      .o_sync_stop        (sync_stop),
+      .o_sync_period      (sync_period),
+      .o_sync_maint       (sync_maint),
+      .o_sync_base        (sync_base),
+      .o_eg_cap           (eg_cap),
+      .o_tok_rd           (tok_rd),
+      .o_token            (token),
+      .o_mem_allow        (mem_allow),
+      .o_bank             (active_bank),
+      .o_swap_busy        (swap_busy),
+      .o_bank_refused     (swap_refused),
+      .o_rdata            (swap_rdata),
+      .o_rhit             (swap_rhit),
+      .o_seq_tmr_mismatch (seq_tmr_mismatch),
+      .o_swap_tmr_mismatch(swap_tmr_mismatch)
   );
 
   // ARRAY
