@@ -73,7 +73,7 @@ synth-tile:
 # LAYOUT (outside CI, hours)
 # The encoder is laid out unit by unit, one flow run at a time on every core of the machine.
 # The last two units belong to the trigger variant.
-PNR_UNITS ?= rp_tile rp_fe_port rp_edge_reg rp_selftest rp_sequencer rp_upset_mon rp_regfile \
+PNR_UNITS ?= rp_tile rp_fe_port rp_edge_reg rp_selftest rp_seq_swap rp_upset_mon rp_regfile \
              rp_i2c_target rp_cfg_store rp_egress rp_uplink_fmt rp_rst_sync rp_scorer rp_raw_pipe
 PNR_JOBS  ?= 1
 PNR_CORES ?= $(shell nproc)
