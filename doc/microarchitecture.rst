@@ -24,8 +24,9 @@ Hierarchy
        rp_fe_port        (rp_cfg_table: gain table)
        rp_edge_reg x2    (E and S links at the array corners)
        rp_selftest       (rp_cfg_table: golden table, signature)
-       rp_sequencer
-       rp_swap_ctrl      (active bank, swap, clean states)
+       rp_seq_swap
+         rp_sequencer
+         rp_swap_ctrl    (active bank, swap, clean states)
        rp_cfg_store      (rp_tmr_reg per register, two copies of the banked ones)
        rp_upset_mon
        rp_array          (read-back register, rp_secded_dec x2)
@@ -351,7 +352,7 @@ step 0; a stop sync clears it at the same boundary, so the last period completes
 Hitless reload
 --------------
 
-The swap is held in ``rp_swap_ctrl``, beside the sequencer, which had no room left for it. Its
+The swap is held in ``rp_swap_ctrl``, which sits with the sequencer in ``rp_seq_swap``. Its
 state is triplicated in ``rp_tmr_reg`` instances: the active bank (``u_bank``), the swap
 (``u_swap``: pending, in progress, the period of the swap counted from the boundary as 1, and
 the cancelled and taken bits), the base of the current period (``u_base``), the refusal
@@ -704,10 +705,15 @@ both corners, DRC count, unrouted nets) and the port-to-port paths of every unit
 ``rp_array``, ``rp_core`` and the tops is not laid out, and ``make synth`` times it at full
 size.
 
-That glue includes the swap control (``rp_swap_ctrl``). Its base output answers the
-sequencer's period start in the same cycle, a path from port to port in one cycle, so it can
-only be laid out together with the sequencer. It therefore sits beside the sequencer in
-``rp_core`` and is not a layout unit.
+The sequencer and the swap control are laid out together as one unit, ``rp_seq_swap``. The
+swap control's base answers the sequencer's period start in the same cycle, and the sequencer
+registers that base into its sync copies, so the sync and the base form one path from the
+sequencer's state through the swap control and back. As two units that path would cross a
+unit boundary twice in one cycle, which no pair of budgets holds, and
+``make ports-unit UNIT=rp_sequencer`` lists seven paths from ``i_strobe``, ``i_soft_reset``,
+``i_mem_req`` and ``i_maint_armed`` to the sequencer's outputs towards the swap control, up to
+1.711 ns of cells. Inside ``rp_seq_swap`` these are register-to-register paths, and the unit
+has no port-to-port path (``make ports-unit UNIT=rp_seq_swap``).
 
 .. list-table::
    :header-rows: 1
@@ -777,7 +783,7 @@ is 6.68 mm.
      - 2.48 ns
      - 5.2 ns
    * - broadcast
-     - syncs and memory commands to every tile (``o_sync_*`` of the sequencer, ``o_mem_cmd``
+     - syncs and memory commands to every tile (``o_sync_*`` of ``rp_seq_swap``, ``o_mem_cmd``
        of the register file, ``i_sync_*`` and ``i_mem_cmd`` of the tile), soft reset to every
        unit (``o_soft_reset`` of the register file, ``i_soft_reset`` of every other unit)
      - 6.68 mm
@@ -941,10 +947,14 @@ the register that cuts it.
      - ``i_bus_wr``, ``i_bus_rd``, ``i_bus_addr``, ``i_bus_wdata``, ``i_init_done``, ``i_state``
      - ``o_reg_wr``, ``o_reg_rd``, ``o_reg_addr``, ``o_reg_wdata``, ``o_ready`` and the four status clears
      - request register of the register file (register bus)
-   * - ``rp_cfg_store``, ``rp_upset_mon``, ``rp_selftest``
+   * - ``rp_cfg_store``, ``rp_upset_mon``, ``rp_selftest``, ``rp_seq_swap``
      - ``i_addr``
      - ``o_rdata``, ``o_rhit``
      - read register of the owner (register bus)
+   * - ``rp_seq_swap``
+     - ``i_wr``, ``i_addr``, ``i_wdata``
+     - ``o_bank_refused``
+     - refusal register of the swap control (register bus)
    * - ``rp_scorer``, ``rp_raw_pipe``
      - ``i_reg_addr``
      - ``o_reg_rdata``, ``o_reg_rhit``
@@ -953,7 +963,7 @@ the register that cuts it.
      - ``i_token``, ``i_tok_rd``, ``i_soft_reset``
      - ``o_frame``, ``o_frame_valid``
      - frame register of the egress (egress frame)
-   * - ``rp_sequencer``
+   * - ``rp_seq_swap``
      - ``i_soft_reset``
      - ``o_expect``
      - expected-frame register of the sequencer (expected frame)
@@ -990,14 +1000,14 @@ Register bus
    strobes it decodes from them (status clears, command pulses, the read of the owners'
    answers) and the table strobes are registered again (``u_strobe``, ``u_ctl``). Every owner
    registers ``o_rdata`` and ``o_rhit`` in the cycle after ``o_reg_rd`` (``rp_cfg_store``,
-   ``rp_upset_mon``, ``rp_selftest``, ``rp_scorer``, ``rp_raw_pipe``), and the register file
-   answers for its own registers through a read register of the same timing. In the cycle
-   after that it takes the byte of the owner that hit into ``rdata_r``. A read answers
-   ``BUS_RD_LAT`` = 3 cycles after ``o_bus_rd`` of the I2C target, which the target absorbs
-   in the SCL phase before the byte's first bit. The variant's strobes (``o_var_wr``,
+   ``rp_upset_mon``, ``rp_selftest``, ``rp_swap_ctrl``, ``rp_scorer``, ``rp_raw_pipe``), and
+   the register file answers for its own registers through a read register of the same timing.
+   In the cycle after that it takes the byte of the owner that hit into ``rdata_r``. A read
+   answers ``BUS_RD_LAT`` = 3 cycles after ``o_bus_rd`` of the I2C target, which the target
+   absorbs in the SCL phase before the byte's first bit. The variant's strobes (``o_var_wr``,
    ``o_var_rd``) are a decode of the registered address in ``rp_core``, an 8-bit compare and
-   an AND. The self-test registers its refusal and result pulses as well, so no input
-   reaches them through logic.
+   an AND. The self-test registers its refusal and result pulses as well, so no input reaches
+   them through logic.
 
 Egress frame
    The egress registers ``o_frame_valid`` and ``o_frame``. Without that register, the
@@ -1727,6 +1737,39 @@ and ABC on the typical library, the block with the shared link register is 0.182
 0.303 mm2 for the delay version with the latch gain table. The checker and the array
 simulator refuse a ``link`` line with a nonzero delay.
 
+``rp_seq_swap``
+^^^^^^^^^^^^^^^
+
+``rp_seq_swap`` holds ``rp_sequencer`` (``u_sequencer``) and ``rp_swap_ctrl``
+(``u_swap_ctrl``) and no logic of its own. Its ports are those of the two modules less the
+ones between them, which are the sequencer's ``i_bank``, ``i_base``, ``i_bank_fits``,
+``o_period_start``, ``o_start``, ``o_tiles_stop`` and ``o_scrub_advance`` and the swap
+control's ports that match them. Both modules take ``i_soft_reset``, ``i_cfg`` and
+``i_bank_cfg`` from the same ports. Every other port keeps its name. The table gives the
+outputs that are renamed or that also feed the other module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Module port
+   * - ``o_state``
+     - out
+     - ``o_state`` of the sequencer, also ``i_state`` of the swap control
+   * - ``o_bank``
+     - out
+     - ``o_bank`` of the swap control, also ``i_bank`` of the sequencer
+   * - ``o_swap_busy``
+     - out
+     - ``o_busy`` of the swap control
+   * - ``o_bank_refused``
+     - out
+     - ``o_refused`` of the swap control
+   * - ``o_seq_tmr_mismatch``, ``o_swap_tmr_mismatch``
+     - out
+     - ``o_tmr_mismatch`` of the sequencer and of the swap control
+
 ``rp_sequencer``
 ^^^^^^^^^^^^^^^^
 
@@ -1842,12 +1885,12 @@ three consequences:
   the token leaves invalid. When it is first seen low in the read cycle, the token has
   already been loaded and leaves without the flag.
 
-No input port reaches an output port through logic. ``o_expect`` leaves ``u_expect``,
-which is loaded a cycle ahead from the next state and phase, and ``o_state`` and
-``o_mem_allow`` are the voted state and a compare of it. The front end presents its
-classification a cycle after the strobe is classified, so the token of a period is written
-at phase 1 (``token_write``), and ``u_alarm`` carries an alarm of phase 0 into it. The start
-and the drain are taken from ``i_strobe`` in the classification cycle, so the tiles keep
+Apart from the outputs to ``rp_swap_ctrl``, no input port reaches an output port through logic.
+``o_expect`` leaves ``u_expect``, which is loaded a cycle ahead from the next state and phase,
+and ``o_state`` and ``o_mem_allow`` are the voted state and a compare of it. The front end
+presents its classification a cycle after the strobe is classified, so the token of a period is
+written at phase 1 (``token_write``), and ``u_alarm`` carries an alarm of phase 0 into it. The
+start and the drain are taken from ``i_strobe`` in the classification cycle, so the tiles keep
 their timing. The layout notes give the reasons (expected frame).
 
 The sync and maintenance copies (``g_sync[k]``) are each written by a kept process of their
