@@ -98,6 +98,7 @@ module rp_sequencer
   logic                       expect_mismatch;
   logic                       alarm_prev;
   logic                       alarm_mismatch;
+  logic                       timing_mismatch;
 
   rp_tmr_reg #(
       .WIDTH      (STATE_W),
@@ -251,7 +252,7 @@ module rp_sequencer
   assign o_tmr_mismatch = state_mismatch | phase_mismatch | period_mismatch |
                           elapsed_mismatch | run_mismatch | tokens_mismatch |
                           scrub_mismatch | slot_mismatch | read_mismatch | eg_cap_mismatch |
-                          expect_mismatch | alarm_mismatch;
+                          expect_mismatch | alarm_mismatch | timing_mismatch;
 
   // CONFIGURATION CHECKS
   logic cfg_ok;
@@ -268,14 +269,30 @@ module rp_sequencer
 
   // EGRESS AND READ PHASES
   // One set per bank, because each frame leaves with the timing of its own bank. Offsets are
-  // reduced by one compare and subtract because a sum never reaches 2 * II.
+  // reduced by one compare and subtract because a sum never reaches 2 * II. The set is
+  // registered, which keeps the sums off the paths from the settings inputs to the capture and
+  // read registers. The settings of the active bank change only in CONFIG and those of the
+  // shadow bank are used only after a swap, so the cycle of delay is never seen.
+  typedef struct packed {
+    logic       cap0_wrap;
+    logic       cap1_wrap;
+    ii_t        cap0_phase;
+    ii_t        cap1_phase;
+    ii_t        read_phase;
+    token_idx_t cap0_back;
+    token_idx_t cap1_back;
+    token_idx_t read_back;
+  } egress_timing_t;
+
   phase_sum_t ii_wide;
   phase_sum_t [1:0] cap0_sum;
   phase_sum_t [1:0] cap1_sum;
   phase_sum_t [1:0] read_sum;
+  egress_timing_t [1:0] timing_nxt;
+  egress_timing_t [1:0] timing;
+  logic [1:0] read_wrap_nxt;
   logic [1:0] cap0_wrap;
   logic [1:0] cap1_wrap;
-  logic [1:0] read_wrap;
   ii_t [1:0] cap0_phase;
   ii_t [1:0] cap1_phase;
   ii_t [1:0] read_phase;
@@ -286,19 +303,49 @@ module rp_sequencer
   assign ii_wide = phase_sum_t'(i_cfg.ii);
 
   for (genvar b = 0; b < 2; b++) begin : g_timing
-    assign cap0_sum[b]   = phase_sum_t'(i_bank_cfg[b].egress_step) + phase_sum_t'(STEP0_PHASE);
-    assign cap1_sum[b]   = cap0_sum[b] + 1'b1;
-    assign read_sum[b]   = phase_sum_t'(i_bank_cfg[b].egress_step) + phase_sum_t'(READ_OFFSET);
-    assign cap0_wrap[b]  = (cap0_sum[b] >= ii_wide);
-    assign cap1_wrap[b]  = (cap1_sum[b] >= ii_wide);
-    assign read_wrap[b]  = (read_sum[b] >= ii_wide);
-    assign cap0_phase[b] = ii_t'(cap0_wrap[b] ? cap0_sum[b] - ii_wide : cap0_sum[b]);
-    assign cap1_phase[b] = ii_t'(cap1_wrap[b] ? cap1_sum[b] - ii_wide : cap1_sum[b]);
-    assign read_phase[b] = ii_t'(read_wrap[b] ? read_sum[b] - ii_wide : read_sum[b]);
-    assign cap0_back[b]  = token_idx_t'(i_bank_cfg[b].egress_periods) + token_idx_t'(cap0_wrap[b]);
-    assign cap1_back[b]  = token_idx_t'(i_bank_cfg[b].egress_periods) + token_idx_t'(cap1_wrap[b]);
-    assign read_back[b]  = token_idx_t'(i_bank_cfg[b].egress_periods) + token_idx_t'(read_wrap[b]);
+    assign cap0_sum[b] = phase_sum_t'(i_bank_cfg[b].egress_step) + phase_sum_t'(STEP0_PHASE);
+    assign cap1_sum[b] = cap0_sum[b] + 1'b1;
+    assign read_sum[b] = phase_sum_t'(i_bank_cfg[b].egress_step) + phase_sum_t'(READ_OFFSET);
+
+    assign timing_nxt[b].cap0_wrap = (cap0_sum[b] >= ii_wide);
+    assign timing_nxt[b].cap1_wrap = (cap1_sum[b] >= ii_wide);
+    assign read_wrap_nxt[b] = (read_sum[b] >= ii_wide);
+    assign timing_nxt[b].cap0_phase =
+        ii_t'(timing_nxt[b].cap0_wrap ? cap0_sum[b] - ii_wide : cap0_sum[b]);
+    assign timing_nxt[b].cap1_phase =
+        ii_t'(timing_nxt[b].cap1_wrap ? cap1_sum[b] - ii_wide : cap1_sum[b]);
+    assign timing_nxt[b].read_phase =
+        ii_t'(read_wrap_nxt[b] ? read_sum[b] - ii_wide : read_sum[b]);
+    assign timing_nxt[b].cap0_back = token_idx_t'(i_bank_cfg[b].egress_periods) +
+        token_idx_t'(timing_nxt[b].cap0_wrap);
+    assign timing_nxt[b].cap1_back = token_idx_t'(i_bank_cfg[b].egress_periods) +
+        token_idx_t'(timing_nxt[b].cap1_wrap);
+    assign timing_nxt[b].read_back = token_idx_t'(i_bank_cfg[b].egress_periods) +
+        token_idx_t'(read_wrap_nxt[b]);
+
+    assign cap0_wrap[b]  = timing[b].cap0_wrap;
+    assign cap1_wrap[b]  = timing[b].cap1_wrap;
+    assign cap0_phase[b] = timing[b].cap0_phase;
+    assign cap1_phase[b] = timing[b].cap1_phase;
+    assign read_phase[b] = timing[b].read_phase;
+    assign cap0_back[b]  = timing[b].cap0_back;
+    assign cap1_back[b]  = timing[b].cap1_back;
+    assign read_back[b]  = timing[b].read_back;
   end
+
+  // verilator lint_off PINCONNECTEMPTY
+  rp_tmr_reg #(
+      .WIDTH(2 * $bits(egress_timing_t))
+  ) u_timing (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (timing_nxt),
+      .o_q       (timing),
+      .o_copy    (),
+      .o_mismatch(timing_mismatch)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // PERIOD TIMING
   logic counting;
