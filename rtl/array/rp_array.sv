@@ -334,11 +334,16 @@ module rp_array
   // Each copy of the armed and wait flags is ORed over the tiles and registered on its own, so
   // the sequencer votes three independent copies. A command at the array input takes the port
   // of a slot at its sync, as in a stopped array. A command waiting in a running tile takes the
-  // slot's own cycle, and the tile says so one cycle ahead.
+  // slot's own cycle. The tile flags the wait from its own register and the array registers it
+  // again, so the flag covers the waiting command from its second cycle in the tile on. The
+  // first cycle is covered by the command of the cycle before, registered here with the running
+  // state of the tiles, because a command that meets a stopped slot defers it instead.
   tmr_bit_t armed_any;
   tmr_bit_t armed_r;
   tmr_bit_t wait_any;
   tmr_bit_t wait_r;
+  tmr_bit_t cmd_req_r;
+  tmr_bit_t running_r;
 
   always_comb begin
     armed_any = '0;
@@ -351,16 +356,20 @@ module rp_array
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      armed_r <= '0;
-      wait_r  <= '0;
+      armed_r   <= '0;
+      wait_r    <= '0;
+      cmd_req_r <= '0;
+      running_r <= '0;
     end else begin
-      armed_r <= armed_any;
-      wait_r  <= wait_any;
+      armed_r   <= armed_any;
+      wait_r    <= wait_any;
+      cmd_req_r <= {i_mem_cmd[2].req, i_mem_cmd[1].req, i_mem_cmd[0].req};
+      running_r <= {3{|tile_running}};
     end
   end
 
   for (genvar k = 0; k < 3; k++) begin : g_mem_req
-    assign o_mem_req[k] = i_mem_cmd[k].req | wait_r[k];
+    assign o_mem_req[k] = i_mem_cmd[k].req | (cmd_req_r[k] & running_r[k]) | wait_r[k];
   end
 
   assign o_mem_done      = resp_q.done;

@@ -31,7 +31,7 @@ module rp_tile_mem
     output logic o_scrub_ue_mem,
     output logic o_stuck,
     output tmr_bit_t o_maint_armed,
-    output tmr_bit_t o_mem_wait,  // a command waits for the running slot next cycle
+    output tmr_bit_t o_mem_wait,  // a command waits in the copy register of a running tile
     output logic o_tmr_mismatch
 );
 
@@ -510,13 +510,27 @@ module rp_tile_mem
   );
 
   // WAIT FOR THE RUNNING SLOT
-  // Each copy says whether its copy register holds a command for this tile in the next cycle
-  // while the tile runs. The array registers them for the sequencer, which then holds the
-  // scrub pointer over the slot the command takes.
+  // Each copy says whether its copy register holds a command for this tile while the tile
+  // runs. The flag leaves a register, because the command and sync inputs that form it arrive
+  // too late in the cycle to cross the array. The array registers it again for the sequencer,
+  // which then holds the scrub pointer over the slot the command takes.
+  tmr_bit_t wait_nxt;
+  tmr_bit_t wait_r;
+
   for (genvar k = 0; k < 3; k++) begin : g_wait
-    assign o_mem_wait[k] = cmd_copy_nxt[k].req && (cmd_copy_nxt[k].tile == TILE_ID_W'(TILE_ID))
+    assign wait_nxt[k] = cmd_copy_nxt[k].req && (cmd_copy_nxt[k].tile == TILE_ID_W'(TILE_ID))
         && i_running_next;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      wait_r <= wait_nxt;
+    end
+  end
+
+  assign o_mem_wait = wait_r;
 
   // OUTPUTS
   assign o_tmr_mismatch = cmd_mismatch || stage_mismatch || word_mismatch || ctrl_mismatch

@@ -518,24 +518,20 @@ module tb_tile_mem;
   end
 
   // A command waiting in a running tile takes the next slot, which then holds the pointer as
-  // well. The tile announces the wait one cycle ahead, on every copy.
+  // well. The tile flags the wait from a register in the slot's cycle, on every copy.
   bit run_cmd_wait;
-  bit wait_q;
 
   always @(posedge clk) begin
     if (rst_n && drv_maint.slot && !drv_maint.zero) begin
-      if (wait_q !== run_cmd_wait)
-        fail($sformatf("waiting command %0b at a slot, expected %0b", wait_q, run_cmd_wait));
+      if (vote(mem_wait) !== run_cmd_wait)
+        fail($sformatf("waiting command %0b at a slot, expected %0b", vote(mem_wait),
+                       run_cmd_wait));
       if (!vote(maint_armed) && !vote({mem_cmd[2].req, mem_cmd[1].req, mem_cmd[0].req})
           && !run_cmd_wait)
         drv_ptr = (drv_ptr + 1) % (2 * MEM_DEPTH);
       run_cmd_wait = 0;
     end
-    wait_q = vote(mem_wait);
-    if (!rst_n) begin
-      run_cmd_wait = 0;
-      wait_q       = 0;
-    end
+    if (!rst_n) run_cmd_wait = 0;
   end
 
   // STIMULUS HELPERS
