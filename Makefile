@@ -89,15 +89,15 @@ pnr-unit:
 	{ echo "hash $$(python3 syn/unit_sources.py $(UNIT))"; echo "commit $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo -modified)"; } \
 	  >$(BUILD)/pnr/$(UNIT).source
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
-	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) >$(BUILD)/pnr/$(UNIT).log 2>&1
+	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) >$(BUILD)/pnr/$(UNIT).log 2>&1
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
-	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) run \
+	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/orfs/unit_report.tcl RUN_LOG_NAME_STEM=unit_report >/dev/null 2>&1
 
 # Worst setup slack to a flip-flop of a laid-out unit, for the units whose latch paths report 0
 pnr-flops:
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
-	  NUM_CORES=1 WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT) run RUN_SCRIPT=$(CURDIR)/syn/pnr_flop_slack.tcl \
+	  NUM_CORES=1 WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) run RUN_SCRIPT=$(CURDIR)/syn/pnr_flop_slack.tcl \
 	  RUN_LOG_NAME_STEM=flop_slack >$(BUILD)/pnr/$(UNIT).flops 2>&1 || { cat $(BUILD)/pnr/$(UNIT).flops; exit 1; }
 	@grep '^flop setup' $(BUILD)/pnr/$(UNIT).flops | awk '{ print; n++; if ($$4 < 0) bad = 1 } \
 	  END { if (n != 2 || bad) { print "pnr-flops: expected two corners with positive slack"; exit 1 } }'
@@ -117,9 +117,9 @@ ports-unit:
 	@mkdir -p $(BUILD)/ports
 	rm -f $(BUILD)/ports/$(UNIT)/logs/ihp-sg13g2/$(UNIT)/base/unit_ports.log
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
-	  NUM_CORES=1 WORK_HOME=$(CURDIR)/$(BUILD)/ports/$(UNIT) synth >$(BUILD)/ports/$(UNIT).log 2>&1
+	  NUM_CORES=1 WORK_HOME=$(abspath $(BUILD))/ports/$(UNIT) synth >$(BUILD)/ports/$(UNIT).log 2>&1
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/unit.mk UNIT=$(UNIT) \
-	  NUM_CORES=1 WORK_HOME=$(CURDIR)/$(BUILD)/ports/$(UNIT) run \
+	  NUM_CORES=1 WORK_HOME=$(abspath $(BUILD))/ports/$(UNIT) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/orfs/unit_ports.tcl RUN_LOG_NAME_STEM=unit_ports >/dev/null 2>&1
 
 # GATE LEVEL (outside CI, after make synth or make synth-trigger)
