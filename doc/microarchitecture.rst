@@ -387,8 +387,15 @@ bank's pairs.
 A host command to the shadow bank in ``RUN`` waits in the command copy registers of the
 addressed tile (``rp_tile_mem``), which rewrite all three copies with the voted command in
 every cycle. It takes the port in the access cycle of the next maintenance slot, in which no
-execution read is made. The tile raises ``o_mem_wait`` a cycle ahead, and ``rp_array`` ORs the
-tiles' flags into ``o_mem_req``, which tells the sequencer to hold the scrub pointer. From
+execution read is made. The sequencer must hold the scrub pointer over that slot, and it
+learns of the command from ``o_mem_req`` of ``rp_array``. The flag that a tile holds a waiting
+command (``o_mem_wait``) leaves a register of the tile, because the command and sync inputs
+that form it arrive in the broadcast class, too late to cross the array in the same cycle.
+``rp_array`` ORs the tiles' flags into a register of its own, so the sequencer sees a wait from
+the command's second cycle in the tile on. The first cycle is covered by the command request
+at the array input of the cycle before, registered in ``rp_array`` and taken only while the
+tiles run, because a command that reaches a stopped tile in a slot's cycle defers that slot
+instead of taking it. From
 ``MEM_CMD`` to done takes at most ``II + 6`` cycles. Each tile reports the word and memory of a
 scrub double error from its check register, and ``rp_array`` registers the lowest tile that
 reports in the cycle.
@@ -1396,6 +1403,11 @@ triplicated register.
      - out
      - ``tmr_bit_t``
      - the three copies of the armed flag of the pending correction
+   * - ``o_mem_wait``
+     - out
+     - ``tmr_bit_t``
+     - registered, one per copy: the copy register holds a command for this tile while the
+       tile runs
    * - ``o_scrub_ce``, ``o_scrub_ue``, ``o_stuck``, ``o_tmr_mismatch``
      - out
      - ``logic``
