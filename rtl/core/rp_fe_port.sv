@@ -331,9 +331,6 @@ module rp_fe_port
     end
   end
 
-  assign o_tmr_mismatch = strobe_mismatch | prev_tag_mismatch | inframe_mismatch | golden_mismatch |
-      frame_event_mismatch;
-
   // LINK OUTPUTS
   // Every link presents the same word in the same step, so the W and N links share one
   // activation register. The E and S links are registered at the array corners instead, so they
@@ -341,12 +338,27 @@ module rp_fe_port
   // reset to the far valid itself.
   logic                     edge_valid_r;
   act_t      [FE_CELLS-1:0] edge_act_r;
-  link_cfg_t [IN_LINKS-1:0] link_cfg;
+  link_cfg_t [IN_LINKS-1:0] link_cfg_r;
+  logic                     link_cfg_mismatch;
 
-  // The pair selects take the bank in the cycle of each word, without a latch. With the strobe
-  // at the pins in cycle 0, the E and S selects act in cycles 3 to 6 and the W and N selects in
-  // cycles 4 to 7, and the bank of the frame holds from cycle 2 until cycle 2 of the next period.
-  assign link_cfg = i_link_cfg[i_bank];
+  // The active bank's pairs are registered every cycle, so no input reaches a link in its own
+  // cycle. Counting the strobe at the pins as cycle 0, i_bank changes in cycle 2 and the register
+  // in cycle 3, before the E and S selects act (cycles 3 to 6) and the W and N selects (4 to 7).
+  // A register of the bank alone would put its fanout to all 48 select bits on the path to
+  // o_edge_data, which then misses the array budget.
+  // verilator lint_off PINCONNECTEMPTY
+  rp_tmr_reg #(
+      .WIDTH($bits(link_cfg_r))
+  ) u_link_cfg (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (i_link_cfg[i_bank]),
+      .o_q       (link_cfg_r),
+      .o_copy    (),
+      .o_mismatch(link_cfg_mismatch)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -363,7 +375,7 @@ module rp_fe_port
   for (genvar l = 0; l < NEAR_LINKS; l++) begin : g_link
     act_t [1:0] pair_act;
 
-    assign pair_act        = edge_act_r[2*link_cfg[l].pair+:2];
+    assign pair_act        = edge_act_r[2*link_cfg_r[l].pair+:2];
     assign o_edge_valid[l] = edge_valid_r;
     assign o_edge_data[l]  = {pair_act[1], pair_act[0]};
   end
@@ -371,10 +383,13 @@ module rp_fe_port
   for (genvar f = 0; f < FAR_LINKS; f++) begin : g_far
     act_t [1:0] pair_act;
 
-    assign pair_act       = act[2*link_cfg[NEAR_LINKS+f].pair+:2];
+    assign pair_act       = act[2*link_cfg_r[NEAR_LINKS+f].pair+:2];
     assign o_far_valid[f] = gain_valid_r;
     assign o_far_data[f]  = {pair_act[1], pair_act[0]};
   end
+
+  assign o_tmr_mismatch = strobe_mismatch | prev_tag_mismatch | inframe_mismatch | golden_mismatch |
+      frame_event_mismatch | link_cfg_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -452,11 +467,21 @@ module rp_fe_port
       o_far_valid[0] && !i_soft_reset
   ));
 
-  // The bank of a frame must hold while its words are on the links
+  // The pairs may change with word 0 on the E and S links, never after it
+  a_pairs_steady_on_links :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_far_valid[0] && (gain_idx_r != '0)) || edge_valid_r |-> $stable(
+      link_cfg_r
+  ));
+
+  // i_bank must hold from the cycle before word 0 on the E and S links to the cycle before the
+  // last word on the W and N links
   a_bank_steady_on_links :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_far_valid[0] || edge_valid_r |-> $stable(
+      (o_far_valid[0] && (gain_idx_r != '0)) || edge_valid_r |-> $past(
       i_bank
+  ) == $past(
+      i_bank, 2
   ));
 
   for (genvar l = 0; l < NEAR_LINKS; l++) begin : g_sva_link
