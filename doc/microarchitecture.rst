@@ -56,7 +56,8 @@ Frame pipeline
        event register
      - phase 0 of the period; start or drain decided from the sampled strobe
    * - 2
-     - event register out; word stage and raw tap; gain word decoded (SECDED)
+     - event register out; word stage and raw tap; gain word decoded (SECDED); pairs of the
+       period's bank into the pair register
      - token written (phase 1); start and period sync copies leave the sequencer; SRAM read
        of step 0
    * - 3
@@ -379,10 +380,13 @@ bank (one more for a wrapped capture) periods back, and bank ``b``'s phase appli
 that token's bank is ``b``, so no search of the table is needed. The egress takes the frame's
 bank from its token into its frame register, and ``rp_uplink_fmt`` puts it in header bit 4.
 The self-test registers the bank with the latents (``check_bank_r``) and compares with the
-signature of that bank. The front end selects the link pairs with ``i_bank`` in the cycle of
-each word, cycles 3 to 7 counted from the strobe at the pins. ``i_bank`` changes in cycle 2
-of a period, so a frame whose period takes the swap sends all four words with the new
-bank's pairs.
+signature of that bank. The front end loads the ``LINK_CFG`` pairs of ``i_bank`` into its
+pair register (``u_link_cfg``) in every cycle and selects the link pairs from that register.
+Counted from the strobe at the pins, ``i_bank`` changes in cycle 2 of a period and the
+register in cycle 3, and both then hold until the same cycle of the next period. The E and S
+selects act in cycles 3 to 6 and the W and N selects in cycles 4 to 7, so a frame whose
+period takes the swap sends all four words with the new bank's pairs, and the frame before it
+with the old bank's.
 
 A host command to the shadow bank in ``RUN`` waits in the command copy registers of the
 addressed tile (``rp_tile_mem``), which rewrite all three copies with the voted command in
@@ -831,11 +835,11 @@ SDC:
   tile. The register file loads the data when it sends the command to the tiles and holds it
   until the tile has answered. A tile registers the command on arrival and writes the SRAM
   no earlier than the cycle after, at once in CONFIG and in the reserved step's slot in RUN.
-* ``LINK_CFG``, from ``i_link_cfg`` of the front end through the pair multiplexers to the
-  links. The active bank's copy is written only in CONFIG, while the links are idle, and a
-  frame can enter the front end no earlier than the next I2C command. The shadow bank's copy
-  is written in RUN, but it is selected only by a swap, which needs a clean scrub pass after
-  the last write to that bank. The bank select (``i_bank``) is timed in one cycle.
+* ``LINK_CFG``, from ``i_link_cfg`` of the front end into its pair register. The active
+  bank's copy is written only in CONFIG, while the links are idle, and a frame can enter the
+  front end no earlier than the next I2C command. The shadow bank's copy is written in RUN,
+  but it is selected only by a swap, which needs a clean scrub pass after the last write to
+  that bank. The bank select (``i_bank``) is timed in one cycle.
 
 The limit of ``o_mem_wdata``, a neighbour-class output, is therefore a cycle later, at
 14.5 ns.
@@ -924,11 +928,11 @@ Port-to-port paths
 
 A path from an input straight to an output would have to share one period with the output
 budget of the unit in front and the input budget of the unit behind, and the budgets above
-leave nothing for it. We therefore cut such paths with a register, and only the
-``LINK_CFG`` exception may keep one. The memory write data exception has no port-to-port
-path, because the data leaves a register of the register file and enters the SRAM of the
-tile. The table lists every path from an input to an output that a unit would have without
-the register that cuts it.
+leave nothing for it. We therefore cut every such path with a register. Neither two-cycle
+exception has a port-to-port path, because the memory write data leaves a register of the
+register file and enters the SRAM of the tile, and ``LINK_CFG`` ends at the front end's pair
+register. The table lists every path from an input to an output that a unit would have
+without the register that cuts it.
 
 .. list-table::
    :header-rows: 1
@@ -972,9 +976,9 @@ the register that cuts it.
      - valid register of the corner registers, which take the soft reset themselves
        (`Edge links across the array`_)
    * - ``rp_fe_port``
-     - ``i_link_cfg``
+     - ``i_bank``, ``i_link_cfg``
      - ``o_edge_data``, ``o_far_data``
-     - not cut, two cycles (``LINK_CFG``)
+     - pair register of the front end (`Edge links across the array`_)
 
 Register bus
    Without registers, a register read would run in one cycle from the address register of
@@ -1144,8 +1148,15 @@ the outputs of ``rp_edge_reg``, under which the corner links fit with 0.07 ns or
 spare (the south-west corner's link to column 3). Each of these ports is driven
 by a register, through a pair multiplexer at most. In ``make pnr-unit`` the front end's
 ``o_edge_data`` arrives at 1.996 ns against 2.48 ns and the corner register's outputs at
-1.146 ns against 3.8 ns. The front end's bank select still reaches ``o_edge_data`` in the
-same cycle, which its layout reports as a port-to-port path and the known issues list.
+1.146 ns against 3.8 ns.
+
+The pair multiplexers of all sixteen links take their selects from the front end's pair
+register ``u_link_cfg``, a triplicated 48-bit register that loads the pairs of the active
+bank in every cycle (`Hitless reload`_). A register of the bank alone would leave the bank's
+fanout to all 48 select bits between the register and ``o_edge_data``. Timed on the netlist
+of ``make ports-unit UNIT=rp_fe_port`` before placement, with no wires and by a script
+outside the make targets, ``o_edge_data`` arrived at 2.974 ns with a register of the bank and
+at 1.828 ns with the pair register, against 2.48 ns.
 
 The E leg to the north-east corner is 1.705 ns at three decimals, 0.095 ns inside the far-leg
 allowance. That leaves little margin for an estimate of this precision, so the corner register
@@ -1550,8 +1561,13 @@ Tile ``(r, c)`` is ``g_row[r].g_col[c].u_tile``; its memories are ``u_mem.u_sche
        input word at the gain stage
    * - ``i_link_cfg``
      - in
-     - ``link_cfg_t [15:0]``
-     - voted pair of every input link
+     - ``link_cfg_t [1:0][15:0]``
+     - voted pair of every input link, one copy per bank
+   * - ``i_bank``
+     - in
+     - ``logic``
+     - active bank from ``rp_swap_ctrl``, changed in cycle 2 of a period; the pairs of that
+       bank are loaded into the pair register ``u_link_cfg`` in every cycle
    * - ``o_edge_valid``, ``o_edge_data``
      - out
      - ``logic [7:0]``, ``link_t [7:0]``
