@@ -835,18 +835,13 @@ wire (6.68 mm with seven repeaters). We estimated that slew by hand from the seg
 delay at the slow corner, and no make target measures it. For hold, every input takes a fast
 edge of 0.05 ns.
 
-Two connections have two cycles for setup, and they are the only multicycle paths of the
-SDC:
-
-* Memory write data, from ``o_mem_wdata`` of the register file to ``i_mem_wdata`` of the
-  tile. The register file loads the data when it sends the command to the tiles and holds it
-  until the tile has answered. A tile registers the command on arrival and writes the SRAM
-  no earlier than the cycle after, at once in CONFIG and in the reserved step's slot in RUN.
-* ``LINK_CFG``, from ``i_link_cfg`` of the front end into its pair register. The active
-  bank's copy is written only in CONFIG, while the links are idle, and a frame can enter the
-  front end no earlier than the next I2C command. The shadow bank's copy is written in RUN,
-  but it is selected only by a swap, which needs a clean scrub pass after the last write to
-  that bank. The bank select (``i_bank``) is timed in one cycle.
+One connection has two cycles for setup, and it is the only multicycle path of the SDC.
+The memory write data runs from ``o_mem_wdata`` of the register file to ``i_mem_wdata`` of
+the tile. The register file loads the data when it sends the command to the tiles and holds
+it until the tile has answered. A tile registers the command on arrival and writes the SRAM
+no earlier than the cycle after, at once in CONFIG and in the reserved step's slot in RUN.
+``LINK_CFG`` needs no exception, because the front end loads the pairs of the active bank
+into its pair register in one cycle from ``i_link_cfg`` and ``i_bank``.
 
 The limit of ``o_mem_wdata``, a neighbour-class output, is therefore a cycle later, at
 14.5 ns.
@@ -935,10 +930,9 @@ Port-to-port paths
 
 A path from an input straight to an output would have to share one period with the output
 budget of the unit in front and the input budget of the unit behind, and the budgets above
-leave nothing for it. We therefore cut every such path with a register. Neither two-cycle
-exception has a port-to-port path, because the memory write data leaves a register of the
-register file and enters the SRAM of the tile, and ``LINK_CFG`` ends at the front end's pair
-register. The table lists every path from an input to an output that a unit would have
+leave nothing for it. We therefore cut every such path with a register. The two-cycle
+memory write data has no port-to-port path either, because it leaves a register of the
+register file and enters the SRAM of the tile. The table lists every path from an input to an output that a unit would have
 without the register that cuts it.
 
 .. list-table::

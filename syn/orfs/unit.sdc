@@ -27,18 +27,6 @@ if { [llength $wdata_out] > 0 } {
   set_multicycle_path -hold 1 -to $wdata_out
 }
 
-# LINK CONFIGURATION
-# The active bank's LINK_CFG is written only in CONFIG, while the links are idle, and a frame
-# can enter the front end no earlier than the next I2C command. The shadow bank's copy is
-# written in RUN but selected only by a swap, which needs a clean scrub pass after the last
-# write to that bank. The path from both copies through the pair multiplexers to the links
-# therefore has two cycles. The bank select itself is timed in one cycle.
-set link_cfg_in [get_ports -quiet i_link_cfg*]
-if { [llength $link_cfg_in] > 0 } {
-  set_multicycle_path -setup 2 -from $link_cfg_in
-  set_multicycle_path -hold 1 -from $link_cfg_in
-}
-
 # RESET SYNCHRONIZER
 # The block's reset pin is asynchronous to the clock, and the chains that it clears resolve
 # its release in their first flop.
