@@ -76,6 +76,11 @@ export PLACE_DENSITY     ?= 0.60
 export CORNERS            = slow fast
 # Hold is repaired on the global-route estimate, and the extracted routes lost up to 0.3 ns
 # of it (the tile's sync inputs to its SRAM address pins ended at -0.088 ns after repair to
-# 0.2 ns), so repair aims at 0.4 ns.
-export HOLD_SLACK_MARGIN  = 0.4
+# 0.2 ns), so repair aims at 0.4 ns. The tile lost more on the same pins after repair to
+# 0.4 ns (-0.022 ns on the maintenance sync to the weight SRAM address), so it aims at 0.6 ns.
+ifeq ($(UNIT),rp_tile)
+  export HOLD_SLACK_MARGIN = 0.6
+else
+  export HOLD_SLACK_MARGIN = 0.4
+endif
 export TNS_END_PERCENT    = 100
