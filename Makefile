@@ -71,12 +71,13 @@ synth-tile:
 	bash syn/synth.sh $(BUILD)/synth rp_tile
 
 # LAYOUT (outside CI, hours)
-# The encoder is laid out unit by unit, one flow run at a time on every core of the machine.
-# The last two units belong to the trigger variant.
-PNR_UNITS ?= rp_tile rp_fe_port rp_edge_reg rp_selftest rp_seq_swap rp_upset_mon rp_regfile \
-             rp_i2c_target rp_cfg_store rp_egress rp_uplink_fmt rp_rst_sync rp_scorer rp_raw_pipe
-PNR_JOBS  ?= 1
-PNR_CORES ?= $(shell nproc)
+# The encoder is laid out unit by unit, two cores a unit and as many units at a time as the
+# machine has pairs of cores, the largest first. The last two units belong to the trigger
+# variant.
+PNR_UNITS ?= rp_tile rp_raw_pipe rp_fe_port rp_scorer rp_selftest rp_seq_swap rp_regfile \
+             rp_cfg_store rp_upset_mon rp_uplink_fmt rp_egress rp_i2c_target rp_edge_reg rp_rst_sync
+PNR_CORES ?= $(if $(filter 1,$(shell nproc)),1,2)
+PNR_JOBS  ?= $(shell n=$$(( $$(nproc) / $(PNR_CORES) )); [ $$n -ge 1 ] || n=1; echo $$n)
 UNIT      ?= rp_tile
 
 pnr:
