@@ -47,6 +47,7 @@ module rp_raw_pipe
   localparam int HDR_DATA_W = TAG_W + 3;  // bank, tag, tag gap, ECC alarm
   localparam int HDR_ECC_W = ecc_width(HDR_DATA_W);
   localparam int HDR_CODE_W = HDR_DATA_W + HDR_ECC_W;
+  localparam int RAW_ECC_W = ecc_width(FE_W);
   localparam int VAR_COUNTERS = 5;
   localparam int CNT_TRIGGERS = 0;
   localparam int CNT_PASSED = 1;
@@ -139,6 +140,51 @@ module rp_raw_pipe
       .o_copy    (),
       .o_mismatch(wr_mismatch)
   );
+
+  // WRITE STAGE
+  // A raw word is encoded on arrival and written into the store in the next cycle, from the
+  // registers below, because an input that reached the macro pins directly would need hold
+  // delay that its setup budget cannot carry. The check bits are registered with the word,
+  // so an upset of the data register is corrected on read.
+  typedef struct packed {
+    logic                  en;
+    logic [ROW_ADDR_W-1:0] addr;
+  } store_wr_t;
+
+  store_wr_t                  store_wr;
+  logic                       store_wr_mismatch;
+  logic      [ RAW_ECC_W-1:0] raw_check;
+  logic      [      FE_W-1:0] store_data_r;
+  logic      [ RAW_ECC_W-1:0] store_check_r;
+
+  rp_secded_enc #(
+      .DATA_W(FE_W)
+  ) u_raw_enc (
+      .i_data (i_raw_word),
+      .o_check(raw_check)
+  );
+
+  rp_tmr_reg #(
+      .WIDTH($bits(store_wr_t))
+  ) u_store_wr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       ({wr_en, wr_slot, i_raw_idx}),
+      .o_q       (store_wr),
+      .o_copy    (),
+      .o_mismatch(store_wr_mismatch)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_data_r  <= '0;
+      store_check_r <= '0;
+    end else begin
+      store_data_r  <= i_raw_word;
+      store_check_r <= raw_check;
+    end
+  end
 
   // RECORDS
   record_t record_head;
@@ -295,9 +341,10 @@ module rp_raw_pipe
   ) u_store (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_wr_en    (wr_en),
-      .i_wr_addr  ({wr_slot, i_raw_idx}),
-      .i_wr_data  (i_raw_word),
+      .i_wr_en    (store_wr.en),
+      .i_wr_addr  (store_wr.addr),
+      .i_wr_data  (store_data_r),
+      .i_wr_check (store_check_r),
       .i_rd_en    (rd_en),
       .i_rd_addr  (rd_addr),
       .o_rd_data  (rd_data),
@@ -326,7 +373,7 @@ module rp_raw_pipe
       .i_head_single (head_single),
       .i_head_double (head_double),
       .o_pop         (pop),
-      .i_port_busy   (wr_en),
+      .i_port_busy   (store_wr.en),
       .o_rd_en       (rd_en),
       .o_rd_addr     (rd_addr),
       .i_rd_data     (rd_data),
@@ -389,8 +436,8 @@ module rp_raw_pipe
 
   // verilator lint_on PINCONNECTEMPTY
 
-  assign o_tmr_mismatch = free_mismatch | wr_mismatch | record_mismatch | derand_mismatch |
-      ro_mismatch | (|count_mismatch);
+  assign o_tmr_mismatch = free_mismatch | wr_mismatch | store_wr_mismatch | record_mismatch |
+      derand_mismatch | ro_mismatch | (|count_mismatch);
 
   // REGISTER READ
   // A read of a counter's low byte keeps its high byte, which the read of the high byte returns.
@@ -471,6 +518,26 @@ module rp_raw_pipe
   a_freed_slots_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
       dec_free && done |-> record_head.slot != done_slot);
+
+  a_store_write_follows_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || o_tmr_mismatch)
+      wr_en |=> store_wr.en && store_wr.addr == $past({wr_slot, i_raw_idx}) &&
+          store_data_r == $past(i_raw_word));
+
+  a_store_write_has_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || o_tmr_mismatch)
+      store_wr.en |-> $past(wr_en));
+
+  a_store_write_to_taken_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || o_tmr_mismatch)
+      store_wr.en |-> !free[store_wr.addr[ROW_ADDR_W-1:ROW_IDX_W]]);
+
+  a_store_read_of_taken_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || o_tmr_mismatch)
+      rd_en |-> !free[rd_addr[ROW_ADDR_W-1:ROW_IDX_W]]);
+
+  a_store_write_and_read_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(store_wr.en && rd_en));
 
   a_trigger_bit_front_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

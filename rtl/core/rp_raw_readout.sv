@@ -145,16 +145,18 @@ module rp_raw_readout
   // ROW FETCH
   // Reads take the port only in cycles without a raw write. The held row is either the next
   // row of the packet being sent or row 0 of the next packet, read ahead so that a packet
-  // never waits for the store once its header has left.
+  // never waits for the store once its header has left. A read waits until the held row has
+  // been taken, and it is not gated by the soft reset, so that no input of the pipe reaches
+  // the macro pins. A read in a soft reset cycle is dropped with the held row.
   logic held_free;
   logic want_current;
   logic want_head;
 
-  assign held_free = ~ctrl.held_pending & (~ctrl.held_ready | consume);
+  assign held_free = ~ctrl.held_pending & ~ctrl.held_ready;
   assign want_current = (ctrl.state != RO_IDLE) & ~ctrl.fetch_row[ROW_IDX_W];
   assign want_head    = i_head_valid & ~ctrl.held_next &
       ((ctrl.state == RO_IDLE) | ctrl.fetch_row[ROW_IDX_W]);
-  assign o_rd_en = held_free & ~i_port_busy & (want_current | want_head) & ~i_soft_reset;
+  assign o_rd_en = held_free & ~i_port_busy & (want_current | want_head);
   assign o_rd_addr    = want_current ? {ctrl.slot, ctrl.fetch_row[ROW_IDX_W-1:0]} :
       {i_head_slot, ROW_IDX_W'(0)};
 
@@ -240,7 +242,14 @@ module rp_raw_readout
 
   a_no_read_over_held_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || o_tmr_mismatch)
-      o_rd_en |-> !ctrl.held_pending && (!ctrl.held_ready || consume));
+      o_rd_en |-> !ctrl.held_pending && !ctrl.held_ready);
+
+  a_no_read_beside_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rd_en && i_port_busy));
+
+  a_rows_read_before_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || o_tmr_mismatch)
+      o_done |-> ctrl.fetch_row[ROW_IDX_W]);
 
   a_rows_fetched_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || o_tmr_mismatch)

@@ -1,4 +1,4 @@
-// SECDED-protected raw-frame store: one 160-bit input word per row, four rows per slot.
+// SECDED-protected raw-frame store: one encoded 160-bit input word per row, four rows per slot.
 module rp_raw_store
   import rp_pkg::*;
 #(
@@ -6,16 +6,17 @@ module rp_raw_store
     parameter int SLOT_W = $clog2(SLOTS),
     parameter int ROW_ADDR_W = SLOT_W + 2
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_wr_en,
-    input  logic [ROW_ADDR_W-1:0] i_wr_addr,
-    input  logic [      FE_W-1:0] i_wr_data,
-    input  logic                  i_rd_en,
-    input  logic [ROW_ADDR_W-1:0] i_rd_addr,
-    output logic [      FE_W-1:0] o_rd_data,    // two cycles after i_rd_en, held to the next
-    output logic                  o_rd_single,
-    output logic                  o_rd_double
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_wr_en,
+    input  logic [     ROW_ADDR_W-1:0] i_wr_addr,
+    input  logic [           FE_W-1:0] i_wr_data,
+    input  logic [ecc_width(FE_W)-1:0] i_wr_check,
+    input  logic                       i_rd_en,
+    input  logic [     ROW_ADDR_W-1:0] i_rd_addr,
+    output logic [           FE_W-1:0] o_rd_data,    // two cycles after i_rd_en, held to the next
+    output logic                       o_rd_single,
+    output logic                       o_rd_double
 );
 
   localparam int ECC_W = ecc_width(FE_W);
@@ -33,18 +34,10 @@ module rp_raw_store
     $error("rp_raw_store: %0d slots do not fit the macros", SLOTS);
   end
 
-  // WRITE ENCODE
-  logic [ECC_W-1:0] wr_check;
-  row_t             wr_row;
+  // WRITE ROW
+  row_t wr_row;
 
-  rp_secded_enc #(
-      .DATA_W(FE_W)
-  ) u_enc (
-      .i_data (i_wr_data),
-      .o_check(wr_check)
-  );
-
-  assign wr_row = ROW_W'({wr_check, i_wr_data});
+  assign wr_row = ROW_W'({i_wr_check, i_wr_data});
 
   // BANKS
   // Four rows per slot fill half of each 256-word macro, and the upper half is left unused.

@@ -174,6 +174,13 @@ module tb_raw_pipe;
     u_dut.u_store.g_bank[2].u_ram.mem_r[a] = row[175:128];
   endtask
 
+  function automatic bit store_holds(input int k, input logic [159:0] word);
+    for (int a = k; a < STORE_ROWS; a += 4) begin
+      if (read_row(a) [159:0] == word) return 1;
+    end
+    return 0;
+  endfunction
+
   // The slot of a frame is found by its contents, so the test does not read the slot state.
   task automatic plant_errors(input int id);
     for (int k = 0; k < 4; k++) begin
@@ -227,6 +234,18 @@ module tb_raw_pipe;
     logic [4:0] flags;
   } trig_t;
 
+  // A raw word is written into the store in the cycle after it arrives, so its row holds it
+  // from the second negative edge after the arrival and not at the first.
+  typedef struct {
+    int           cycle;
+    int           k;
+    logic [159:0] word;
+    bit           present;
+  } store_check_t;
+
+  store_check_t   store_checks            [$];
+  bit             open_stored = 0;  // words 1 to 3 of the open frame are written
+  int             words_written = 0;
   record_t        records                 [$];
   int             hdr_plant_q             [$];
   int             queued_at               [$];
@@ -334,6 +353,8 @@ module tb_raw_pipe;
       in_reset = 1'b1;
       model_clear();
       trig_exp.delete();
+      store_checks.delete();
+      open_stored = 0;
       prev_valid = 1'b0;
     end else begin
       logic held;
@@ -383,6 +404,26 @@ module tb_raw_pipe;
         if (r.stored) used++;
         else overflows_slot++;
         records.push_back(r);
+      end
+
+      // store write
+      while (store_checks.size() > 0 && store_checks[0].cycle == cycle) begin
+        store_check_t c;
+        c = store_checks.pop_front();
+        if (store_holds(c.k, c.word) != c.present) begin
+          fail($sformatf("raw word %0d %s in the store", c.k, c.present ? "missing" : "already"));
+        end
+      end
+      if (raw_valid) begin
+        bit written;
+        if (soft_reset) written = 0;
+        else if (raw_idx == 2'd0) written = records[$].stored;
+        else written = open_stored;
+        if (soft_reset || raw_idx == 2'd3) open_stored = 0;
+        else if (raw_idx == 2'd0) open_stored = written;
+        if (written) store_checks.push_back('{cycle + 1, int'(raw_idx), raw_word, 0});
+        store_checks.push_back('{cycle + 2, int'(raw_idx), raw_word, written});
+        words_written += int'(written);
       end
 
       // trigger output of the decision of the cycle before
@@ -723,6 +764,7 @@ module tb_raw_pipe;
              frame_count, decisions_seen, packets, overflows_slot, overflows_derand);
     $display("%0d packets with a corrected error, %0d with an uncorrectable one", packets_ce,
              packets_ue);
+    $display("%0d raw words written", words_written);
     $display("%0d good headers of bank 0, %0d of bank 1", bank_headers[0], bank_headers[1]);
     if (packets < 300 || packets_ce < 20 || packets_ue < 10 || overflows_slot == 0 ||
         bank_headers[0] < 100 || bank_headers[1] < 100) begin
