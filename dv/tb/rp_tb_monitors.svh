@@ -24,19 +24,26 @@
   // samples SCL low at the end of the eighth data bit, which is the 35th SCL high phase of
   // the transfer (interface specification, I2C access and Soft reset). This needs the master
   // to change its lines at falling edges.
+  // Every later data byte ends nine SCL high phases after the one before, and byte_cycles
+  // keeps the S of each data byte of the last write in the same way.
   localparam int CMD_SCL_HIGHS = 35;
   localparam int CMD_ACT_EDGES = 10;
+  localparam int BYTE_SCL_HIGHS = 9;
   logic scl_seen;
   logic sda_seen;
   int scl_highs = -1;
   longint command_cycle = -1;  // S of the last one-byte write
+  longint byte_cycles[$];  // S of each data byte since the last START
 
   always @(posedge clk) begin
-    if (scl === 1'b1 && scl_seen === 1'b1 && sda_seen === 1'b1 && sda_line === 1'b0) scl_highs = 0;
-    else if (scl_highs >= 0 && scl === 1'b1 && scl_seen === 1'b0) scl_highs++;
-    else if (scl_highs == CMD_SCL_HIGHS && scl === 1'b0) begin
-      command_cycle = cycle + 1 + CMD_ACT_EDGES;
-      scl_highs = -1;
+    if (scl === 1'b1 && scl_seen === 1'b1 && sda_seen === 1'b1 && sda_line === 1'b0) begin
+      scl_highs = 0;
+      byte_cycles.delete();
+    end else if (scl_highs >= 0 && scl === 1'b1 && scl_seen === 1'b0) scl_highs++;
+    else if (scl_highs >= CMD_SCL_HIGHS && (scl_highs - CMD_SCL_HIGHS) % BYTE_SCL_HIGHS == 0 && scl === 1'b0 &&
+             scl_seen === 1'b1) begin
+      if (scl_highs == CMD_SCL_HIGHS) command_cycle = cycle + 1 + CMD_ACT_EDGES;
+      byte_cycles.push_back(cycle + 1 + CMD_ACT_EDGES);
     end
     scl_seen = scl;
     sda_seen = sda_line;
