@@ -186,6 +186,33 @@ module tb_encoder;
   always @(negedge clk)
     if (state_trail.size() == 0 || bd_state() != state_trail[$]) state_trail.push_back(seq_state_e'(bd_state()));
 
+  // MAINTENANCE SLOTS AND MEMORY ANSWERS
+  // Slots as the tiles receive them, with their scrub addresses, and the array's answer to a
+  // memory command. The copies are voted, as the tiles vote them.
+`define RP_BD_SLOT(copy) `RP_BD_CORE.u_array.i_sync_maint[copy]
+`define RP_BD_VOTE(signal) (2 * $countones(`RP_BD_CORE.u_array.signal) > $bits(`RP_BD_CORE.u_array.signal))
+  bit slot_trace_on;
+  longint slot_cycles[$];
+  int slot_addrs[$];
+
+  always @(negedge clk)
+    if (slot_trace_on && int'(`RP_BD_SLOT(0).slot) + int'(`RP_BD_SLOT(1).slot) + int'(`RP_BD_SLOT(2).slot) >= 2) begin
+      slot_cycles.push_back(cycle);
+      slot_addrs.push_back(`RP_BD_SLOT(0).addr == `RP_BD_SLOT(1).addr ? int'(`RP_BD_SLOT(0).addr) : int'(`RP_BD_SLOT(2).addr));
+    end
+
+  typedef struct packed {
+    bit ue;
+    bit ce;
+    bit refused;
+    bit done;
+  } mem_answer_t;
+
+  function automatic mem_answer_t bd_mem_answer();
+    return '{ue: `RP_BD_VOTE(o_mem_ue), ce: `RP_BD_VOTE(o_mem_ce), refused: `RP_BD_VOTE(o_mem_refused),
+             done: `RP_BD_VOTE(o_mem_done)};
+  endfunction
+
   // RUN AND REPORT
   task automatic finish_test();
     int failed = sb.report(test_name);
@@ -1474,6 +1501,8 @@ module tb_encoder;
 
     `include "rp_swap_campaign_encoder.svh"
 
+    `include "rp_mem_slot_tests.svh"
+
 
     // RUN
     task automatic run();
@@ -1529,6 +1558,7 @@ module tb_encoder;
         "swap_meet_ecc_prologue": test_swap_meet_ecc_prologue();
         "swap_meet_selftest": test_swap_meet_selftest();
         "swap_upset_full": test_swap_upset_full();
+        "mem_slot_phase": test_mem_slot_phase();
         "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset", "selftest_golden_ecc",
             "selftest_golden_double":
           run_control_test(test_name);
