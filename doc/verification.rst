@@ -335,6 +335,23 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
        shadow word landing within ``II + 12`` cycles of ``MEM_CMD`` in the reserved step that a
        planted single error's rewrite was due in, the rewrite done later and counted, the word
        read back as written, and every other word of both banks unchanged
+   * - ``top_mem_slot_phase``, ``top_mem_slot_phase_ii16``
+     - ``rp_encoder_top``
+     - shadow-bank commands in ``RUN`` on the dense case at II 32 and on ``local64`` at II 16,
+       with random codewords in bank 1. A write and a read have their ``MEM_CMD`` byte act in
+       every cycle of the period, and the two phases where the command stops catching the
+       first slot after ``S`` are run again with shadow-bank addresses in the slots. Every
+       command is done within ``II + 12`` cycles, counted to the cycle after the array's
+       answer, when ``MEM_STATUS`` can hold it. A write is in the word by its answer, and the
+       staging bytes of a read equal the word, which on odd phases is the one written just
+       before. An error planted after each command in the word that its slot was to scrub, in
+       the command's tile, must be rewritten within the three slots that follow and counted
+       once. The slots are seen at the tile inputs, one a period. The scrub address never
+       skips, holds after a slot that a command took or in which a tile rewrote, and moves on
+       after any other slot, except that a command may hold one more slot while it waits.
+       Eight more shadow-bank errors, two in written words, are rewritten within the pass
+       bound. After a last write with no command behind it, the bank is not clean 510 periods
+       later and is clean within 1,025, and every frame is bit-exact with no flag and no alarm
    * - ``top_swap_meet_reset_pending``, ``top_swap_meet_reset_prologue``,
        ``top_swap_meet_config_prologue``, ``top_swap_meet_ecc_prologue``,
        ``top_swap_meet_selftest``
