@@ -1437,7 +1437,8 @@ into the store as they arrive, one 160-bit input word per row with 9 check bits,
 slot. Cell ``j`` of the 640-bit raw frame is bits ``[10j+9:10j]``. Self-test frames are not
 stored.
 
-Word ``k`` of a frame reaches the store in cycle ``2+k`` of the frame. Word 0 takes the
+Word ``k`` of a frame reaches the pipeline in cycle ``2+k`` of the frame and is written into
+the store, with its check bits, in cycle ``3+k``. Word 0 takes the
 lowest free slot, and words 1 to 3 are written into the slot of the word 0 before them. A raw
 word with no word 0 since the last word 3 is not written. A slot is taken from the cycle after
 its word 0 arrives. It is free again from the cycle of the frame's trigger output when the
@@ -1526,7 +1527,8 @@ The port follows the usual valid/ready rules:
   8 or more cycles earlier waits in the derandomizer.
 
 Store reads take the port only in cycles without a raw-frame write, and each row is read while
-the row before it is sent, so the readout never waits for the store. The consumer sets the
+the row before it is sent, so the readout never waits for the store. A read is issued only once
+the row read before it has been taken for sending. The consumer sets the
 rate. Readout backpressure only fills the derandomizer, and nothing in the frame path waits for
 it.
 
