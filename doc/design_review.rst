@@ -647,3 +647,41 @@ layout unit.
        least 32 cycles, so the benches run the bus with 32-cycle low phases.
      - ``i2c`` (every change of ``o_sda_oe`` in fast-mode and standard-mode transfers timed
        against the hold and the data valid time, SCL falling anywhere in the clock period)
+   * - X15
+     - The tile formed its command wait flag (``o_mem_wait``) through logic from its command
+       and sync inputs, which arrive in the broadcast class, so the flag left the tile at
+       4.5 ns against the 2.48 ns of the array class, a port-to-port path in one cycle.
+     - high
+     - The tile registers the flag and the array registers it again. The array's registered
+       command request of the cycle before, taken only while the tiles run, covers the
+       command's first cycle in the tile, so the sequencer holds the scrub pointer in the same
+       slots as before.
+     - ``make pnr-unit UNIT=rp_tile``, ``tile_mem``, ``array``, ``top_mem_slot_phase``,
+       ``top_mem_slot_phase_ii16``
+   * - X16
+     - The front end selected its link pairs with ``i_bank`` in the cycle of each word, so the
+       bank reached ``o_edge_data`` and ``o_far_data`` in the same cycle (slack -4.8 ns).
+     - high
+     - A triplicated pair register loads the pairs of the active bank in every cycle. The bank
+       changes in cycle 2 of a period and the first far word leaves in cycle 3, so every word of
+       a frame still takes the pairs of its own bank. ``LINK_CFG`` then needs no two-cycle
+       exception.
+     - ``make pnr-unit UNIT=rp_fe_port``, ``fe_port``, ``top_swap_signed``, ``top_swap_refnet``
+   * - X17
+     - The sequencer's period start went to the swap control, and the base came back into the
+       sequencer's sync register in the same cycle, a round trip between two layout units that
+       no budget holds. The swap control was not laid out at all. Laid out together, the
+       egress sums from the settings inputs to the token read register then missed by 0.021 ns.
+     - high
+     - Both modules are laid out as one unit (``rp_seq_swap``). The capture and read phases of
+       both banks leave a triplicated register, because the settings they come from change
+       only in ``CONFIG`` or in the shadow bank before a clean pass.
+     - ``make pnr-unit UNIT=rp_seq_swap``, ``make formal``, ``fe_seq``, ``swap``, the swap tests
+   * - X18
+     - The raw word reached the SRAM data pins of the raw-frame store through the encoder in its
+       arrival cycle, with hold delay in front of it, and missed setup by 0.110 ns.
+     - medium
+     - The word is encoded on arrival and written in the next cycle from registers, with its
+       row and enable in a triplicated register. A store read waits until the held row has been
+       taken, so no input of the pipe reaches a macro pin.
+     - ``make pnr-unit UNIT=rp_raw_pipe``, ``raw_pipe``, the trigger tests
