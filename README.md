@@ -157,20 +157,24 @@ scorer settings and egress timing per bank and gives every frame by its bank.
 ### Layout
 
 The encoder is too large for one flow run, so `make pnr` lays it out unit by unit from one
-config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`). The
-units are the tile (`rp_tile`, with its two 256x64 SRAMs), `rp_fe_port`, `rp_edge_reg`,
-`rp_selftest`, `rp_sequencer`, `rp_upset_mon`, `rp_regfile`, `rp_i2c_target`,
+config (`syn/orfs/unit.mk`, module given as `UNIT`) and one SDC (`syn/orfs/unit.sdc`), two
+cores a unit and as many units at a time as the machine has pairs of cores, the largest
+first (`PNR_JOBS` and `PNR_CORES` override this). The units are the tile (`rp_tile`, with its
+two 256x64 SRAMs), `rp_fe_port`, `rp_edge_reg`, `rp_selftest`, `rp_seq_swap` (the sequencer
+and the swap control, laid out together because the base of each period answers the
+sequencer's period start in the same cycle), `rp_upset_mon`, `rp_regfile`, `rp_i2c_target`,
 `rp_cfg_store`, `rp_egress`, `rp_uplink_fmt` and the reset synchronizer `rp_rst_sync`, and
 for the trigger variant `rp_scorer` and `rp_raw_pipe` with its three SRAMs. Together they
-hold every cell of both variants except the swap control unit and the glue in `rp_array`,
-`rp_core` and the tops, which `make synth` times at full size. Units
+hold every cell of both variants except the glue in `rp_array`, `rp_core` and the tops (the
+array's response, fault and request registers and the OR trees into them, about 0.03 mm2),
+which `make synth` times at full size. Units
 are timed at 10.4 ns with propagated clocks at the slow and fast corners, with minimum and
 maximum delays on every port relative to a reference register of the unit. The port budgets
 of connected units add up to the period under a stated bound of 0.1 ns on the clock skew
 between any two units, and every output drives a stated load. The top level must meet the
 requirements that the microarchitecture notes list with the budgets. The memory write data
-and the `LINK_CFG` settings have two cycles, and the synchronizer's asynchronous reset pin is
-a false path; these are the only timing exceptions.
+has two cycles, and the synchronizer's asynchronous reset pin is a false path; these are the
+only timing exceptions.
 `syn/pnr_report.py` prints a row per unit and fails on a missed figure, a late output, a
 port-to-port path in one cycle, a missing report or an unparsed line. The Layout section of
 the microarchitecture notes gives the budgets and the lengths of the links that cross the
@@ -297,47 +301,10 @@ their timing is a figure before placement only.
   self-test's compared bank and the array's fault address, memory and tile outputs are
   single flops, treated as data like the tag. The tile's read of step 0 now takes its base
   from the input copies of the sync through a vote, the wait flags of the tiles are ORed into
-  the sequencer's slot request, and the sequencer selects a capture and a read through an
-  8-to-1 multiplexer of token bank bits; these paths are timed by `make synth` before
-  placement, and the tile's base read also by its layout. A backdoor write of a setting switches the design's assertions off for two edges,
+  the sequencer's slot request in the array's glue, which `make synth` times before
+  placement only, and the sequencer selects a capture and a read through an 8-to-1
+  multiplexer of token bank bits, which the layout of `rp_seq_swap` times. A backdoor write of a setting switches the design's assertions off for two edges,
   because the store's assertions cannot tell it from an upset.
-- Tile layout fails on the command wait flag, missed after two attempts (`make pnr-unit
-  UNIT=rp_tile`): every net routed, no DRC, hold +0.261 / +0.019 ns, but setup -3.942 ns at
-  the slow corner and -2.774 ns at the fast corner, all on `o_mem_wait`. The tile forms it
-  through logic from its sync and command inputs (`i_sync_*`, `i_mem_cmd`), a port-to-port
-  path in one cycle that arrives at 4.521 ns against its 2.480 ns limit. Every other path of
-  the tile meets timing in that run: outputs by +0.602 ns, paths into registers and the SRAMs
-  by +0.664 ns at the slow corner, the broadcast inputs among them. The flag must come from a
-  register. Because the sequencer needs it in the cycle of the slot, that means moving the
-  slot decision, for example to a sequencer that takes the request a cycle later and steps
-  the scrub pointer back, which changes the swap control's clean-pass input as well. The
-  earlier attempt (0c2171a, under the former constraints) failed on the same path.
-- Front end layout fails on the bank select (`make pnr-unit UNIT=rp_fe_port` on 83e2fca, the
-  RTL of the first attempt): every net routed, no DRC, hold +0.665 / +0.161 ns, but `i_bank`, the
-  bank of the frame on the links, reaches `o_edge_data` through the link-pair multiplexers in
-  the same cycle (2.083 ns inside the unit, slack -4.803 ns slow and -3.620 ns fast) and
-  `o_far_data` too (slack -1.089 ns). The `LINK_CFG` values themselves have their two cycles
-  and pass. Every other path passes: outputs, and paths into flip-flops by +0.244 ns
-  (`make pnr-flops`). The bank select must come from a register in the front end, taken a
-  cycle before the frame's first word reaches the link multiplexers; it was not built.
-- Raw-frame pipeline layout misses setup by 0.110 ns at the slow corner, missed after two
-  attempts (`make pnr-unit UNIT=rp_raw_pipe` on 83e2fca, the RTL of the second attempt):
-  every net routed, no DRC, hold +0.302 / +0.118 ns, fast-corner setup +2.612 ns. The failing path runs from
-  `i_raw_word` (arriving at 5.2 ns) through two hold delay cells, 1.53 ns at the slow corner,
-  and the store's SECDED encoder into the data pins of the 256x48 SRAM. Hold repair put the
-  delay cells there for the SRAM's hold time at the fast corner. The first attempt, under the
-  constraints before the soft reset took the broadcast class, missed hold by 0.005 ns at the
-  fast corner on the soft reset to the SRAM address and left 4 router shorts of an input net
-  to a Metal4 power stripe. A register between the raw word input and the encoder would
-  remove the path at one cycle of readout latency; it was not built.
-- Sequencer layout fails (`make pnr-unit UNIT=rp_sequencer` on 83e2fca, the RTL of the first
-  attempt): global route stops on congestion after timing repair, with setup at -2.225 ns on the
-  global-route estimate, all of it on the outputs to the swap control unit (`o_period_start`,
-  `o_start`). The sequencer forms the period sync as `sync_period_nxt` and hands it to
-  `rp_swap_ctrl`, whose base comes back into the sync output register in the same cycle, so
-  these are neighbour-class outputs that leave through logic and a round trip that no unit
-  budget holds. The two units must be laid out as one, or their interface registered; neither
-  was done. The sequencer of release 1.0 had no such interface and passed.
 - The first scrub of the gain and golden tables comes 256 cycles after reset, which is now
   where `INIT` ends. A backdoor write of a table word in the cycle of a scrub write-back is
   overwritten by it, because the table writes every word it reads back through its write
@@ -366,10 +333,6 @@ their timing is a figure before placement only.
   of the master model. The spike cases of `i2c` place one pulse per transfer, at least two
   cycles from an SCL edge, in fast mode only; two pulses in one transfer, pulses on both lines
   at once and standard mode are not run.
-- The swap control unit (`rp_swap_ctrl`) is not a layout unit. It sits beside the sequencer in
-  `rp_core`, and its base output answers the sequencer's period start in the same cycle, a
-  port-to-port path in one cycle, so it can only be laid out together with the sequencer.
-  `make synth` times it at full size, before placement only.
 - Testbench write service: a backdoor write, register upset or flop force from the test
   program is carried out by one process in the same time step, after the caller has yielded,
   and a flop flip holds that process for 1 ns, so a write queued behind it lands 1 ns later.
