@@ -710,8 +710,8 @@ Layout
 
 We lay out both variants unit by unit, because the encoder is too large for one flow run.
 ``make pnr`` runs the OpenROAD flow on every unit from one config (``syn/orfs/unit.mk``, with
-the module given as ``UNIT``) and one SDC (``syn/orfs/unit.sdc``), one unit at a time on every
-core of the machine. ``syn/pnr_report.py`` then prints a row per unit (routed area, slack at
+the module given as ``UNIT``) and one SDC (``syn/orfs/unit.sdc``), two cores a unit and as
+many units at a time as the machine has pairs of cores, the largest first. ``syn/pnr_report.py`` then prints a row per unit (routed area, slack at
 both corners, DRC count, unrouted nets) and the port-to-port paths of every unit. The glue in
 ``rp_array``, ``rp_core`` and the tops is not laid out, and ``make synth`` times it at full
 size.
@@ -904,7 +904,9 @@ that reaches a register by the part of the unit's own tree beyond the reference,
 and the register's hold time, where the input budget has room for it. Endpoints are repaired
 to a margin of 0.4 ns (``HOLD_SLACK_MARGIN``), because the extracted routes lost up to 0.3 ns
 of the global-route estimate (the tile's sync inputs to its SRAM address pins ended at
--0.088 ns after repair to 0.2 ns). ``syn/orfs/unit_hold.tcl`` moves the port delays to the
+-0.088 ns after repair to 0.2 ns). The tile lost more than 0.4 ns on the same pins (the
+maintenance sync to the weight SRAM address ended at -0.022 ns after repair to 0.4 ns), so
+the tile is repaired to 0.6 ns. ``syn/orfs/unit_hold.tcl`` moves the port delays to the
 median register before each repair. The egress and the configuration store have more inputs
 than a fifth of their instances, where the resizer stops by default, so repair may insert as
 many buffers as the unit has instances.

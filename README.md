@@ -357,6 +357,29 @@ their timing is a figure before placement only.
   puts a lean tile near 0.12 mm2, so 16 tiles and the control periphery alone come to about
   2.18 mm2, and the target cannot be met with this architecture (microarchitecture notes,
   Area).
+- The glue in `rp_array`, `rp_core` and the tops is not a layout unit: the array's response,
+  fault, armed, wait and request registers with the OR trees over the sixteen tiles that feed
+  them, the decoder of the command read-back and the variant strobe decode, about 0.03 mm2
+  (`make synth`). `make synth` times it at full size before placement only. Its paths from a
+  tile run in the array class to the array's registers, and the request that the array passes
+  on to the sequencer leaves the register file's command register or the array's own
+  registers through one OR gate, but no layout checks these wires.
+- The array covers the first cycle of a command waiting in a running tile with the command
+  request of the cycle before, qualified by the tiles' running state of that cycle. A command
+  that reaches the tiles in the last running cycle before a stop, with a maintenance slot at
+  that boundary, would hold the scrub pointer once more than before, so that slot's word is
+  scrubbed twice. This is reasoned, not tested, and costs at most one slot of the pass.
+- The sequencer takes the capture and read phases of both banks from a register, a cycle
+  after the settings that they come from. The active bank's settings change only in
+  `CONFIG`, long before a start can follow over I2C, and the shadow bank's only before the
+  clean pass that a swap needs, so no frame sees the old value. A backdoor write of a setting
+  in the cycle before a start or a swap would.
+- The raw-frame store writes a word in the cycle after it arrives. A word that arrives in the
+  cycle before a soft reset is therefore written in the soft-reset cycle, into a slot that the
+  soft reset frees and that is not read before it is written again.
+- The tile repairs hold to 0.6 ns on the global-route estimate and every other unit to
+  0.4 ns, because the tile's broadcast inputs to its SRAM address pins lost more than 0.4 ns
+  between that estimate and the routed extraction.
 - The unit budgets hold on the chip only if the top level meets the requirements listed in
   the microarchitecture notes (Layout, Top-level requirements): clock skew of at most 0.1 ns
   between the registers of any two units, far legs of at least 0.15 ns at the fast corner,
