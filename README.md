@@ -73,9 +73,13 @@ table. Software sees the register map through `sw/rp_regs.h`.
 Release 1.0 is commit 5bd4e56. This tree adds the hitless reload through a shadow bank, the
 first item of the requirements' later work, with its top-level tests on both variants, an
 I2C spike filter that loses every pulse of up to 50 ns, and a hold of SDA for at least 300 ns
-after SCL falls. Synthesis, the gate-level runs and the layout of every unit were run on its
-RTL under unit constraints for the current tile. Four layout units still fail and the swap has
-no cover points or mutant rows yet (known issues), so this tree is not a release.
+after SCL falls. The layout faults that the reload left in the tile, the front end, the
+sequencer and the raw-frame pipeline are fixed in the RTL, and the sequencer and the swap
+control are laid out together as `rp_seq_swap`. On this tree `make synth` passes and three
+units (`rp_seq_swap`, `rp_raw_pipe`, `rp_scorer`) pass `make pnr-unit`. The tile and the front
+end were not laid out to the end on the final RTL and constraints, the other nine units not
+again, the gate-level runs not again, and the swap has no cover points or mutant rows yet
+(known issues), so this tree is not a release.
 
 Rows marked *this tree* were measured on the RTL of this tree by `make test`, `make formal`,
 the synthesis, gate-level and layout targets and the CI run. The other figures are those of
@@ -87,13 +91,13 @@ release 1.0, from commit 3cabe64.
 | MAC-slot utilization, reference network at II 32 | at least 75% | *this tree*: 78.1% (3,200 network MACs in 4,096 slots); the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
 | Trigger latency | at most 96 cycles after the last input word | 73 cycles on the reference network at II 32, 51 cycles on dense 64 -> 16 | `make test` (`trig_refnet_ii32`, `trig_random`) |
 | Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks and the new flops drawn by class, no swap running: encoder, dense 64 -> 16: 395 upsets (88 control, 85 configuration, 74 datapath, 70 single and 78 double SRAM), 6,250 frames, 2 corrupted, each by a datapath upset, 59 double errors in executed words flagged, 19 found by scrub, none missed; reference network at II 32: 394 upsets, 9 frames corrupted, each by a datapath upset, 66 double errors flagged, 19 found by scrub, none missed; trigger variant, reference network at II 32: 396 upsets, 10 frames corrupted, each by a datapath upset, 50 double errors in executed tile words flagged, 14 found by scrub, none missed, and 1 packet read with a planted double store error, flagged | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: *this tree* 3.85 mm2, with 32 SRAM macros of 2.98 mm2 (known issues) | `make synth` |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: *this tree* 3.86 mm2, with 32 SRAM macros of 2.98 mm2 (known issues) | `make synth` |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass; the array task lets every running period sync carry a new base, as the prologue of a swap does, and the sequencer task does not swap (known issues) | `make formal` |
 | Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,154 of 1,179), 93.5% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,373 of 1,401), 93.4% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
 | Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 46 rows (26 in control logic), all run in CI: 45 killed, 1 proved equivalent by eqy, none waived; M71, a fault in the staging-byte load found outside the table rather than drawn, is killed by `i2c`; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
-| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: 10 of 14 units pass; the tile, the front end, the sequencer and the raw-frame pipeline fail on paths that the swap added or moved (layout table below, known issues). 13 of 13 units passed on release 1.0 | `make pnr-unit`, `syn/pnr_report.py` |
-| Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.270 ns, trigger variant +2.784 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: `rp_seq_swap`, `rp_raw_pipe` and `rp_scorer` pass; the tile on its fix with the former hold margin met setup (+0.527 ns) and missed hold by 0.022 ns at the fast corner, and its run with the new margin and the front end's run did not finish (layout table below, known issues); nine units unchanged since their last passing layouts were not laid out again | `make pnr-unit`, `syn/pnr_report.py` |
+| Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.147 ns on the worst register-to-register path; the trigger variant +2.784 ns on an earlier tree, not run again | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | *this tree*: encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (54,167 cycles, 1,797 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (72,714 cycles, 3,041 s); every control output known in every cycle after reset on both; both run beside layouts and other simulations on a loaded machine | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
 | CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 166 passed, 0 failed in 62 min 51 s (3,771 s) from a clean clone with an empty HOME, held to 2 cores with `taskset` (lint 27 s, elab 26 s, test 2,943 s, coverage 9 s, formal 51 s, mutants 730 s); over the half hour aimed at (known issues) | `bash .ci/run` |
@@ -104,7 +108,7 @@ A release needs every feature, no known data corruption or hang, and `make pnr` 
 |---|---|
 | Every feature of both variants | release 1.0: built and tested at the top level; this tree: the hitless reload is built and tested at the top level on both variants, with the tests listed in the known issues not built |
 | No known data corruption or hang | none is known; no item of the known-issues list is one, and the frames that the campaigns find corrupted are each tied to a datapath upset, as the requirement allows |
-| `make pnr` clean | release 1.0: every one of the 13 units; this tree: 10 of 14 units, with the tile, the front end, the sequencer and the raw-frame pipeline failing |
+| `make pnr` clean | release 1.0: every one of the 13 units; this tree: not shown, because `make pnr` was not run in full on it (three of 14 units pass, the rest not laid out to the end on this tree) |
 
 ## Build and test
 
@@ -203,8 +207,8 @@ first.
 | Latency, dense 64 -> 16 at II 32 | 34 cycles on every frame | `make test` (`top_dense_random`) |
 | Scheduler solve time | II 32 ring template: 0.5 s to build the stages, 1.6 s for CP-SAT to place the inputs (1 worker, optimal); II 48: 264 s, II 64: about 420 s (3 workers) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
 | Derandomizer full at II 16, largest egress offset (held case) | 248 decisions, 192 overflows and 56 packets as the model; trigger latency 137 cycles, as the specification gives for that offset | `make test` (`trig_ii16_late_derand_full`) |
-| Encoder area by unit (typical library, *this tree*) | tiles 16 x 0.193 = 3.09 mm2 (compute 0.093, memory 0.078, switch 0.010, control 0.012), front end 0.257, self-test 0.135, register file and I2C 0.100, sequencer 0.061, configuration store 0.056, upset monitor 0.055, swap control 0.030, egress and uplink 0.029, corner registers 0.007, reset synchronizer 0.0004, other 0.032 | `make synth` |
-| TMR registers kept through synthesis, encoder (*this tree*) | 323 registers, 3,404 flops in each copy, none left without a flop | `make synth` |
+| Encoder area by unit (typical library, *this tree*) | tiles 16 x 0.192 = 3.07 mm2 (compute 0.092, memory 0.078, switch 0.010, control 0.012), front end 0.269, self-test 0.134, register file and I2C 0.100, sequencer 0.076, configuration store 0.056, upset monitor 0.056, swap control 0.030, egress and uplink 0.029, corner registers 0.007, reset synchronizer 0.0004, other 0.032 | `make synth` |
+| TMR registers kept through synthesis, encoder (*this tree*) | 325 registers, 3,516 flops in each copy, none left without a flop | `make synth` |
 | Trigger variant (*this tree*) | 4.20 mm2 of standard cells, 35 SRAM macros of 3.24 mm2; scorer 0.200, raw-frame pipeline 0.177; 436 TMR registers, 4,328 flops in each copy | `make synth-trigger` |
 | One tile (*this tree*) | 0.192 mm2 of standard cells, 2 SRAM macros of 0.186 mm2; worst register-to-register path +3.308 ns before placement | `make synth-tile` |
 | I2C spikes (*this tree*) | 145 fast-mode transfers with one pulse each, 1 to 5 cycles or 50 ns, on SCL or SDA, in every phase class of a write and of a read with a repeated START: every transfer completes unchanged (47 of them failed with the former three-sample filter) | `make test` (`i2c`) |
@@ -217,37 +221,40 @@ first.
 
 ### Layout by unit
 
-| Unit | Area um2 | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted | Latest output / limit (ns) |
-|---|---|---|---|---|---|---|---|
-| `rp_tile` | 430,133 | 69% | -3.942 / -2.774 | 0.261 / 0.019 | 0 | 0 | 4.521 / 2.480 (`o_mem_wait`) |
-| `rp_fe_port` | 321,771 | 58% | -4.803 / -3.620 | 0.665 / 0.161 | 0 | 0 | 1.996 / 2.480 (`o_edge_data`) |
-| `rp_edge_reg` | 7,604 | 54% | 0.031 / 0.694 | 0.347 / 0.124 | 0 | 0 | 1.146 / 3.800 (`o_link_data`) |
-| `rp_selftest` | 180,760 | 61% | 0.000 / 0.000 (latch) | 0.745 / 0.238 | 0 | 0 | 2.136 / 4.100 (`o_tmr_mismatch`) |
-| `rp_sequencer` | no result |  | global route stopped on congestion; -2.225 on the global-route estimate |  |  |  |  |
-| `rp_upset_mon` | 72,064 | 60% | 0.338 / 2.784 | 0.766 / 0.292 | 0 | 0 | 3.280 / 4.100 (`o_tmr_mismatch`) |
-| `rp_regfile` | 115,746 | 64% | 0.366 / 1.156 | 0.722 / 0.266 | 0 | 0 | 1.232 / 1.680 (`o_mem_cmd`) |
-| `rp_i2c_target` | 22,433 | 60% | 1.903 / 3.190 | 0.755 / 0.264 | 0 | 0 | 2.197 / 4.100 (`o_tmr_mismatch`) |
-| `rp_cfg_store` | 73,930 | 61% | 0.303 / 1.570 | 0.685 / 0.288 | 0 | 0 | 2.177 / 2.480 (`o_cfg`) |
-| `rp_egress` | 24,249 | 90% | 0.306 / 3.161 | 0.841 / 0.408 | 0 | 0 | 1.430 / 4.100 (`o_frame`) |
-| `rp_uplink_fmt` | 31,064 | 88% | 0.075 / 3.039 | 0.847 / 0.388 | 0 | 0 | 1.176 / 4.100 (`o_up_data`) |
-| `rp_rst_sync` | 515 | 4% | 1.678 / 2.156 | 0.765 / 0.375 | 0 | 0 | 0.802 / 2.480 (`o_rst_n`) |
-| `rp_scorer` | 262,420 | 60% | 0.458 / 2.665 | 0.773 / 0.254 | 0 | 0 | 3.608 / 4.100 (`o_tmr_mismatch`) |
-| `rp_raw_pipe` | 492,294 | 57% | -0.110 / 2.612 | 0.302 / 0.118 | 0 | 0 | 3.671 / 4.100 (`o_tmr_mismatch`) |
+| Unit | Run on | Area um2 | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted | Latest output / limit (ns) |
+|---|---|---|---|---|---|---|---|---|
+| `rp_tile` | 79f0e63, former hold margin | 426,709 | 68% | 0.527 / 1.686 | 0.169 / -0.022 | 0 | 0 | 1.953 / 2.480 (`o_lockstep_err`) |
+| `rp_fe_port` | no result on this tree |  |  |  |  |  |  |  |
+| `rp_seq_swap` | 10012b2 | 126,079 | 54% | 0.149 / 1.196 | 0.756 / 0.241 | 0 | 0 | 1.140 / 1.680 (`o_sync_maint`) |
+| `rp_raw_pipe` | 38d032f | 509,514 | 59% | 0.251 / 2.697 | 0.105 / 0.071 | 0 | 0 | 3.507 / 4.100 (`o_tmr_mismatch`) |
+| `rp_scorer` | 2485948 | 262,420 | 60% | 0.458 / 2.665 | 0.773 / 0.254 | 0 | 0 | 3.608 / 4.100 (`o_tmr_mismatch`) |
+| `rp_edge_reg` | 83e2fca | 7,604 | 54% | 0.031 / 0.694 | 0.347 / 0.124 | 0 | 0 | 1.146 / 3.800 (`o_link_data`) |
+| `rp_selftest` | 83e2fca | 180,760 | 61% | 0.000 / 0.000 (latch) | 0.745 / 0.238 | 0 | 0 | 2.136 / 4.100 (`o_tmr_mismatch`) |
+| `rp_upset_mon` | 83e2fca | 72,064 | 60% | 0.338 / 2.784 | 0.766 / 0.292 | 0 | 0 | 3.280 / 4.100 (`o_tmr_mismatch`) |
+| `rp_regfile` | 83e2fca | 115,746 | 64% | 0.366 / 1.156 | 0.722 / 0.266 | 0 | 0 | 1.232 / 1.680 (`o_mem_cmd`) |
+| `rp_i2c_target` | d7686e1 | 22,433 | 60% | 1.903 / 3.190 | 0.755 / 0.264 | 0 | 0 | 2.197 / 4.100 (`o_tmr_mismatch`) |
+| `rp_cfg_store` | 83e2fca | 73,930 | 61% | 0.303 / 1.570 | 0.685 / 0.288 | 0 | 0 | 2.177 / 2.480 (`o_cfg`) |
+| `rp_egress` | 83e2fca | 24,249 | 90% | 0.306 / 3.161 | 0.841 / 0.408 | 0 | 0 | 1.430 / 4.100 (`o_frame`) |
+| `rp_uplink_fmt` | 83e2fca | 31,064 | 88% | 0.075 / 3.039 | 0.847 / 0.388 | 0 | 0 | 1.176 / 4.100 (`o_up_data`) |
+| `rp_rst_sync` | 83e2fca | 515 | 4% | 1.678 / 2.156 | 0.765 / 0.375 | 0 | 0 | 0.802 / 2.480 (`o_rst_n`) |
 
-Every row comes from `make pnr-unit` on 83e2fca, and the `rp_i2c_target` row on d7686e1, whose
-RTL and flow configuration are those of this tree for every unit, with two cores per unit and
-three or four units at a time, and
-`syn/pnr_report.py` finds their sources equal to this tree's. The tile, with its two 256x64
+Every row comes from `make pnr-unit` on the commit given, with two or three cores per unit and
+several units at a time. `syn/pnr_report.py` finds the sources of the `rp_seq_swap`,
+`rp_raw_pipe` and `rp_scorer` runs equal to this tree's. The tile row is from its RTL of this
+tree under the former hold margin of 0.4 ns, and the tile has been laid out again with the
+margin of 0.6 ns that this tree sets, a run that had not finished detailed route when these
+figures were written. The rows on 83e2fca and d7686e1 are of units whose RTL has not changed
+since, but the shared constraints have (the sequencer's port class moved to `rp_seq_swap`,
+the `LINK_CFG` exception went and the tile's hold margin rose), so the report finds their
+sources different and a plain `make pnr` lays them out again. None of these changes reaches a
+port or an endpoint of those units. The tile, with its two 256x64
 macros, is laid out on a die of 900 x 770 um. Setup and hold are the worst slack at each
 corner after detailed route, and the latest output is the worst arrival of any output at the
-slow corner against its limit. The four failing units are in the known issues: the tile on
-its command wait flag, the front end on the bank select that reaches its links in the same
-cycle (`i_bank` to `o_edge_data`, a port-to-port path), the sequencer on its interface with
-the swap control unit, and the raw-frame pipeline on one input path into its SRAM. The front end and the self-test hold their gain and golden tables in latches, and
+slow corner against its limit. The front end and the self-test hold their gain and golden tables in latches, and
 their worst setup path ends at a latch that borrows time, which OpenSTA reports as a slack of
 0.000 ns. Their worst path to a flip-flop has +0.244 ns (front end) and +0.253 ns
 (self-test) at the slow corner and +3.126 ns and +3.127 ns at the fast corner
-(`make pnr-flops`).
+(`make pnr-flops` on 83e2fca, the front end before its pair register).
 
 The synthesis targets run the OpenROAD flow's own synthesis script (`syn/orfs/synth.mk`), so
 their timing is a figure before placement only.
@@ -357,6 +364,24 @@ their timing is a figure before placement only.
   puts a lean tile near 0.12 mm2, so 16 tiles and the control periphery alone come to about
   2.18 mm2, and the target cannot be met with this architecture (microarchitecture notes,
   Area).
+- `make pnr` was not run in full on this tree, so it is not shown to pass. Each unit was laid
+  out with `make pnr-unit`, several at a time on a machine shared with the tests, and the
+  session ended before all of them were done:
+  - The tile on its final RTL met setup (+0.527 ns slow, +1.686 ns fast) and every output
+    limit with no port-to-port path, the wait flag included, but missed hold by 0.022 ns at
+    the fast corner on the maintenance sync to the weight SRAM address (`i_sync_maint` to
+    `A_ADDR`). Its run with the 0.6 ns hold margin that this tree sets had not finished
+    detailed route (21 router violations left after 13 iterations).
+  - The front end with its pair register was not laid out to the end. Before placement its
+    `o_edge_data` arrives at 1.83 ns against 2.48 ns, and `make ports-unit` finds no
+    port-to-port path.
+  - The nine units whose RTL has not changed (`rp_edge_reg`, `rp_selftest`, `rp_upset_mon`,
+    `rp_regfile`, `rp_i2c_target`, `rp_cfg_store`, `rp_egress`, `rp_uplink_fmt`,
+    `rp_rst_sync`) keep their passing layouts from 83e2fca and d7686e1, under constraints
+    that differ from this tree's only in lines that none of their ports or endpoints meets.
+- The gate-level runs (`make gate`, `make gate-trigger`) and `make synth-trigger` were not run
+  on this tree, whose RTL changed in the tile, the array, the front end, the sequencer and
+  the raw-frame pipeline.
 - The glue in `rp_array`, `rp_core` and the tops is not a layout unit: the array's response,
   fault, armed, wait and request registers with the OR trees over the sixteen tiles that feed
   them, the decoder of the command read-back and the variant strobe decode, about 0.03 mm2
@@ -392,11 +417,11 @@ their timing is a figure before placement only.
   but a repeated Metal5 route could be faster, which the top level must not build. The leg to
   the north-east corner takes 1.70 ns of its 1.8 ns allowance and the south-west corner's
   link to column 3 leaves 0.07 ns.
-- Hold is repaired to 0.4 ns on the global-route estimate, and every unit laid out keeps
-  positive hold slack after detailed route, but most end below 0.4 ns at the fast corner. The
-  least margins are in the tile (+0.019 ns), the raw-frame pipeline (+0.118 ns) and the
-  corner register (+0.124 ns). In the corner register one delay cell fills the setup room
-  behind the 9.2 ns arrival of the far legs, which leaves its setup at +0.031 ns.
+- Hold is repaired to 0.4 ns on the global-route estimate (0.6 ns in the tile), and most
+  units end below that at the fast corner. The least margins of passing layouts are in the
+  raw-frame pipeline (+0.071 ns) and the corner register (+0.124 ns). In the corner register
+  one delay cell fills the setup room behind the 9.2 ns arrival of the far legs, which leaves
+  its setup at +0.031 ns.
 - The 75% utilization target is met by the requirement's count of network MACs, which
   includes the padding taps of the convolution. The II 32 schedule does not execute those
   taps, and its MAC-enabled lanes fill 73.6% of the slots (`top_refnet_ii32` prints both).
