@@ -75,9 +75,9 @@ first item of the requirements' later work, with its top-level tests on both var
 I2C spike filter that loses every pulse of up to 50 ns, and a hold of SDA for at least 300 ns
 after SCL falls. The layout faults that the reload left in the tile, the front end, the
 sequencer and the raw-frame pipeline are fixed in the RTL, and the sequencer and the swap
-control are laid out together as `rp_seq_swap`. On this tree `make synth` passes and three
-units (`rp_seq_swap`, `rp_raw_pipe`, `rp_scorer`) pass `make pnr-unit`. The tile and the front
-end were not laid out to the end on the final RTL and constraints, the other nine units not
+control are laid out together as `rp_seq_swap`. On this tree `make synth` passes and four
+units (`rp_tile`, `rp_seq_swap`, `rp_raw_pipe`, `rp_scorer`) pass `make pnr-unit`. The front
+end was not laid out to the end on the final RTL and constraints, the other nine units not
 again, the gate-level runs not again, and the swap has no cover points or mutant rows yet
 (known issues), so this tree is not a release.
 
@@ -96,7 +96,7 @@ release 1.0, from commit 3cabe64.
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass; the array task lets every running period sync carry a new base, as the prologue of a swap does, and the sequencer task does not swap (known issues) | `make formal` |
 | Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,154 of 1,179), 93.5% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,373 of 1,401), 93.4% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
 | Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 46 rows (26 in control logic), all run in CI: 45 killed, 1 proved equivalent by eqy, none waived; M71, a fault in the staging-byte load found outside the table rather than drawn, is killed by `i2c`; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
-| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: `rp_seq_swap`, `rp_raw_pipe` and `rp_scorer` pass; the tile on its fix with the former hold margin met setup (+0.527 ns) and missed hold by 0.022 ns at the fast corner, and its run with the new margin and the front end's run did not finish (layout table below, known issues); nine units unchanged since their last passing layouts were not laid out again | `make pnr-unit`, `syn/pnr_report.py` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: `rp_tile`, `rp_seq_swap`, `rp_raw_pipe` and `rp_scorer` pass; the front end's run did not finish (layout table below, known issues); nine units unchanged since their last passing layouts were not laid out again | `make pnr-unit`, `syn/pnr_report.py` |
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.147 ns on the worst register-to-register path; the trigger variant +2.784 ns on an earlier tree, not run again | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | *this tree*: encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (54,167 cycles, 1,797 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (72,714 cycles, 3,041 s); every control output known in every cycle after reset on both; both run beside layouts and other simulations on a loaded machine | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
@@ -108,7 +108,7 @@ A release needs every feature, no known data corruption or hang, and `make pnr` 
 |---|---|
 | Every feature of both variants | release 1.0: built and tested at the top level; this tree: the hitless reload is built and tested at the top level on both variants, with the tests listed in the known issues not built |
 | No known data corruption or hang | none is known; no item of the known-issues list is one, and the frames that the campaigns find corrupted are each tied to a datapath upset, as the requirement allows |
-| `make pnr` clean | release 1.0: every one of the 13 units; this tree: not shown, because `make pnr` was not run in full on it (three of 14 units pass, the rest not laid out to the end on this tree) |
+| `make pnr` clean | release 1.0: every one of the 13 units; this tree: not shown, because `make pnr` was not run in full on it (four of 14 units pass, the rest not laid out to the end on this tree) |
 
 ## Build and test
 
@@ -223,7 +223,7 @@ first.
 
 | Unit | Run on | Area um2 | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Unrouted | Latest output / limit (ns) |
 |---|---|---|---|---|---|---|---|---|
-| `rp_tile` | 79f0e63, former hold margin | 426,709 | 68% | 0.527 / 1.686 | 0.169 / -0.022 | 0 | 0 | 1.953 / 2.480 (`o_lockstep_err`) |
+| `rp_tile` | 2485948 | 447,564 | 72% | 0.067 / 1.574 | 0.309 / 0.136 | 0 | 0 | 2.240 / 2.480 (`o_lockstep_err`) |
 | `rp_fe_port` | no result on this tree |  |  |  |  |  |  |  |
 | `rp_seq_swap` | 10012b2 | 126,079 | 54% | 0.149 / 1.196 | 0.756 / 0.241 | 0 | 0 | 1.140 / 1.680 (`o_sync_maint`) |
 | `rp_raw_pipe` | 38d032f | 509,514 | 59% | 0.251 / 2.697 | 0.105 / 0.071 | 0 | 0 | 3.507 / 4.100 (`o_tmr_mismatch`) |
@@ -239,11 +239,10 @@ first.
 | `rp_rst_sync` | 83e2fca | 515 | 4% | 1.678 / 2.156 | 0.765 / 0.375 | 0 | 0 | 0.802 / 2.480 (`o_rst_n`) |
 
 Every row comes from `make pnr-unit` on the commit given, with two or three cores per unit and
-several units at a time. `syn/pnr_report.py` finds the sources of the `rp_seq_swap`,
-`rp_raw_pipe` and `rp_scorer` runs equal to this tree's. The tile row is from its RTL of this
-tree under the former hold margin of 0.4 ns, and the tile has been laid out again with the
-margin of 0.6 ns that this tree sets, a run that had not finished detailed route when these
-figures were written. The rows on 83e2fca and d7686e1 are of units whose RTL has not changed
+several units at a time. `syn/pnr_report.py` finds the sources of the `rp_tile`,
+`rp_seq_swap`, `rp_raw_pipe` and `rp_scorer` runs equal to this tree's. The tile's run with
+the former hold margin of 0.4 ns, on 79f0e63, met setup (+0.527 ns) but missed hold by
+0.022 ns at the fast corner on its maintenance sync to the weight SRAM address. The rows on 83e2fca and d7686e1 are of units whose RTL has not changed
 since, but the shared constraints have (the sequencer's port class moved to `rp_seq_swap`,
 the `LINK_CFG` exception went and the tile's hold margin rose), so the report finds their
 sources different and a plain `make pnr` lays them out again. None of these changes reaches a
@@ -367,11 +366,6 @@ their timing is a figure before placement only.
 - `make pnr` was not run in full on this tree, so it is not shown to pass. Each unit was laid
   out with `make pnr-unit`, several at a time on a machine shared with the tests, and the
   session ended before all of them were done:
-  - The tile on its final RTL met setup (+0.527 ns slow, +1.686 ns fast) and every output
-    limit with no port-to-port path, the wait flag included, but missed hold by 0.022 ns at
-    the fast corner on the maintenance sync to the weight SRAM address (`i_sync_maint` to
-    `A_ADDR`). Its run with the 0.6 ns hold margin that this tree sets had not finished
-    detailed route (21 router violations left after 13 iterations).
   - The front end with its pair register was not laid out to the end. Before placement its
     `o_edge_data` arrives at 1.83 ns against 2.48 ns, and `make ports-unit` finds no
     port-to-port path.
@@ -404,7 +398,9 @@ their timing is a figure before placement only.
   soft reset frees and that is not read before it is written again.
 - The tile repairs hold to 0.6 ns on the global-route estimate and every other unit to
   0.4 ns, because the tile's broadcast inputs to its SRAM address pins lost more than 0.4 ns
-  between that estimate and the routed extraction.
+  between that estimate and the routed extraction. The margin costs the tile area (447,564 um2
+  routed against 426,709 um2 with 0.4 ns) and setup slack (+0.067 ns at the slow corner
+  against +0.527 ns).
 - The unit budgets hold on the chip only if the top level meets the requirements listed in
   the microarchitecture notes (Layout, Top-level requirements): clock skew of at most 0.1 ns
   between the registers of any two units, far legs of at least 0.15 ns at the fast corner,
