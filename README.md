@@ -94,13 +94,13 @@ release 1.0, from commit 3cabe64.
 | Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: *this tree* 3.86 mm2, with 32 SRAM macros of 2.98 mm2 (known issues) | `make synth` |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass; the array task lets every running period sync carry a new base, as the prologue of a swap does, and the sequencer task does not swap (known issues) | `make formal` |
-| Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,154 of 1,179), 93.5% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,373 of 1,401), 93.4% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
+| Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,163 of 1,188), 94.4% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,389 of 1,417), 93.6% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
 | Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 46 rows (26 in control logic), all run in CI: 45 killed, 1 proved equivalent by eqy, none waived; M71, a fault in the staging-byte load found outside the table rather than drawn, is killed by `i2c`; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
 | Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: `rp_tile`, `rp_seq_swap`, `rp_raw_pipe` and `rp_scorer` pass; the front end's run did not finish (layout table below, known issues); nine units unchanged since their last passing layouts were not laid out again | `make pnr-unit`, `syn/pnr_report.py` |
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.147 ns on the worst register-to-register path; the trigger variant +2.784 ns on an earlier tree, not run again | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | *this tree*: encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (54,167 cycles, 1,797 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (72,714 cycles, 3,041 s); every control output known in every cycle after reset on both; both run beside layouts and other simulations on a loaded machine | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
-| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 166 passed, 0 failed in 62 min 51 s (3,771 s) from a clean clone with an empty HOME, held to 2 cores with `taskset` (lint 27 s, elab 26 s, test 2,943 s, coverage 9 s, formal 51 s, mutants 730 s); over the half hour aimed at (known issues) | `bash .ci/run` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 168 passed, 0 failed from a clean clone with an empty HOME, held to 2 cores with `taskset`, in 134 min (8,053 s: lint 93 s, elab 86 s, test 6,806 s, coverage 10 s, formal 77 s, mutants 1,046 s) while layouts and other runs shared those cores; the last run on an idle pair of cores, before this tree, took 62.9 min (known issues) | `bash .ci/run` |
 
 A release needs every feature, no known data corruption or hang, and `make pnr` clean.
 
@@ -201,7 +201,7 @@ first.
 | Swap refusals and the shadow bank (*this tree*) | refusal bits 0 and 2 to 6 each shown with no frame changed; the clean state reached between 496 and 1,040 periods after a host write; a planted double error recorded with its tile, memory and word and the swap taken after the rewrite and a pass; shadow writes in `RUN` landing within `II + 12` cycles; cancels by a configure request and an off-phase strobe | `make test` (`top_swap_refused`, `top_swap_fault`, `top_swap_shadow_access`, `top_swap_cancel_config`, `top_swap_cancel_offphase`) |
 | Program banks selected in `CONFIG` (*this tree*) | dense 64 -> 16 in bank 0 and local64_late in bank 1, run A, B and A again with `BANK` and each bank's settings written through `HOST_BANK`: 3 x 40 frames bit-exact on the encoder, and the same on the trigger variant with its scorer settings; `BANK` refused outside `CONFIG` and above 1 with the frames unchanged; planted single and double errors in bank 1 found by scrub within the 1,024-period pass bound, no frame flagged | `make test` (`top_bank_select`, `trig_bank_select`, `top_bank_refused`, `top_bank_scrub`) |
 | Top-level testbench build (*this tree*), with coverage | in the two-core CI run, encoder 353 s of CPU time (221 s wall) and trigger 422 s (288 s), each with two build jobs; the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on an eight-core machine | `make test` (`build/test/time/build_top_*`) |
-| `make test` on two cores (*this tree*) | 116 passed, 0 failed in 2,943 s wall, `.ci/run` held to two cores | `bash .ci/run` |
+| `make test` on two cores (*this tree*) | 118 passed, 0 failed in 6,806 s wall, `.ci/run` held to two cores shared with layout runs | `bash .ci/run` |
 | Reference network at II 48 | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
 | Reference network at II 64 | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Latency, dense 64 -> 16 at II 32 | 34 cycles on every frame | `make test` (`top_dense_random`) |
@@ -319,12 +319,14 @@ their timing is a figure before placement only.
   write of the last tile word reaches the tiles in the first cycle of `CONFIG`, one cycle
   after the sequencer leaves `INIT`. No host command can arrive that early over I2C, but a
   backdoor write of that word in that cycle is lost, which the same wait avoids.
-- CI time: `.ci/run` took 62.9 minutes on two cores, 57 minutes inside the 120-minute limit
-  and over the half hour aimed at. The test stage takes 49 minutes of it and the mutants 12.
+- CI time: the `.ci/run` of this tree took 134 minutes, over the 120-minute limit, because
+  layout runs and other simulations shared its two cores for most of it. The run before this
+  tree took 62.9 minutes on an idle pair of cores, and this tree adds two top-level tests of
+  about 3 and 2 minutes of CPU each, so an idle two-core machine should take a little over an
+  hour, but that was not measured on this tree. Either way it is over the half hour aimed at.
   The benches run the I2C bus with 32-cycle low phases, the shortest that the target takes,
-  so the tests that work over I2C are long (`top_mem_response_upset` alone takes 699 s of
-  CPU time, and the top-level builds 353 s and 422 s). The test costs in
-  `dv/tests/costs.tsv`, which only order the work, are those of the faster bus.
+  so the tests that work over I2C are long. The test costs in `dv/tests/costs.tsv`, which only
+  order the work, are those of the faster bus and lack the two new tests.
 - I2C target: SDA changes 30 cycles after the edge that samples SCL low, 312.5 to 323 ns
   after SCL falls (`make test`, `i2c`). When receiving, the target has no hold of its own and
   relies on the host holding SDA for more than one clock cycle after SCL falls. The SCL low
@@ -393,6 +395,12 @@ their timing is a figure before placement only.
   `CONFIG`, long before a start can follow over I2C, and the shadow bank's only before the
   clean pass that a swap needs, so no frame sees the old value. A backdoor write of a setting
   in the cycle before a start or a swap would.
+- Found by reading, not simulated: `rp_swap_ctrl` registers its check that the active bank's
+  program fits a cycle after the settings it reads. With `CTRL.RUN` already set while the
+  active bank's `EGRESS_STEP` holds the block in `CONFIG`, a `BANK` or `II` write that makes
+  the step check pass but the program no longer fit could let the block leave `CONFIG` for
+  one cycle on the old fit, which the interface specification's rule for leaving `CONFIG`
+  does not allow. No test writes such a sequence.
 - The raw-frame store writes a word in the cycle after it arrives. A word that arrives in the
   cycle before a soft reset is therefore written in the soft-reset cycle, into a slot that the
   soft reset frees and that is not read before it is written again.
