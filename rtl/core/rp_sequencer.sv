@@ -99,6 +99,7 @@ module rp_sequencer
   logic                       alarm_prev;
   logic                       alarm_mismatch;
   logic                       timing_mismatch;
+  logic                       start_mismatch;
 
   rp_tmr_reg #(
       .WIDTH      (STATE_W),
@@ -252,20 +253,50 @@ module rp_sequencer
   assign o_tmr_mismatch = state_mismatch | phase_mismatch | period_mismatch |
                           elapsed_mismatch | run_mismatch | tokens_mismatch |
                           scrub_mismatch | slot_mismatch | read_mismatch | eg_cap_mismatch |
-                          expect_mismatch | alarm_mismatch | timing_mismatch;
+                          expect_mismatch | alarm_mismatch | timing_mismatch |
+                          start_mismatch;
 
   // CONFIGURATION CHECKS
-  logic cfg_ok;
+  // Registered in the same cycle and from the same settings as the fit check of the swap
+  // control, so the move to ARMED never combines checks of two different settings. The bank
+  // checks are kept for both banks and selected after the register to follow a BANK write.
+  typedef struct packed {
+    logic       ii_ok;
+    logic [1:0] bank_ok;  // egress periods and step of each bank
+  } start_checks_t;
+
+  start_checks_t start_checks_nxt;
+  start_checks_t start_checks;
+  logic          cfg_ok;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  bank_cfg_t active_cfg;  // egress timing only
+  bank_cfg_t     active_cfg;  // egress timing only
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign active_cfg = i_bank_cfg[i_bank];
-  assign cfg_ok = (i_cfg.ii >= ii_t'(II_MIN)) && (i_cfg.ii <= ii_t'(II_MAX)) &&
-      (active_cfg.egress_periods <= EGRESS_PERIODS_W'(EGRESS_PERIODS_MAX)) &&
-      (phase_sum_t'(active_cfg.egress_step) + phase_sum_t'(3) <= phase_sum_t'(i_cfg.ii)) &&
-      i_bank_fits;
+  assign start_checks_nxt.ii_ok = (i_cfg.ii >= ii_t'(II_MIN)) && (i_cfg.ii <= ii_t'(II_MAX));
+
+  for (genvar b = 0; b < 2; b++) begin : g_start_checks
+    assign start_checks_nxt.bank_ok[b] =
+        (i_bank_cfg[b].egress_periods <= EGRESS_PERIODS_W'(EGRESS_PERIODS_MAX)) &&
+        (phase_sum_t'(i_bank_cfg[b].egress_step) + phase_sum_t'(3) <= phase_sum_t'(i_cfg.ii));
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  rp_tmr_reg #(
+      .WIDTH($bits(start_checks_t))
+  ) u_start_checks (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (1'b1),
+      .i_d       (start_checks_nxt),
+      .o_q       (start_checks),
+      .o_copy    (),
+      .o_mismatch(start_mismatch)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign cfg_ok = start_checks.ii_ok & start_checks.bank_ok[i_bank] & i_bank_fits;
 
   // EGRESS AND READ PHASES
   // One set per bank, because each frame leaves with the timing of its own bank. Offsets are

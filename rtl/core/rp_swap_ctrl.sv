@@ -41,12 +41,6 @@ module rp_swap_ctrl
   localparam int POSITION_W = 4;  // prologue periods plus the two of the back end
   localparam int CLEAN_W = $clog2(CLEAN_PASS + 1);
   localparam int COUNT_W = REG_DATA_W;
-  localparam int CHECKS = 5;
-  localparam int CHECK_FITS = 0;  // active bank fits
-  localparam int CHECK_SOURCE = 1;
-  localparam int CHECK_SHORT = 2;
-  localparam int CHECK_FIT = 3;
-  localparam int CHECK_EARLY = 4;
 
   typedef logic [PRODUCT_W-1:0] product_t;
   typedef logic [TIME_W-1:0] time_t;
@@ -66,6 +60,15 @@ module rp_swap_ctrl
     clean_count_t scrubbed;  // scrub advances since the last host write, saturating
     logic         no_ue;     // no double error found since that write
   } clean_t;
+
+  // Checks of bank b, the pairing ones with b active and the other bank shadow
+  typedef struct packed {
+    logic fits;      // program fits the bank
+    logic no_fit;    // as shadow, does not fit or leaves its egress too late
+    logic source;    // shadow SOURCE_ID differs from the active KERNEL_ID
+    logic short_prologue;  // shadow prologue shorter than the active egress periods
+    logic early;     // shadow egress too early after the active one
+  } checks_t;
 
   typedef struct packed {
     logic                 valid;
@@ -108,8 +111,8 @@ module rp_swap_ctrl
   fault_t                    fault;
   fault_t                    fault_nxt;
   logic                      fault_mismatch;
-  logic      [   CHECKS-1:0] checks;
-  logic      [   CHECKS-1:0] checks_nxt;
+  checks_t   [MEM_BANKS-1:0] checks;
+  checks_t   [MEM_BANKS-1:0] checks_nxt;
   logic                      checks_mismatch;
 
   rp_tmr_reg #(
@@ -200,7 +203,7 @@ module rp_swap_ctrl
   );
 
   rp_tmr_reg #(
-      .WIDTH(CHECKS)
+      .WIDTH($bits(checks))
   ) u_checks (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -218,41 +221,36 @@ module rp_swap_ctrl
   // BANK SETTINGS
   logic      shadow;
   /* verilator lint_off UNUSEDSIGNAL */
-  bank_cfg_t active_cfg;  // latent_signed and source_id unused
-  bank_cfg_t shadow_cfg;  // latent_signed and kernel_id unused
+  bank_cfg_t active_cfg;  // prologue only
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign shadow     = ~bank;
   assign active_cfg = i_bank_cfg[bank];
-  assign shadow_cfg = i_bank_cfg[shadow];
 
   // SWAP CHECKS
-  // Registered a cycle ahead. The settings they read change only by host writes, which reach
-  // the block many cycles apart, so a request never meets a stale check.
-  product_t active_kernel;
-  product_t shadow_kernel;
-  time_t    active_time;
-  time_t    shadow_time;
+  // Formed for each bank and registered ahead of the bank select, so a check read in any
+  // cycle describes the settings of the cycle before under the bank of this cycle. The
+  // settings change only by host writes, which reach the block many cycles apart.
+  product_t [MEM_BANKS-1:0] kernel;
+  time_t    [MEM_BANKS-1:0] egress_time;
 
-  assign active_kernel = times_ii(active_cfg.prologue, i_cfg.ii);
-  assign shadow_kernel = times_ii(shadow_cfg.prologue, i_cfg.ii);
-  assign active_time = time_t'(times_ii(
-      active_cfg.egress_periods, i_cfg.ii
-  )) + time_t'(active_cfg.egress_step);
-  assign shadow_time = time_t'(times_ii(
-      shadow_cfg.egress_periods, i_cfg.ii
-  )) + time_t'(shadow_cfg.egress_step);
+  for (genvar b = 0; b < MEM_BANKS; b++) begin : g_checks
+    localparam int OTHER = 1 - b;
 
-  assign checks_nxt[CHECK_FITS] = (time_t'(active_kernel) + time_t'(i_cfg.ii) <=
-      time_t'(BANK_DEPTH));
-  assign checks_nxt[CHECK_SOURCE] = (shadow_cfg.source_id != active_cfg.kernel_id);
-  assign checks_nxt[CHECK_SHORT] = (EGRESS_PERIODS_W'(shadow_cfg.prologue) <
-      active_cfg.egress_periods);
-  assign checks_nxt[CHECK_FIT] = (time_t'(shadow_kernel) + time_t'(i_cfg.ii) >
-      time_t'(BANK_DEPTH)) || (time_t'(shadow_cfg.egress_step) + time_t'(EGRESS_STEP_MARGIN) >
-      time_t'(i_cfg.ii));
-  assign checks_nxt[CHECK_EARLY] = (shadow_time + time_t'(i_cfg.ii) <
-      active_time + time_t'(EGRESS_SPACING));
+    assign kernel[b] = times_ii(i_bank_cfg[b].prologue, i_cfg.ii);
+    assign egress_time[b] = time_t'(times_ii(
+        i_bank_cfg[b].egress_periods, i_cfg.ii
+    )) + time_t'(i_bank_cfg[b].egress_step);
+
+    assign checks_nxt[b].fits = (time_t'(kernel[b]) + time_t'(i_cfg.ii) <= time_t'(BANK_DEPTH));
+    assign checks_nxt[b].no_fit = !checks_nxt[b].fits || (time_t'(i_bank_cfg[b].egress_step) +
+        time_t'(EGRESS_STEP_MARGIN) > time_t'(i_cfg.ii));
+    assign checks_nxt[b].source = (i_bank_cfg[OTHER].source_id != i_bank_cfg[b].kernel_id);
+    assign checks_nxt[b].short_prologue = (EGRESS_PERIODS_W'(i_bank_cfg[OTHER].prologue) <
+        i_bank_cfg[b].egress_periods);
+    assign checks_nxt[b].early = (egress_time[OTHER] + time_t'(i_cfg.ii) <
+        egress_time[b] + time_t'(EGRESS_SPACING));
+  end
 
   // CLEAN STATE
   logic [MEM_BANKS-1:0] bank_clean;
@@ -322,10 +320,10 @@ module rp_swap_ctrl
     reasons                         = '0;
     reasons[SWAP_REFUSED_NOT_RUN]   = ~running;
     reasons[SWAP_REFUSED_BUSY]      = busy | i_mem_busy;
-    reasons[SWAP_REFUSED_SOURCE]    = checks[CHECK_SOURCE];
-    reasons[SWAP_REFUSED_SHORT]     = checks[CHECK_SHORT];
-    reasons[SWAP_REFUSED_FIT]       = checks[CHECK_FIT];
-    reasons[SWAP_REFUSED_EARLY]     = checks[CHECK_EARLY];
+    reasons[SWAP_REFUSED_SOURCE]    = checks[bank].source;
+    reasons[SWAP_REFUSED_SHORT]     = checks[bank].short_prologue;
+    reasons[SWAP_REFUSED_FIT]       = checks[shadow].no_fit;
+    reasons[SWAP_REFUSED_EARLY]     = checks[bank].early;
     reasons[SWAP_REFUSED_NOT_CLEAN] = ~shadow_clean;
   end
 
@@ -404,7 +402,7 @@ module rp_swap_ctrl
   mem_addr_t kernel_base;
   mem_addr_t period_base;
 
-  assign kernel_base = {bank, (MEM_ADDR_W - 1)'(active_kernel)};
+  assign kernel_base = {bank, (MEM_ADDR_W - 1)'(kernel[bank])};
 
   always_comb begin
     period_base = base;
@@ -483,7 +481,7 @@ module rp_swap_ctrl
 
   // OUTPUTS
   assign o_bank      = bank;
-  assign o_bank_fits = checks[CHECK_FITS];
+  assign o_bank_fits = checks[bank].fits;
   assign o_busy      = busy;
   assign o_refused   = refused_r;
   assign o_rdata     = rdata_r;
