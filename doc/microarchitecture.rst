@@ -359,11 +359,19 @@ state is triplicated in ``rp_tmr_reg`` instances: the active bank (``u_bank``), 
 the cancelled and taken bits), the base of the current period (``u_base``), the refusal
 reasons (``u_refused``), ``SWAP_COUNT`` (``u_count``), the clean state of each bank
 (``u_clean``: scrub advances since the last host write, saturating at 512, and no double
-error since) and the fault record (``u_fault``). The five checks of the shadow bank that read
-settings (fit of the active bank, source ID, prologue length, fit of the shadow bank, egress
-spacing) are registered a cycle ahead in ``u_checks``, which keeps the products
-``PROLOGUE * II`` and ``II * EGRESS_PERIODS`` off the request path. Both products are
-shift-and-add of three bits.
+error since) and the fault record (``u_fault``). The checks that read settings are formed for
+each bank and registered in ``u_checks``: the fit of the bank, its fit and egress step as a
+shadow bank, and, with that bank active, the source ID, the prologue length and the egress
+spacing of the other. The bank select comes after the register, so a check read after a
+``BANK`` write or a swap describes the new pair of banks, and the products ``PROLOGUE * II``
+and ``II * EGRESS_PERIODS`` stay off the request path. Both products are shift-and-add of
+three bits.
+
+The sequencer registers its own start checks (the ``II`` range and the egress periods and
+step of each bank) in ``u_start_checks``, in the same cycle and from the same settings as
+``u_checks``. The move from ``CONFIG`` to ``ARMED`` therefore reads every check of one set
+of settings, a cycle after them. This holds as long as two register writes never land in
+consecutive cycles, which I2C cannot do.
 
 The boundary is the first running period start in ``RUN`` from the cycle after the
 request. ``rp_swap_ctrl`` forms the base of the starting period in that same cycle: the
@@ -1820,8 +1828,8 @@ outputs that are renamed or that also feed the other module.
      - in
      - ``logic``, ``mem_addr_t``, ``logic``
      - from ``rp_swap_ctrl``: the active bank, written into every token at phase 1, the base
-       of a period that starts in this cycle, and the fit of the active bank for the start
-       check
+       of a period that starts in this cycle, and the registered fit of the active bank for
+       the start check
    * - ``i_strobe``
      - in
      - ``logic``
