@@ -285,6 +285,15 @@ Every test is self-checking, runs on fixed seeds with assertions on, and is list
      - ``BANK`` written in ``RUN`` (1 and 0) and with 2, ``0x81``, ``0xFF`` and 3 in ``CONFIG``:
        each write refused with ``STATUS`` bit 5 and the value kept, 1 and 0 accepted in
        ``CONFIG`` without it, and every frame around the refused writes bit-exact
+   * - ``top_config_start``
+     - ``rp_encoder_top``
+     - ``CTRL.RUN`` set in ``CONFIG`` while the active bank's ``EGRESS_STEP`` is above II-3,
+       then one write that makes the step legal and leaves a bank that does not fit (``II``
+       from 16 to 32 with ``PROLOGUE`` 4, and ``BANK`` 1 at II 20 with its ``PROLOGUE`` 7).
+       Every write is its own I2C transfer, at least 100 cycles from the next, and is followed
+       by a ``STATUS`` read that must give ``CONFIG`` with no change of state in between. From
+       the same settings, with ``CTRL.RUN`` cleared and set again, a write that makes the bank
+       exactly 128 words long (``PROLOGUE`` 3 at II 32, or II 16) must give ``ARMED``
    * - ``top_bank_scrub``
      - ``rp_encoder_top``
      - a single error in a schedule word of bank 1 and a double error in the last weight word

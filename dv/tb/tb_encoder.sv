@@ -1503,6 +1503,8 @@ module tb_encoder;
 
     `include "rp_mem_slot_tests.svh"
 
+    `include "rp_start_tests.svh"
+
 
     // RUN
     task automatic run();
@@ -1559,6 +1561,7 @@ module tb_encoder;
         "swap_meet_selftest": test_swap_meet_selftest();
         "swap_upset_full": test_swap_upset_full();
         "mem_slot_phase": test_mem_slot_phase();
+        "config_start": test_config_start();
         "reset_cut_words", "drain_stop", "reset_sync_upset", "mem_response_upset", "selftest_golden_ecc",
             "selftest_golden_double":
           run_control_test(test_name);
