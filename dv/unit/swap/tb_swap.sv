@@ -222,6 +222,15 @@ module tb_swap;
     return r;
   endfunction
 
+  // Start check of bank b with the current settings, from the configuration state of the
+  // specification
+  function automatic bit start_ok(input int b);
+    return (int'(cfg.ii) >= II_MIN_DEFAULT) && (int'(cfg.ii) <= II_MAX) &&
+        (int'(bank_cfg[b].egress_periods) <= EGRESS_PERIODS_MAX) &&
+        (int'(bank_cfg[b].egress_step) <= int'(cfg.ii) - 3) &&
+        ((int'(bank_cfg[b].prologue) + 1) * int'(cfg.ii) <= BANK_DEPTH);
+  endfunction
+
   // Plans the outputs of the period starting in cycle p
   function automatic void plan_period(input int p);
     int b;
@@ -386,6 +395,19 @@ module tb_swap;
     bank_wr <= '0;
   endtask
 
+  // With the run requested and the model refusing the start, the state stays in CONFIG for
+  // 100 cycles.
+  task automatic hold_config(input string what);
+    if (!cfg.run_req || start_ok(int'(m_bank))) fail($sformatf("scenario: %s would start", what));
+    for (int n = 0; n < 100; n++) begin
+      if (state != SEQ_CONFIG) begin
+        fail($sformatf("%s: state %s, expected CONFIG", what, state.name()));
+        break;
+      end
+      @(negedge clk);
+    end
+  endtask
+
   task automatic make_clean();
     extra_advance <= 1'b1;
     repeat (CLEAN_PASS) @(negedge clk);
@@ -448,6 +470,7 @@ module tb_swap;
     reg_write(ADDR_BANK, 1);
     m_bank = 1;
     if (bank_refused) fail("BANK write of 1 refused");
+    @(negedge clk);
     reg_write(ADDR_BANK, 2);
     if (!bank_refused) fail("BANK write of 2 not refused");
     expect_reg(ADDR_BANK, 1, "BANK");
@@ -460,6 +483,77 @@ module tb_swap;
     request(s, r);
     if (r != 1 << SWAP_REFUSED_NOT_RUN) fail("model reasons in CONFIG");
     expect_reg(ADDR_SWAP_REFUSED, r, "SWAP_REFUSED in CONFIG");
+
+    // START CHECKS
+    // A new II passes the step check of bank 0 but makes it too long for its bank.
+    b0 = '{
+        egress_periods: 0,
+        egress_step: 20,
+        latent_signed: 0,
+        prologue: 4,
+        kernel_id: 8'h00,
+        source_id: 8'h00
+    };
+    cfg.ii <= ii_t'(32);
+    bank_cfg[0] <= b0;
+    repeat (100) @(negedge clk);
+    cfg.ii <= ii_t'(16);
+    repeat (100) @(negedge clk);
+    cfg.run_req <= 1'b1;
+    @(negedge clk);
+    hold_config("step above II - 3");
+    cfg.ii <= ii_t'(32);
+    @(negedge clk);
+    hold_config("II 32 with PROLOGUE 4");
+    b0.prologue = 3;
+    bank_cfg[0] <= b0;
+    @(negedge clk);
+    if (!start_ok(0)) fail("scenario: PROLOGUE 3 at II 32 does not start");
+    wait_state(SEQ_ARMED, 10);
+    cfg.run_req <= 1'b0;
+    wait_state(SEQ_CONFIG, 10);
+
+    // A BANK write selects a bank whose step passes but that does not fit.
+    b0 = '{
+        egress_periods: 0,
+        egress_step: 19,
+        latent_signed: 0,
+        prologue: 0,
+        kernel_id: 8'h00,
+        source_id: 8'h00
+    };
+    b1 = '{
+        egress_periods: 0,
+        egress_step: 2,
+        latent_signed: 0,
+        prologue: 7,
+        kernel_id: 8'h00,
+        source_id: 8'h00
+    };
+    cfg.ii <= ii_t'(22);
+    bank_cfg[0] <= b0;
+    repeat (100) @(negedge clk);
+    bank_cfg[1] <= b1;
+    repeat (100) @(negedge clk);
+    cfg.ii <= ii_t'(20);
+    repeat (100) @(negedge clk);
+    cfg.run_req <= 1'b1;
+    @(negedge clk);
+    hold_config("bank 0 step above II - 3");
+    bank_writing = 1;
+    reg_write(ADDR_BANK, 1);
+    m_bank = 1;
+    bank_writing = 0;
+    hold_config("bank 1 with PROLOGUE 7 at II 20");
+    cfg.run_req <= 1'b0;
+    repeat (100) @(negedge clk);
+    bank_writing = 1;
+    reg_write(ADDR_BANK, 0);
+    m_bank = 0;
+    bank_writing = 0;
+    cfg.ii <= ii_t'(32);
+    bank_cfg <= '0;
+    repeat (100) @(negedge clk);
 
     // SWAP WITH A PROLOGUE
     // Old bank: two periods to egress at step 4. New bank: three prologue periods, the most
@@ -699,6 +793,13 @@ module tb_swap;
     wait_phase(31);
     request(s, r);
     if (r != 0) fail($sformatf("model refuses the swap back: %h", r));
+    // A request in the cycle after the take is refused for the new pairing, whose shadow,
+    // bank 1, takes a source other than the kernel of bank 0.
+    while (bank != 1'b0) @(negedge clk);
+    request(s, r);
+    if ((r & (1 << SWAP_REFUSED_SOURCE)) == 0)
+      fail($sformatf("scenario: no source reason after the take %h", r));
+    expect_reg(ADDR_SWAP_REFUSED, r, "SWAP_REFUSED in the cycle after the take");
     wait_cycle(cyc + 8 * 32);
     expect_reg(ADDR_SWAP_COUNT, 2, "SWAP_COUNT after the swap back");
     stop_run();
