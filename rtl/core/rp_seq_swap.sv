@@ -162,6 +162,11 @@ module rp_seq_swap
       sync_period && !sync_start && !o_swap_tmr_mismatch && !$past(
       o_swap_tmr_mismatch
   ) |-> (sync_base[MEM_ADDR_W-1] == o_bank));
+
+  // The start and swap checks lag the settings by a cycle, which only host writes far apart
+  // can hide.
+  a_writes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr |=> !i_wr);
 `endif
 
 endmodule
