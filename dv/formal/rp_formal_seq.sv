@@ -18,6 +18,7 @@ module rp_formal_seq
     input logic      [         FE_W-1:0] i_golden_word,
     input cfg_t                          i_cfg,
     input bank_cfg_t                     i_net,  // settings of bank 0, the active bank
+    input logic                          i_reg_wr,
     input link_cfg_t [     IN_LINKS-1:0] i_link_cfg,
     input tmr_bit_t                      i_mem_req,
     input tmr_bit_t                      i_maint_armed,
@@ -96,6 +97,7 @@ module rp_formal_seq
       .i_bank         (1'b0),
       .i_base         ('0),
       .i_bank_fits    (1'b1),
+      .i_reg_wr       (i_reg_wr),
       .i_strobe       (strobe),
       .i_accept       (accept),
       .i_tag          (accept_tag),
@@ -156,6 +158,7 @@ module rp_formal_seq
   logic configuring;
   cfg_t cfg_past_r;
   bank_cfg_t net_past_r;
+  logic reg_wr_past_r;
   link_cfg_t [IN_LINKS-1:0] link_cfg_past_r;
 
   assign configuring = (state == SEQ_INIT) || (state == SEQ_CONFIG);
@@ -164,16 +167,21 @@ module rp_formal_seq
     first_r      <= 1'b0;
     cfg_past_r   <= i_cfg;
     net_past_r   <= i_net;
+    reg_wr_past_r <= i_reg_wr;
     link_cfg_past_r <= i_link_cfg;
     upset_seen_r <= upset_seen_r || (upset_sel != '0);
   end
 
-  // The configuration store refuses datapath writes outside CONFIG.
+  // The configuration store takes a write in the cycle after the register write and refuses
+  // datapath writes outside CONFIG.
   always_comb begin
     if (first_r) begin
       assume (!i_rst_n);
     end
     assume (i_cfg.ii == ii_t'(II));
+    if (!first_r && (i_net != net_past_r)) begin
+      assume (reg_wr_past_r);
+    end
     if (!first_r && !configuring) begin
       assume (i_net.egress_periods == net_past_r.egress_periods);
       assume (i_net.egress_step == net_past_r.egress_step);

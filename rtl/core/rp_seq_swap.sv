@@ -69,6 +69,7 @@ module rp_seq_swap
       .i_bank         (o_bank),
       .i_base         (base),
       .i_bank_fits    (bank_fits),
+      .i_reg_wr       (i_wr),
       .i_strobe       (i_strobe),
       .i_accept       (i_accept),
       .i_tag          (i_tag),
@@ -163,8 +164,7 @@ module rp_seq_swap
       o_swap_tmr_mismatch
   ) |-> (sync_base[MEM_ADDR_W-1] == o_bank));
 
-  // The start and swap checks lag the settings by a cycle, which only host writes far apart
-  // can hide.
+  // The swap checks lag the settings by a cycle, which only host writes far apart can hide.
   a_writes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr |=> !i_wr);
 `endif

@@ -14,6 +14,7 @@ module rp_sequencer
     input logic i_bank,  // active bank, from the swap control
     input mem_addr_t i_base,  // base of the period starting this cycle
     input logic i_bank_fits,  // active bank program fits its bank
+    input logic i_reg_wr,  // register write, settings change in the next cycle
     input logic i_strobe,  // front-end input register, cycle 1
     input logic i_accept,  // registered classification, cycle 2
     input tag_t i_tag,
@@ -257,10 +258,12 @@ module rp_sequencer
                           start_mismatch;
 
   // CONFIGURATION CHECKS
-  // Registered in the same cycle and from the same settings as the fit check of the swap
-  // control, so the move to ARMED never combines checks of two different settings. The bank
-  // checks are kept for both banks and selected after the register to follow a BANK write.
+  // Registered with the fit check of the swap control, from the same settings in the same
+  // cycle, and kept for both banks so that a BANK write selects its own. Settings change in
+  // the cycle after a register write, so the move to ARMED waits for a cycle with no write in
+  // it or in the one before.
   typedef struct packed {
+    logic       no_write;
     logic       ii_ok;
     logic [1:0] bank_ok;  // egress periods and step of each bank
   } start_checks_t;
@@ -274,6 +277,7 @@ module rp_sequencer
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign active_cfg = i_bank_cfg[i_bank];
+  assign start_checks_nxt.no_write = ~i_reg_wr;
   assign start_checks_nxt.ii_ok = (i_cfg.ii >= ii_t'(II_MIN)) && (i_cfg.ii <= ii_t'(II_MAX));
 
   for (genvar b = 0; b < 2; b++) begin : g_start_checks
@@ -296,7 +300,8 @@ module rp_sequencer
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign cfg_ok = start_checks.ii_ok & start_checks.bank_ok[i_bank] & i_bank_fits;
+  assign cfg_ok = start_checks.no_write & ~i_reg_wr & start_checks.ii_ok &
+      start_checks.bank_ok[i_bank] & i_bank_fits;
 
   // EGRESS AND READ PHASES
   // One set per bank, because each frame leaves with the timing of its own bank. Offsets are

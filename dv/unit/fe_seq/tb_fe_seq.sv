@@ -198,6 +198,7 @@ module tb_fe_seq;
       .i_bank         (bank),
       .i_base         (base),
       .i_bank_fits    (bank_fits),
+      .i_reg_wr       (1'b0),
       .i_strobe       (strobe_seen),
       .i_accept       (accept),
       .i_tag          (acc_tag),

@@ -53,6 +53,7 @@ module tb_maint;
       .i_bank        (1'b0),
       .i_base        ('0),
       .i_bank_fits   (1'b1),
+      .i_reg_wr      (1'b0),
       .i_strobe      (accept),
       .i_accept      (1'b0),
       .i_tag         ('0),

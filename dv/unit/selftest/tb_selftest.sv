@@ -164,6 +164,7 @@ module tb_selftest;
       .i_bank         (bank),
       .i_base         (base),
       .i_bank_fits    (1'b1),
+      .i_reg_wr       (1'b0),
       .i_strobe       (strobe),
       .i_accept       (accept),
       .i_tag          (acc_tag),

@@ -131,6 +131,7 @@ module tb_swap;
       .i_bank         (bank),
       .i_base         (base),
       .i_bank_fits    (bank_fits),
+      .i_reg_wr       (reg_wr),
       .i_strobe       (strobe),
       .i_accept       (accept),
       .i_tag          (tag),
