@@ -6,7 +6,7 @@ localparam int FLOP_MAX_W = 169;
 localparam int FLOP_CLASS_CONTROL = 0;
 localparam int FLOP_CLASS_CONFIG = 1;
 localparam int FLOP_CLASS_DATAPATH = 2;
-localparam int FLOP_CLASS_BITS[3] = '{11988, 1889, 16991};
+localparam int FLOP_CLASS_BITS[3] = '{11991, 1889, 16991};
 localparam int FLOP_SRAMS = 32;  // SRAM models, upset through the memory backdoor
 
 localparam int flop_class[FLOP_REGS] = '{
@@ -173,7 +173,7 @@ localparam int flop_width[FLOP_REGS] = '{
   3, 24, 24, 24, 9, 9, 9, 6, 6, 6, 64, 1, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 1, 160, 1, 8,
   1, 2, 1, 1, 1, 2, 1, 8, 169, 169, 169, 169, 169, 3, 3, 3, 16, 16, 16, 6, 6, 6, 2, 160, 1, 8, 9, 1, 1, 1, 1, 1,
   1, 8, 9, 1, 1, 1, 1, 1, 1, 8, 9, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2, 3, 3, 3, 1, 1, 1, 3, 3, 3,
-  7, 7, 7, 18, 18, 18, 3, 3, 3, 9, 9, 9, 5, 5, 5, 3, 3, 3, 3, 3, 3, 64, 64, 64, 112, 112, 112, 8, 1, 1, 1, 1,
+  7, 7, 7, 18, 18, 18, 3, 3, 3, 9, 9, 9, 5, 5, 5, 4, 4, 4, 3, 3, 3, 64, 64, 64, 112, 112, 112, 8, 1, 1, 1, 1,
   1, 8, 8, 8, 10, 10, 10, 22, 22, 22, 8, 8, 8, 14, 14, 14, 7, 7, 7, 8, 8, 8, 3, 3, 3, 16, 16, 16, 16, 16, 16, 16,
   16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 8, 1, 1, 1, 1, 1,
   1, 1, 1, 1, 1, 1, 13, 13, 13, 1, 1, 1, 1, 1, 1, 1, 1, 1, 32, 32, 32, 32, 32, 5, 5, 5
@@ -5317,9 +5317,9 @@ function automatic void flop_force(int index, int bit_sel);
     2508: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy0_r = flop_word[4:0]; end
     2509: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy1_r = flop_word[4:0]; end
     2510: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_slot.copy2_r = flop_word[4:0]; end
-    2511: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy0_r = flop_word[2:0]; end
-    2512: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy1_r = flop_word[2:0]; end
-    2513: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy2_r = flop_word[2:0]; end
+    2511: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy0_r = flop_word[3:0]; end
+    2512: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy1_r = flop_word[3:0]; end
+    2513: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_start_checks.copy2_r = flop_word[3:0]; end
     2514: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy0_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy0_r = flop_word[2:0]; end
     2515: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy1_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy1_r = flop_word[2:0]; end
     2516: begin flop_word = 64'(`RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy2_r) ^ (64'(1) << bit_sel); force `RP_FLOP_TOP.u_core.u_seq_swap.u_sequencer.u_state.copy2_r = flop_word[2:0]; end
