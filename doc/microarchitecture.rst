@@ -370,8 +370,11 @@ three bits.
 The sequencer registers its own start checks (the ``II`` range and the egress periods and
 step of each bank) in ``u_start_checks``, in the same cycle and from the same settings as
 ``u_checks``. The move from ``CONFIG`` to ``ARMED`` therefore reads every check of one set
-of settings, a cycle after them. This holds as long as two register writes never land in
-consecutive cycles, which I2C cannot do.
+of settings, a cycle after them. Because the settings change in the cycle after a register
+write, the move also waits for a cycle with no register write (``i_reg_wr``) in it or in the
+cycle before, so the settings it checked are the ones the block keeps in ``ARMED``. The swap
+checks have no such guard. They rely on two register writes never landing in consecutive
+cycles, which I2C cannot do, and ``rp_seq_swap`` asserts this.
 
 The boundary is the first running period start in ``RUN`` from the cycle after the
 request. ``rp_swap_ctrl`` forms the base of the starting period in that same cycle: the
