@@ -75,15 +75,19 @@ first item of the requirements' later work, with its top-level tests on both var
 I2C spike filter that loses every pulse of up to 50 ns, and a hold of SDA for at least 300 ns
 after SCL falls. The layout faults that the reload left in the tile, the front end, the
 sequencer and the raw-frame pipeline are fixed in the RTL, and the sequencer and the swap
-control are laid out together as `rp_seq_swap`. On this tree `make synth` passes and four
-units (`rp_tile`, `rp_seq_swap`, `rp_raw_pipe`, `rp_scorer`) pass `make pnr-unit`. The front
+control are laid out together as `rp_seq_swap`. The block leaves `CONFIG` only on start
+checks that all describe the settings it keeps (`top_config_start`). On this tree
+`make synth` and `make synth-trigger` pass, and three units (`rp_tile`, `rp_raw_pipe`,
+`rp_scorer`) pass `make pnr-unit`; the layout of `rp_seq_swap` on this tree's sources had
+not finished when this was written (known issues). The front
 end was not laid out to the end on the final RTL and constraints, the other nine units not
 again, the gate-level runs not again, and the swap has no cover points or mutant rows yet
 (known issues), so this tree is not a release.
 
 Rows marked *this tree* were measured on the RTL of this tree by `make test`, `make formal`,
-the synthesis, gate-level and layout targets and the CI run. The other figures are those of
-release 1.0, from commit 3cabe64.
+the synthesis and layout targets. Rows marked with a commit were measured on that commit,
+whose RTL differs from this tree's in the sequencer and the swap control. The other figures
+are those of release 1.0, from commit 3cabe64.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
@@ -91,16 +95,16 @@ release 1.0, from commit 3cabe64.
 | MAC-slot utilization, reference network at II 32 | at least 75% | *this tree*: 78.1% (3,200 network MACs in 4,096 slots); the loaded schedule enables 73.6% (known issues) | `make test` (`top_refnet_ii32`) |
 | Trigger latency | at most 96 cycles after the last input word | 73 cycles on the reference network at II 32, 51 cycles on dense 64 -> 16 | `make test` (`trig_refnet_ii32`, `trig_random`) |
 | Upset campaign, 200,000 cycles, one upset every 500 cycles | control, configuration and single SRAM upsets corrupt no frame; datapath upsets at most the frame in flight; every double SRAM error flagged | *this tree*, with SRAM upsets over all 256 words of both banks and the new flops drawn by class, no swap running: encoder, dense 64 -> 16: 395 upsets (88 control, 85 configuration, 74 datapath, 70 single and 78 double SRAM), 6,250 frames, 2 corrupted, each by a datapath upset, 59 double errors in executed words flagged, 19 found by scrub, none missed; reference network at II 32: 394 upsets, 9 frames corrupted, each by a datapath upset, 66 double errors flagged, 19 found by scrub, none missed; trigger variant, reference network at II 32: 396 upsets, 10 frames corrupted, each by a datapath upset, 50 double errors in executed tile words flagged, 14 found by scrub, none missed, and 1 packet read with a planted double store error, flagged | `make test` (`top_upset_full`, `top_refnet32_upset_full`, `trig_upset_full`) |
-| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: *this tree* 3.86 mm2, with 32 SRAM macros of 2.98 mm2 (known issues) | `make synth` |
+| Encoder standard-cell area, SRAM macros apart | under 2.0 mm2 | missed: *this tree* 3.88 mm2, with 32 SRAM macros of 2.98 mm2 (known issues) | `make synth` |
 | Requantization against a NumPy float evaluation | within half an LSB per layer before saturation | holds on every case (worst rounding error 0.5 LSB) | `make test` (`float_check`) |
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass; the array task lets every running period sync carry a new base, as the prologue of a swap does, and the sequencer task does not swap (known issues) | `make formal` |
-| Coverage, per variant | 90% of lines and branches, every cover point | *this tree*: encoder 97.9% of lines (1,163 of 1,188), 94.4% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,389 of 1,417), 93.6% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
-| Mutants | 30 one-line faults, half in control logic, at most two waived | *this tree*: 46 rows (26 in control logic), all run in CI: 45 killed, 1 proved equivalent by eqy, none waived; M71, a fault in the staging-byte load found outside the table rather than drawn, is killed by `i2c`; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
-| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: `rp_tile`, `rp_seq_swap`, `rp_raw_pipe` and `rp_scorer` pass; the front end's run did not finish (layout table below, known issues); nine units unchanged since their last passing layouts were not laid out again | `make pnr-unit`, `syn/pnr_report.py` |
-| Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.147 ns on the worst register-to-register path; the trigger variant +2.784 ns on an earlier tree, not run again | `make synth`, `make synth-trigger` |
-| Gate level from X in Icarus | one top-level test passes; every control output known after reset | *this tree*: encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (54,167 cycles, 1,797 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (72,714 cycles, 3,041 s); every control output known in every cycle after reset on both; both run beside layouts and other simulations on a loaded machine | `make gate`, `make gate-trigger` |
+| Coverage, per variant | 90% of lines and branches, every cover point | 63522d1: encoder 97.9% of lines (1,163 of 1,188), 94.4% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,389 of 1,417), 93.6% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
+| Mutants | 30 one-line faults, half in control logic, at most two waived | 63522d1: 46 rows (26 in control logic), all run in CI: 45 killed, 1 proved equivalent by eqy, none waived; M71, a fault in the staging-byte load found outside the table rather than drawn, is killed by `i2c`; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: `rp_tile`, `rp_raw_pipe` and `rp_scorer` pass; `rp_seq_swap` passes on b0549bd, one change before this tree's sources; the front end's run did not finish (layout table below, known issues); nine units unchanged since their last passing layouts were not laid out again | `make pnr-unit`, `syn/pnr_report.py` |
+| Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.329 ns and trigger variant +2.701 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
+| Gate level from X in Icarus | one top-level test passes; every control output known after reset | an earlier tree, not run again on this one (known issues): encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (54,167 cycles, 1,797 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (72,714 cycles, 3,041 s); every control output known in every cycle after reset on both; both run beside layouts and other simulations on a loaded machine | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
-| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | *this tree*: 168 passed, 0 failed from a clean clone with an empty HOME, held to 2 cores with `taskset`, in 134 min (8,053 s: lint 93 s, elab 86 s, test 6,806 s, coverage 10 s, formal 77 s, mutants 1,046 s) while layouts and other runs shared those cores; the last run on an idle pair of cores, before this tree, took 62.9 min (known issues) | `bash .ci/run` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | 63522d1: 168 passed, 0 failed from a clean clone with an empty HOME, held to 2 cores with `taskset`, in 134 min (8,053 s: lint 93 s, elab 86 s, test 6,806 s, coverage 10 s, formal 77 s, mutants 1,046 s) while layouts and other runs shared those cores; the last run on an idle pair of cores, before this tree, took 62.9 min (known issues) | `bash .ci/run` |
 
 A release needs every feature, no known data corruption or hang, and `make pnr` clean.
 
@@ -201,15 +205,15 @@ first.
 | Swap refusals and the shadow bank (*this tree*) | refusal bits 0 and 2 to 6 each shown with no frame changed; the clean state reached between 496 and 1,040 periods after a host write; a planted double error recorded with its tile, memory and word and the swap taken after the rewrite and a pass; shadow writes in `RUN` landing within `II + 12` cycles; cancels by a configure request and an off-phase strobe | `make test` (`top_swap_refused`, `top_swap_fault`, `top_swap_shadow_access`, `top_swap_cancel_config`, `top_swap_cancel_offphase`) |
 | Program banks selected in `CONFIG` (*this tree*) | dense 64 -> 16 in bank 0 and local64_late in bank 1, run A, B and A again with `BANK` and each bank's settings written through `HOST_BANK`: 3 x 40 frames bit-exact on the encoder, and the same on the trigger variant with its scorer settings; `BANK` refused outside `CONFIG` and above 1 with the frames unchanged; planted single and double errors in bank 1 found by scrub within the 1,024-period pass bound, no frame flagged | `make test` (`top_bank_select`, `trig_bank_select`, `top_bank_refused`, `top_bank_scrub`) |
 | Top-level testbench build (*this tree*), with coverage | in the two-core CI run, encoder 353 s of CPU time (221 s wall) and trigger 422 s (288 s), each with two build jobs; the benches of c5a23e4, whose test programs were module tasks, took 4,204 s (4,251 s wall) and 1,336 s (1,238 s) with the same two build jobs on an eight-core machine | `make test` (`build/test/time/build_top_*`) |
-| `make test` on two cores (*this tree*) | 118 passed, 0 failed in 6,806 s wall, `.ci/run` held to two cores shared with layout runs | `bash .ci/run` |
+| `make test` on two cores (63522d1) | 118 passed, 0 failed in 6,806 s wall, `.ci/run` held to two cores shared with layout runs | `bash .ci/run` |
 | Reference network at II 48 | 61 cycles on every frame, 52.1% of the slots | `make test` (`top_refnet_ii48`, `mapper`) |
 | Reference network at II 64 | 60 cycles on every frame, 39.1% | `make test` (`top_refnet_ii64`) |
 | Latency, dense 64 -> 16 at II 32 | 34 cycles on every frame | `make test` (`top_dense_random`) |
 | Scheduler solve time | II 32 ring template: 0.5 s to build the stages, 1.6 s for CP-SAT to place the inputs (1 worker, optimal); II 48: 264 s, II 64: about 420 s (3 workers) | `make schedules`; II 32 also `make test` (`mapper_sched`) |
 | Derandomizer full at II 16, largest egress offset (held case) | 248 decisions, 192 overflows and 56 packets as the model; trigger latency 137 cycles, as the specification gives for that offset | `make test` (`trig_ii16_late_derand_full`) |
-| Encoder area by unit (typical library, *this tree*) | tiles 16 x 0.192 = 3.07 mm2 (compute 0.092, memory 0.078, switch 0.010, control 0.012), front end 0.269, self-test 0.134, register file and I2C 0.100, sequencer 0.076, configuration store 0.056, upset monitor 0.056, swap control 0.030, egress and uplink 0.029, corner registers 0.007, reset synchronizer 0.0004, other 0.032 | `make synth` |
-| TMR registers kept through synthesis, encoder (*this tree*) | 325 registers, 3,516 flops in each copy, none left without a flop | `make synth` |
-| Trigger variant (*this tree*) | 4.20 mm2 of standard cells, 35 SRAM macros of 3.24 mm2; scorer 0.200, raw-frame pipeline 0.177; 436 TMR registers, 4,328 flops in each copy | `make synth-trigger` |
+| Encoder area by unit (typical library, *this tree*) | tiles 16 x 0.192 = 3.07 mm2 (compute 0.092, memory 0.078, switch 0.010, control 0.012), front end 0.269, self-test 0.136, register file and I2C 0.100, sequencer 0.077, configuration store 0.056, upset monitor 0.056, swap control 0.032, egress and uplink 0.029, corner registers 0.007, reset synchronizer 0.0004, other 0.032 | `make synth` |
+| TMR registers kept through synthesis, encoder (*this tree*) | 326 registers, 3,525 flops in each copy, none left without a flop | `make synth` |
+| Trigger variant (*this tree*) | 4.24 mm2 of standard cells, 35 SRAM macros of 3.24 mm2; scorer 0.200, raw-frame pipeline 0.192; 440 TMR registers, 4,457 flops in each copy | `make synth-trigger` |
 | One tile (*this tree*) | 0.192 mm2 of standard cells, 2 SRAM macros of 0.186 mm2; worst register-to-register path +3.308 ns before placement | `make synth-tile` |
 | I2C spikes (*this tree*) | 145 fast-mode transfers with one pulse each, 1 to 5 cycles or 50 ns, on SCL or SDA, in every phase class of a write and of a read with a repeated START: every transfer completes unchanged (47 of them failed with the former three-sample filter) | `make test` (`i2c`) |
 | I2C SDA hold (*this tree*) | 208 changes of `o_sda_oe` in fast-mode and standard-mode writes and reads, SCL falling at every tenth of the clock period: every one 312.5 to 322.9 ns after SCL fell, against at least 300 ns and at most the data valid time | `make test` (`i2c`) |
@@ -225,7 +229,7 @@ first.
 |---|---|---|---|---|---|---|---|---|
 | `rp_tile` | 2485948 | 447,564 | 72% | 0.067 / 1.574 | 0.309 / 0.136 | 0 | 0 | 2.240 / 2.480 (`o_lockstep_err`) |
 | `rp_fe_port` | no result on this tree |  |  |  |  |  |  |  |
-| `rp_seq_swap` | 10012b2 | 126,079 | 54% | 0.149 / 1.196 | 0.756 / 0.241 | 0 | 0 | 1.140 / 1.680 (`o_sync_maint`) |
+| `rp_seq_swap` | b0549bd | 129,784 | 54% | 0.226 / 1.193 | 0.633 / 0.148 | 0 | 0 | 1.141 / 1.680 (`o_sync_maint`) |
 | `rp_raw_pipe` | 38d032f | 509,514 | 59% | 0.251 / 2.697 | 0.105 / 0.071 | 0 | 0 | 3.507 / 4.100 (`o_tmr_mismatch`) |
 | `rp_scorer` | 2485948 | 262,420 | 60% | 0.458 / 2.665 | 0.773 / 0.254 | 0 | 0 | 3.608 / 4.100 (`o_tmr_mismatch`) |
 | `rp_edge_reg` | 83e2fca | 7,604 | 54% | 0.031 / 0.694 | 0.347 / 0.124 | 0 | 0 | 1.146 / 3.800 (`o_link_data`) |
@@ -240,7 +244,9 @@ first.
 
 Every row comes from `make pnr-unit` on the commit given, with two or three cores per unit and
 several units at a time. `syn/pnr_report.py` finds the sources of the `rp_tile`,
-`rp_seq_swap`, `rp_raw_pipe` and `rp_scorer` runs equal to this tree's. The tile's run with
+`rp_raw_pipe` and `rp_scorer` runs equal to this tree's. The `rp_seq_swap` run on b0549bd
+lacks only the sequencer's wait for two cycles without a register write (a register bit and
+two gates). The tile's run with
 the former hold margin of 0.4 ns, on 79f0e63, met setup (+0.527 ns) but missed hold by
 0.022 ns at the fast corner on its maintenance sync to the weight SRAM address. The rows on 83e2fca and d7686e1 are of units whose RTL has not changed
 since, but the shared constraints have (the sequencer's port class moved to `rp_seq_swap`,
@@ -299,8 +305,10 @@ their timing is a figure before placement only.
   refusal of an egress more than II-16 cycles earlier, so the mapper can write a change that
   the block refuses. The mapper's array simulator takes the gain table of each
   configuration at a change, which the one-copy table does not. The swap checks are
-  registered a cycle ahead, which relies on host writes being many cycles apart, as they are
-  over I2C.
+  registered a cycle after the settings they read, which relies on two register writes never
+  landing in consecutive cycles, as over I2C they cannot. An assertion in `rp_seq_swap`
+  checks this in every simulation. The start checks are registered too, but the move to
+  `ARMED` waits for two cycles without a register write, so it does not rely on this.
 - Hitless reload, weaknesses found by reading: a host command that waits in a tile for a
   slot that never comes (a sequencer failure) times out in the register file after 127
   cycles, and could still run later. The frame's bank in the egress frame register, the
@@ -319,11 +327,11 @@ their timing is a figure before placement only.
   write of the last tile word reaches the tiles in the first cycle of `CONFIG`, one cycle
   after the sequencer leaves `INIT`. No host command can arrive that early over I2C, but a
   backdoor write of that word in that cycle is lost, which the same wait avoids.
-- CI time: the `.ci/run` of this tree took 134 minutes, over the 120-minute limit, because
-  layout runs and other simulations shared its two cores for most of it. The run before this
-  tree took 62.9 minutes on an idle pair of cores, and this tree adds two top-level tests of
-  about 3 and 2 minutes of CPU each, so an idle two-core machine should take a little over an
-  hour, but that was not measured on this tree. Either way it is over the half hour aimed at.
+- CI time: the `.ci/run` of 63522d1 took 134 minutes, over the 120-minute limit, because
+  layout runs and other simulations shared its two cores for most of it. The run before it
+  took 62.9 minutes on an idle pair of cores. This tree adds `top_config_start` (about 42 s of
+  CPU), and its own `.ci/run`, started on four cores beside two layouts, had not finished when
+  this was written, so neither its result nor its time on two cores is shown here. Either way it is over the half hour aimed at.
   The benches run the I2C bus with 32-cycle low phases, the shortest that the target takes,
   so the tests that work over I2C are long. The test costs in `dv/tests/costs.tsv`, which only
   order the work, are those of the faster bus and lack the two new tests.
@@ -359,7 +367,7 @@ their timing is a figure before placement only.
 - The scrub pass bound is now 1,024 periods. In the full campaigns a double error that only
   scrub can find is waited for up to that bound after the traffic, and the campaign
   reports it.
-- Area: 3.85 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
+- Area: 3.88 mm2 of standard cells for the encoder against 2.0 mm2 (`make synth`), missed
   after three attempts and not worked on since. One tile is 0.192 mm2 (`make synth-tile`)
   against a share of about 0.105 mm2. A floor from the library's cells
   puts a lean tile near 0.12 mm2, so 16 tiles and the control periphery alone come to about
@@ -375,9 +383,15 @@ their timing is a figure before placement only.
     `rp_regfile`, `rp_i2c_target`, `rp_cfg_store`, `rp_egress`, `rp_uplink_fmt`,
     `rp_rst_sync`) keep their passing layouts from 83e2fca and d7686e1, under constraints
     that differ from this tree's only in lines that none of their ports or endpoints meets.
-- The gate-level runs (`make gate`, `make gate-trigger`) and `make synth-trigger` were not run
-  on this tree, whose RTL changed in the tile, the array, the front end, the sequencer and
-  the raw-frame pipeline.
+- The gate-level runs (`make gate`, `make gate-trigger`) were not run on this tree, whose RTL
+  changed in the tile, the array, the front end, the sequencer and the raw-frame pipeline
+  since their figures. A `make gate` run was started on the netlist of 6e6ed86 and stopped
+  when the sequencer changed again.
+- `rp_seq_swap` was laid out on b0549bd and passed. The run on this tree's sources, which add
+  the sequencer's wait for two cycles without a register write, had reached detailed route
+  when this was written. `syn/pnr_report.py` reads the source hash that `make pnr-unit`
+  writes when it starts, so while a run is in progress it reports the figures of the run
+  before under the new hash. It must be read only after the run has ended.
 - The glue in `rp_array`, `rp_core` and the tops is not a layout unit: the array's response,
   fault, armed, wait and request registers with the OR trees over the sixteen tiles that feed
   them, the decoder of the command read-back and the variant strobe decode, about 0.03 mm2
@@ -395,12 +409,15 @@ their timing is a figure before placement only.
   `CONFIG`, long before a start can follow over I2C, and the shadow bank's only before the
   clean pass that a swap needs, so no frame sees the old value. A backdoor write of a setting
   in the cycle before a start or a swap would.
-- Found by reading, not simulated: `rp_swap_ctrl` registers its check that the active bank's
-  program fits a cycle after the settings it reads. With `CTRL.RUN` already set while the
-  active bank's `EGRESS_STEP` holds the block in `CONFIG`, a `BANK` or `II` write that makes
-  the step check pass but the program no longer fit could let the block leave `CONFIG` for
-  one cycle on the old fit, which the interface specification's rule for leaving `CONFIG`
-  does not allow. No test writes such a sequence.
+- Found by reading, not simulated: the sequencer's capture and read of a frame fire on the
+  bank recorded in its token and on that bank's current `EGRESS_PERIODS` and `EGRESS_STEP`.
+  The token table keeps entries of the old bank for up to eight periods after a swap, and
+  about `EGRESS_PERIODS` + 2 periods after a configure request that ends a swap in progress,
+  while the old bank is already the writable shadow. A write of the shadow's egress settings
+  in that window could move a capture or a read of an old-bank entry onto a live frame. The
+  window ends at most 512 cycles after the boundary, well before a second I2C write can
+  follow, and the interface specification does not say that a bank's egress settings stay
+  fixed while frames of that bank remain.
 - The raw-frame store writes a word in the cycle after it arrives. A word that arrives in the
   cycle before a soft reset is therefore written in the soft-reset cycle, into a slot that the
   soft reset frees and that is not read before it is written again.
