@@ -77,9 +77,8 @@ after SCL falls. The layout faults that the reload left in the tile, the front e
 sequencer and the raw-frame pipeline are fixed in the RTL, and the sequencer and the swap
 control are laid out together as `rp_seq_swap`. The block leaves `CONFIG` only on start
 checks that all describe the settings it keeps (`top_config_start`). On this tree
-`make synth` and `make synth-trigger` pass, and three units (`rp_tile`, `rp_raw_pipe`,
-`rp_scorer`) pass `make pnr-unit`; the layout of `rp_seq_swap` on this tree's sources had
-not finished when this was written (known issues). The front
+`make synth` and `make synth-trigger` pass, and four units (`rp_tile`, `rp_seq_swap`,
+`rp_raw_pipe`, `rp_scorer`) pass `make pnr-unit`. The front
 end was not laid out to the end on the final RTL and constraints, the other nine units not
 again, the gate-level runs not again, and the swap has no cover points or mutant rows yet
 (known issues), so this tree is not a release.
@@ -100,7 +99,7 @@ are those of release 1.0, from commit 3cabe64.
 | Formal, 2x2 array at II 8 | lockstep; one output per accepted frame at its latency with its tag; no single upset changes schedule or configuration for more than a cycle | *this tree*: all three proved unbounded (the array and TMR tasks by PDR, the sequencer task by k-induction), and both cover tasks pass; the array task lets every running period sync carry a new base, as the prologue of a swap does, and the sequencer task does not swap (known issues) | `make formal` |
 | Coverage, per variant | 90% of lines and branches, every cover point | 63522d1: encoder 97.9% of lines (1,163 of 1,188), 94.4% of branches, 9 of 9 cover points; trigger 98.0% of lines (1,389 of 1,417), 93.6% of branches, 14 of 14 cover points; no cover point for the swap yet | `make coverage` |
 | Mutants | 30 one-line faults, half in control logic, at most two waived | 63522d1: 46 rows (26 in control logic), all run in CI: 45 killed, 1 proved equivalent by eqy, none waived; M71, a fault in the staging-byte load found outside the table rather than drawn, is killed by `i2c`; two rows left the table because their drawn lines are gone (known issues), and no rows were drawn over the swap yet | `make mutants-ci` |
-| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: `rp_tile`, `rp_raw_pipe` and `rp_scorer` pass; `rp_seq_swap` passes on b0549bd, one change before this tree's sources; the front end's run did not finish (layout table below, known issues); nine units unchanged since their last passing layouts were not laid out again | `make pnr-unit`, `syn/pnr_report.py` |
+| Layout, both variants unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners at 10.4 ns | *this tree*: `rp_tile`, `rp_seq_swap`, `rp_raw_pipe` and `rp_scorer` pass; the front end's run did not finish (layout table below, known issues); nine units unchanged since their last passing layouts were not laid out again | `make pnr-unit`, `syn/pnr_report.py` |
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.329 ns and trigger variant +2.701 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | an earlier tree, not run again on this one (known issues): encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (54,167 cycles, 1,797 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (72,714 cycles, 3,041 s); every control output known in every cycle after reset on both; both run beside layouts and other simulations on a loaded machine | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
@@ -229,7 +228,7 @@ first.
 |---|---|---|---|---|---|---|---|---|
 | `rp_tile` | 2485948 | 447,564 | 72% | 0.067 / 1.574 | 0.309 / 0.136 | 0 | 0 | 2.240 / 2.480 (`o_lockstep_err`) |
 | `rp_fe_port` | no result on this tree |  |  |  |  |  |  |  |
-| `rp_seq_swap` | b0549bd | 129,784 | 54% | 0.226 / 1.193 | 0.633 / 0.148 | 0 | 0 | 1.141 / 1.680 (`o_sync_maint`) |
+| `rp_seq_swap` | d4b7b42 | 129,601 | 54% | 0.254 / 1.172 | 0.672 / 0.169 | 0 | 0 | 1.179 / 1.680 (`o_sync_maint`) |
 | `rp_raw_pipe` | 38d032f | 509,514 | 59% | 0.251 / 2.697 | 0.105 / 0.071 | 0 | 0 | 3.507 / 4.100 (`o_tmr_mismatch`) |
 | `rp_scorer` | 2485948 | 262,420 | 60% | 0.458 / 2.665 | 0.773 / 0.254 | 0 | 0 | 3.608 / 4.100 (`o_tmr_mismatch`) |
 | `rp_edge_reg` | 83e2fca | 7,604 | 54% | 0.031 / 0.694 | 0.347 / 0.124 | 0 | 0 | 1.146 / 3.800 (`o_link_data`) |
@@ -244,9 +243,7 @@ first.
 
 Every row comes from `make pnr-unit` on the commit given, with two or three cores per unit and
 several units at a time. `syn/pnr_report.py` finds the sources of the `rp_tile`,
-`rp_raw_pipe` and `rp_scorer` runs equal to this tree's. The `rp_seq_swap` run on b0549bd
-lacks only the sequencer's wait for two cycles without a register write (a register bit and
-two gates). The tile's run with
+`rp_seq_swap`, `rp_raw_pipe` and `rp_scorer` runs equal to this tree's. The tile's run with
 the former hold margin of 0.4 ns, on 79f0e63, met setup (+0.527 ns) but missed hold by
 0.022 ns at the fast corner on its maintenance sync to the weight SRAM address. The rows on 83e2fca and d7686e1 are of units whose RTL has not changed
 since, but the shared constraints have (the sequencer's port class moved to `rp_seq_swap`,
@@ -387,9 +384,7 @@ their timing is a figure before placement only.
   changed in the tile, the array, the front end, the sequencer and the raw-frame pipeline
   since their figures. A `make gate` run was started on the netlist of 6e6ed86 and stopped
   when the sequencer changed again.
-- `rp_seq_swap` was laid out on b0549bd and passed. The run on this tree's sources, which add
-  the sequencer's wait for two cycles without a register write, had reached detailed route
-  when this was written. `syn/pnr_report.py` reads the source hash that `make pnr-unit`
+- `syn/pnr_report.py` reads the source hash that `make pnr-unit`
   writes when it starts, so while a run is in progress it reports the figures of the run
   before under the new hash. It must be read only after the run has ended.
 - The glue in `rp_array`, `rp_core` and the tops is not a layout unit: the array's response,
