@@ -103,7 +103,7 @@ are those of release 1.0, from commit 3cabe64.
 | Full-size synthesis, slow corner before placement | positive slack at 10.4 ns | *this tree*: encoder +3.329 ns and trigger variant +2.701 ns on the worst register-to-register path | `make synth`, `make synth-trigger` |
 | Gate level from X in Icarus | one top-level test passes; every control output known after reset | an earlier tree, not run again on this one (known issues): encoder: 4 frames of dense 64 -> 16 at II 32, 20 of 20 uplink words as the model expects (54,167 cycles, 1,797 s); trigger: 8 frames configured over I2C, 8 of 8 decisions and 168 of 168 readout words (72,714 cycles, 3,041 s); every control output known in every cycle after reset on both; both run beside layouts and other simulations on a loaded machine | `make gate`, `make gate-trigger` |
 | Lint and elaboration | clean on both tops and the array | clean | `make lint`, `make elab` |
-| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | 63522d1: 168 passed, 0 failed from a clean clone with an empty HOME, held to 2 cores with `taskset`, in 134 min (8,053 s: lint 93 s, elab 86 s, test 6,806 s, coverage 10 s, formal 77 s, mutants 1,046 s) while layouts and other runs shared those cores; the last run on an idle pair of cores, before this tree, took 62.9 min (known issues) | `bash .ci/run` |
+| CI | `.ci/run` within 120 minutes on 2 cores; half an hour aimed at | d4b7b42, this tree's sources: 169 passed, 0 failed from a clean clone with an empty HOME, held to 4 cores with `taskset` beside two layouts, in 42 min (2,546 s: lint 41 s, elab 35 s, test 1,940 s, coverage 10 s, formal 40 s, mutants 513 s), not run on 2 cores; 63522d1: 168 passed, 0 failed from a clean clone with an empty HOME, held to 2 cores with `taskset`, in 134 min (8,053 s: lint 93 s, elab 86 s, test 6,806 s, coverage 10 s, formal 77 s, mutants 1,046 s) while layouts and other runs shared those cores; the last run on an idle pair of cores, before this tree, took 62.9 min (known issues) | `bash .ci/run` |
 
 A release needs every feature, no known data corruption or hang, and `make pnr` clean.
 
@@ -327,8 +327,8 @@ their timing is a figure before placement only.
 - CI time: the `.ci/run` of 63522d1 took 134 minutes, over the 120-minute limit, because
   layout runs and other simulations shared its two cores for most of it. The run before it
   took 62.9 minutes on an idle pair of cores. This tree adds `top_config_start` (about 42 s of
-  CPU), and its own `.ci/run`, started on four cores beside two layouts, had not finished when
-  this was written, so neither its result nor its time on two cores is shown here. Either way it is over the half hour aimed at.
+  CPU). Its own `.ci/run` passed in 42 minutes on four cores beside two layouts, and was not
+  run on two cores. Either way it is over the half hour aimed at.
   The benches run the I2C bus with 32-cycle low phases, the shortest that the target takes,
   so the tests that work over I2C are long. The test costs in `dv/tests/costs.tsv`, which only
   order the work, are those of the faster bus and lack the two new tests.
